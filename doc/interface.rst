@@ -1,0 +1,895 @@
+Loden-RL interface specification
+================================
+
+Loden-RL takes one API call per clock on a 320-bit AXI4-Stream, decides it
+against up to three sliding-window quotas (key, tenant and route tiers), and
+returns one 128-bit decision per call in request order after a fixed number of
+cycles. Software configures it through a 32-bit AXI4-Lite port, and the block
+writes exhaustion records to a ring in host memory through a 128-bit AXI4
+manager. This page gives everything that is visible at the ports and in the
+registers, and is the reference that the testbench model is written from.
+
+Ports
+-----
+
+Every port is synchronous to ``clk``. ``rst_n`` is an active-low synchronous
+reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 575 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``s_req_tvalid``, ``s_req_tready``
+     - in, out
+     - 1
+     - Request stream handshake.
+   * - ``s_req_tdata``
+     - in
+     - 320
+     - Request beat.
+   * - ``m_dec_tvalid``, ``m_dec_tready``
+     - out, in
+     - 1
+     - Decision stream handshake.
+   * - ``m_dec_tdata``
+     - out
+     - 128
+     - Decision beat.
+   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
+     - 
+     - 16-bit address, 32-bit data
+     - AXI4-Lite subordinate. ``awprot`` and ``arprot`` are ignored.
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - 
+     - 48-bit address, 128-bit data
+     - AXI4 write manager (``awaddr``, ``awlen``, ``awsize``, ``awburst``,
+       ``awcache``, ``awprot``, ``awid``, ``wdata``, ``wstrb``, ``wlast``,
+       ``bresp``, ``bid``). There are no read channels.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, the OR of the enabled interrupt status bits.
+
+The streams carry TVALID, TREADY and TDATA only.
+
+Build options
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Default
+     - Effect
+   * - ``NUM_TIERS`` parameter
+     - 3
+     - Number of tiers, 1 to 3. Tier fields of absent tiers read as zero and
+       their enables are ignored.
+   * - ``CTR_ENTRIES`` parameter
+     - 65,536
+     - Counter entries of each tier (a power of two, at least 8,192).
+   * - ``LDN_NO_EVENT`` define
+     - absent
+     - Leaves out the event engine. The ``m_axi`` outputs are held idle
+       (``awvalid`` and ``wvalid`` low, ``bready`` high) and the event
+       register window answers DECERR.
+   * - ``LDN_NO_STATS`` define
+     - absent
+     - Leaves out the statistics. The statistics window answers DECERR.
+
+Request beat
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 127:0
+     - ``digest``
+     - API-key digest.
+   * - 147:128
+     - ``tenant``
+     - Tenant.
+   * - 163:148
+     - ``route``
+     - Route.
+   * - 167:164
+     - ``method``
+     - Method.
+   * - 183:168
+     - ``cost``
+     - Cost of the call, used when the profile counts cost.
+   * - 247:184
+     - ``ts``
+     - Timestamp in nanoseconds from the NIC's PTP clock.
+   * - 279:248
+     - ``tag``
+     - Request tag, returned in the decision.
+   * - 319:280
+     - reserved
+     - Ignored.
+
+Decision beat
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 31:0
+     - ``tag``
+     - Request tag.
+   * - 33:32
+     - ``verdict``
+     - 0 allow, 1 mark, 2 deny.
+   * - 35:34
+     - ``tier``
+     - Reported tier (see `Remaining quota and reset time`_), 3 when no tier
+       is reported.
+   * - 36
+     - ``table_full``
+     - At least one enabled tier found its set full.
+   * - 37
+     - ``late``
+     - The timestamp was below ``now`` and was counted at ``now``.
+   * - 39:38
+     - reserved
+     - Zero.
+   * - 63:40
+     - ``remaining``
+     - Smallest remaining quota over the enabled tiers that hold an entry.
+   * - 111:64
+     - ``reset_ns``
+     - Nanoseconds until the reported tier's window ends.
+   * - 127:112
+     - reserved
+     - Zero.
+
+Flow control and latency
+------------------------
+
+A request is accepted in a cycle in which ``s_req_tvalid`` and
+``s_req_tready`` are both high. Its decision is presented on ``m_dec``
+exactly ``DECISION_LATENCY`` cycles later (26 cycles) when the decision queue
+is empty, which holds whenever ``m_dec_tready`` has been high. Decisions
+leave in acceptance order. Nothing behind the handshake waits, so every
+stall is a cycle with ``s_req_tready`` low. The decision queue holds 64
+decisions, and the block holds ``s_req_tready`` low while the decisions in
+flight and queued would not fit.
+
+``s_req_tready`` is the AND of a registered term and the time gate. The time
+gate is combinational from ``s_req_tdata`` (the timestamp) to
+``s_req_tready``, and is the only combinational path from an input port to an
+output port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hold
+     - When
+   * - Reset and initialization
+     - From reset until the initialization pass has cleared every table
+       (``STATUS.init_done`` high).
+   * - Disabled
+     - ``CTRL.enable`` is low.
+   * - Decision credits
+     - The decision queue could not take one more decision.
+   * - Write-back space
+     - A tier's write-back pool has no entry left to reserve.
+   * - Statistics space
+     - A statistics merge buffer has no entry left to reserve.
+   * - Record space
+     - A tier's record queue has no record left to reserve.
+   * - Stolen slot
+     - A control request, a classification write, a policy write or a forced
+       scrub takes the cycle.
+   * - Table write
+     - From a classification or policy write's stolen slot until its write
+       response is presented.
+   * - Time gate
+     - The presented timestamp is at or above ``T_done + 1,000,000`` (1 ms).
+       The hold ends after one sweeper pass, at most 4,200 cycles.
+
+With random keys, with a single hot key, and with random policies none of
+these holds occurs in steady traffic apart from the time gate. Distinct keys
+aimed at one bank are held to about one request every second cycle.
+
+Time
+----
+
+``now`` is the largest timestamp accepted since reset, and is zero after
+reset. A request's effective time is ``ts_eff = max(ts, now)`` with ``now``
+taken before the request, so a late timestamp is counted at ``now`` and
+flagged ``late``. Control requests use ``now`` as their time.
+
+A policy's windows run back to back. A policy holds a label ``A``, the start
+``S`` of window ``A`` and its length ``W``, and window ``A + k`` starts at
+``S + kW``. After reset every policy has ``A = 0`` and ``S = 0``. Labels are
+20-bit sequence numbers that wrap.
+
+Restart rule
+~~~~~~~~~~~~
+
+Before a request with effective time ``t`` is decided, let ``n`` be the
+window of each policy that contains ``now`` (taken before the request), with
+start ``S_n`` and label ``A_n``. If ``t >= S_n + 4W``, the policy restarts:
+``S`` becomes ``t`` and ``A`` becomes ``A_n + 3``. Otherwise the windows
+continue. The rule depends on the request stream alone. A request's label is
+the window that contains ``t``, ``elapsed = t - start`` of that window, and
+``0 <= elapsed < W``.
+
+A restart can happen only on a timestamp that also closes the time gate, and
+the block applies it during the gate's sweeper pass.
+
+A policy write that changes ``W`` restarts that policy at ``now``: ``S``
+becomes ``now`` and ``A`` becomes ``A_n + 3``. A write that keeps ``W`` keeps
+the windows and the counts.
+
+Keys and hashing
+----------------
+
+The hash ``H`` works on 64-bit words with a 128-bit seed. With ``rotl`` a
+left rotation of a 64-bit word:
+
+.. code-block:: text
+
+   f(x)      = (rotl(x, 1) & rotl(x, 8)) ^ rotl(x, 2)
+   C[0..3]   = 9E3779B97F4A7C15, BF58476D1CE4E5B9,
+               94D049BB133111EB, D6E8FEB86659FD93   (hexadecimal)
+
+   H(seed, w[0..n-1]):
+     L = seed[63:0]
+     R = seed[127:64]
+     for i in 0 .. n-1:
+       L = L ^ w[i]
+       for j in 0 .. 3:
+         (L, R) = (R ^ f(L) ^ C[j], L)
+     return L ^ R
+
+A tier key is built from the request fields and one of 16 templates. A
+template is a 168-bit mask over ``k = {method, route, tenant, digest}``
+(``digest`` in bits 127:0, ``tenant`` 147:128, ``route`` 163:148, ``method``
+167:164). With ``m`` the template chosen by the profile for that tier,
+``k' = k & m`` and the words are ``w[0] = k'[63:0]``, ``w[1] = k'[127:64]``
+and ``w[2] = k'[167:128]`` zero-extended. The tier hash is
+``h = H(tier seed, w[0], w[1], w[2])``, and it gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits of ``h``
+     - Use
+   * - 2:0
+     - Bank.
+   * - ``3 + log2(CTR_ENTRIES / 32) - 1`` : 3
+     - Row within the bank.
+   * - 63:16
+     - 48-bit key tag.
+
+The classification key is ``{method, route, tenant}`` (40 bits) as one
+zero-extended word, ``h = H(classification seed, key)``, bucket 0 is
+``h[11:0]`` and bucket 1 is ``h[43:32]``. After reset every seed and template
+is zero.
+
+Classification
+--------------
+
+The classification table maps ``{tenant, route, method}`` to a profile. It
+has two ways of 4,096 entries, bucket 0 indexing way 0 and bucket 1 way 1,
+an eight-entry stash and a default entry. A lookup takes the first valid
+entry whose key matches, in the order way 0, way 1, stash slots 0 to 7, and
+otherwise the default entry. Software places entries (it knows the hash and
+the seeds), so a key must not be placed twice.
+
+.. list-table:: Profile
+   :header-rows: 1
+
+   * - Field
+     - Description
+   * - ``tier_en[t]``
+     - Tier ``t`` takes part in the decision.
+   * - ``policy[t]``
+     - Policy index of tier ``t``, 0 to 4,095.
+   * - ``template[t]``
+     - Key template of tier ``t``, 0 to 15.
+   * - ``cost_per_call``
+     - 1 counts one per call, 0 counts the request's ``cost``.
+
+After reset every entry is invalid and the default entry is all zero, so
+every request is allowed by no tier (verdict allow, tier 3, remaining
+16,777,215).
+
+Policies
+--------
+
+.. list-table:: Policy fields
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Description
+   * - ``limit``
+     - 24
+     - Quota per window.
+   * - ``soft_mark``
+     - 24
+     - Estimate above which an allowed call is marked.
+   * - ``window``
+     - 42
+     - ``W`` in nanoseconds, 1,000,000 to 3,600,000,000,000.
+   * - ``action``
+     - 2
+     - Overflow action on a full set: 0 allow, 1 mark, 2 deny (3 acts as
+       deny).
+   * - ``count_denied``
+     - 1
+     - Denied calls are counted too.
+
+After reset every policy has limit 0, soft mark 0, ``W`` = 1,000,000, action
+allow, ``count_denied`` 0, ``A = 0`` and ``S = 0``.
+
+The estimate
+------------
+
+For a policy of window ``W``, let ``p = floor(log2(W))``,
+``s = 41 - p`` and the reciprocal ``R = floor((2^(p+32) - 1) / W)``, so
+``2^31 <= R < 2^32``. For a request with ``elapsed``:
+
+.. code-block:: text
+
+   q      = floor(((elapsed << s) * R) / 2^41)     (32-bit fraction of elapsed/W)
+   w      = 2^32 - q                               (weight in units of 2^-32)
+   pw     = prev * w                               (exact, units of 2^-32)
+   pw_int = ceil(pw / 2^32)
+   est    = curr + ceil(pw / 2^24) / 256           (the estimate, 8 fraction bits)
+
+``est`` is never below ``curr + prev * (1 - elapsed / W)`` and exceeds it by
+less than 1/64 for every ``W`` from 1 ms to 3,600 s and counts up to
+2^24 - 1.
+
+Counter tables
+--------------
+
+Each tier has ``CTR_ENTRIES`` entries in 8 banks of rows of 4 ways. A way
+holds a valid bit, a 48-bit key tag, a 12-bit policy, a 20-bit epoch, 24-bit
+current and previous counts, an event-sent bit and a 26-bit expiry. A
+request's tier key addresses one row (bank and row from its hash) and matches
+a way when the way is valid and holds the request's key tag and policy.
+
+Time in coarse units is ``c(t) = floor(t / 2^20) mod 2^26``. A way written by
+a request whose window starts at ``start`` gets the expiry
+``ceil((start + 2W) / 2^20) mod 2^26``. A way is expired for a request at
+``t`` when ``(c(t) - expiry) mod 2^26 < 2^25``. The label difference of a
+way is ``d = (label - epoch) mod 2^20``.
+
+A request reads its row and rolls the matching way forward:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Matching way
+     - ``curr``, ``prev`` and event-sent used by the request
+   * - ``d = 0`` and not expired
+     - The way's ``curr``, ``prev`` and event-sent bit.
+   * - ``d = 1`` and not expired
+     - ``curr = 0``, ``prev`` = the way's ``curr``, event-sent clear.
+   * - ``d >= 2`` or expired
+     - ``curr = 0``, ``prev = 0``, event-sent clear.
+
+A request with no matching way allocates the lowest free way, starting at
+``curr = prev = 0`` with the event-sent bit clear. A way is free when it is
+invalid, when it is expired, or when it holds the request's policy with
+``d >= 2``. A way is kept by the key that allocated it whatever the verdict.
+A request that finds no matching and no free way has a full set: the tier
+takes its policy's overflow action and nothing is written.
+
+After the decision, the matching or allocated way holds the key tag, the
+policy, ``epoch = label``, the new ``curr``, the rolled ``prev``, the
+event-sent bit and the new expiry.
+
+A scrubber clears expired ways in the background. Its clearing cannot change
+a decision, because an expired way is already treated as free and rolled to
+zero. It can change which way a returning key takes, which only the counter
+read shows. Timestamps are taken to follow the PTP clock: a timestamp step
+of more than 2^45 ns (about 9.8 hours) ahead of an idle way, with too few
+cycles for the scrubber to pass, makes that way look unexpired to other
+policies until the scrubber clears it.
+
+Decision rules
+--------------
+
+All tiers decide together. For each enabled tier ``t`` with cost ``c`` (the
+request's ``cost``, or 1 when the profile counts per call), the tier allows
+when
+
+.. code-block:: text
+
+   curr_t + c + pw_int_t <= limit_t
+
+A tier with a full set allows under action allow or mark, and denies under
+action deny. The request is allowed when every enabled tier allows. Then:
+
+- every enabled tier with a way adds ``c`` to its ``curr``, saturating at
+  16,777,215;
+- when the request is denied, only the tiers whose policy has
+  ``count_denied`` set add ``c``.
+
+An allowed request is marked when an enabled tier with a way has
+``curr_t + c + pw_int_t > soft_mark_t``, or a full tier's action is mark.
+The verdict is deny, mark or allow, in that order of precedence. A request
+with no enabled tier is allowed. A cost above the limit is always denied.
+
+Remaining quota and reset time
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For an enabled tier with a way, ``remaining_t = max(0, limit_t - (curr'_t +
+pw_int_t))``, with ``curr'`` the count after this request. ``remaining`` is
+the smallest of these, or 16,777,215 when no enabled tier has a way. The
+reported tier is the lowest-numbered tier that denied when the request is
+denied, and otherwise the lowest-numbered tier with the smallest
+``remaining_t``. ``reset_ns = W - elapsed`` of the reported tier, and 0 when
+no tier is reported.
+
+Requests on one key
+~~~~~~~~~~~~~~~~~~~
+
+Requests are decided in acceptance order, and each one sees the counts that
+every earlier request left, whatever their spacing. Two requests of one key
+back to back, a pair that straddles a window boundary, two keys that share a
+row, and a request whose way was just taken by another key are all decided
+as if each request had been handled alone in order.
+
+Exhaustion records
+------------------
+
+When a tier with a way denies a request on its own compare and the way's
+event-sent bit (after roll-forward) is clear, the bit is set and the tier
+emits one record. A key therefore produces at most one record per tier and
+window. A tier denied by another tier, or by its overflow action, emits no
+record.
+
+.. list-table:: Record (32 bytes, little-endian)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:0
+     - ``ts_eff`` of the request.
+   * - 127:64
+     - Start of the request's window.
+   * - 159:128
+     - Request tag.
+   * - 179:160
+     - Window label.
+   * - 191:180
+     - Policy.
+   * - 193:192
+     - Tier.
+   * - 207:194
+     - Zero.
+   * - 255:208
+     - Key tag.
+
+Records of one request are written in tier order, and records leave in
+request order. Record ``i`` goes to ``RING_BASE + 32 * (i mod RING_SIZE)``.
+Each record is one burst of two 16-byte beats (``awlen`` 1, ``awsize`` 4,
+``awburst`` INCR, ``awid`` 0, ``awcache`` 0011, ``awprot`` 000, ``wstrb``
+all ones). A burst never crosses a 4 KB boundary. ``PROD_INDEX`` advances by
+one only after the record's B response has returned. The ring is full when
+``PROD_INDEX - CONS_INDEX`` (32-bit) equals ``RING_SIZE``, counting records
+issued but not completed. A record that finds the ring full, or the engine
+disabled, stopped or draining, is dropped and counted in ``DROP_COUNT``.
+
+A B response of SLVERR or DECERR sets ``EVT_STATUS.error``, stops the engine
+and raises the event error interrupt. Records issued before are still
+completed. While stopped the engine drops every record. Writing
+``EVT_CTRL.soft_reset`` stops new bursts, finishes the beats already owed,
+waits for every B response, clears the error and the indices, and then sets
+``EVT_STATUS.soft_reset_done``.
+
+Statistics
+----------
+
+Each tier counts, per policy, the requests it took part in: allowed, marked,
+denied, and table-full (its set was full). A request counts once in every
+enabled tier, against that tier's policy and with the request's verdict. A
+statistics read returns the sum over the tiers for one policy. Counters are
+64 bits and wrap.
+
+Control requests
+----------------
+
+A counter read or clear, and a statistics read or read-and-clear, enter the
+pipeline in a stolen slot, so they are ordered with traffic: they see every
+request accepted before them and none after. They produce no decision. They
+run whenever initialization is done, also while the block is disabled.
+
+A counter request carries a whole request's key fields. It is classified and
+keyed like a request, and for each enabled tier it returns the matching way
+(hit, bank, row, way, policy, epoch, counts and event-sent bit as stored) and
+the label of the policy's window at ``now``. A clear invalidates the matching
+way and returns it as it was.
+
+Register map
+------------
+
+Addresses are byte offsets, every register is 32 bits, and an address
+outside every window or register answers DECERR. Table commands issued
+before ``STATUS.init_done`` wait and complete after it. Reading a write-only
+register returns zero.
+
+.. list-table:: Windows
+   :header-rows: 1
+
+   * - Base
+     - Window
+   * - ``0x0000``
+     - Global
+   * - ``0x1000``
+     - Ingress: seeds and templates
+   * - ``0x2000``
+     - Classification
+   * - ``0x3000``
+     - Policies
+   * - ``0x4000``
+     - Counters
+   * - ``0x5000``
+     - Events
+   * - ``0x6000``
+     - Statistics
+
+Global
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - ``0x000``
+     - ``ID``
+     - RO
+     - ``0x4C444E52``.
+   * - ``0x004``
+     - ``VERSION``
+     - RO
+     - ``0x00010000``.
+   * - ``0x008``
+     - ``CONFIG``
+     - RO
+     - [1:0] tiers, [8] events present, [9] statistics present, [20:16]
+       log2 of ``CTR_ENTRIES``.
+   * - ``0x010``
+     - ``CTRL``
+     - RW
+     - [0] ``enable``.
+   * - ``0x014``
+     - ``STATUS``
+     - RO
+     - [0] ``init_done``, [1] time gate pass running.
+   * - ``0x018``
+     - ``IRQ_STATUS``
+     - RW1C
+     - [0] event engine error, [1] record dropped.
+   * - ``0x01C``
+     - ``IRQ_ENABLE``
+     - RW
+     - Same bits.
+
+Ingress
+~~~~~~~
+
+Seeds and templates can be written only while ``CTRL.enable`` is low. A
+write while enabled answers SLVERR and changes nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - ``0x000``-``0x00C``
+     - ``CLS_SEED[0..3]``
+     - RW
+     - Classification seed, word 0 is bits 31:0.
+   * - ``0x010 + 0x10*t``-``0x01C + 0x10*t``
+     - ``TIER_SEED[t][0..3]``
+     - RW
+     - Seed of tier ``t``.
+   * - ``0x080``, ``0x084``
+     - ``NOW_LO``, ``NOW_HI``
+     - RO
+     - ``now``.
+   * - ``0x088``, ``0x08C``
+     - ``TDONE_LO``, ``TDONE_HI``
+     - RO
+     - ``T_done``, the reference time of the last completed sweeper pass.
+   * - ``0x100 + 0x20*i + 4*j``
+     - ``TEMPLATE[i][j]``
+     - RW
+     - Template ``i`` (0 to 15), word ``j`` (0 to 5) holds mask bits
+       ``32j+31 : 32j``. Word 5 uses bits 7:0.
+
+Classification
+~~~~~~~~~~~~~~
+
+Software stages a key and a profile and commits them with one command. A
+write command takes one stolen slot. Requests accepted before the cycle in
+which its write response is presented use the old entry, and later ones the
+new entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - ``0x000``
+     - ``CLS_TENANT``
+     - RW
+     - [19:0] tenant.
+   * - ``0x004``
+     - ``CLS_ROUTE_METHOD``
+     - RW
+     - [15:0] route, [19:16] method.
+   * - ``0x008``
+     - ``CLS_PROF0``
+     - RW
+     - [11:0] policy 0, [15:12] template 0, [27:16] policy 1, [31:28]
+       template 1.
+   * - ``0x00C``
+     - ``CLS_PROF1``
+     - RW
+     - [11:0] policy 2, [15:12] template 2, [18:16] ``tier_en``, [20]
+       ``cost_per_call``, [24] valid.
+   * - ``0x010``
+     - ``CLS_CMD``
+     - WO
+     - [1:0] target (0 way 0, 1 way 1, 2 stash, 3 default), [15:4] index
+       (row of the way, or stash slot), [31] 1 read, 0 write. A read loads
+       the entry into the staging registers. An out-of-range stash slot
+       answers SLVERR.
+   * - ``0x014``
+     - ``CLS_BUCKETS``
+     - RO
+     - Buckets of the staged key: [11:0] bucket 0, [27:16] bucket 1.
+
+Policies
+~~~~~~~~
+
+A write command checks ``W``, computes its reciprocal and then takes one
+stolen slot that updates every tier. Requests accepted before the cycle in
+which its write response is presented use the old policy, and later ones the
+new policy. ``W`` outside 1 ms to 3,600 s answers SLVERR and writes nothing.
+Policy writes wait while a time gate pass runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - ``0x000``
+     - ``POL_LIMIT``
+     - RW
+     - [23:0] limit.
+   * - ``0x004``
+     - ``POL_SOFT``
+     - RW
+     - [23:0] soft mark.
+   * - ``0x008``, ``0x00C``
+     - ``POL_WINDOW_LO``, ``POL_WINDOW_HI``
+     - RW
+     - ``W`` in ns, [41:32] in the high word.
+   * - ``0x010``
+     - ``POL_FLAGS``
+     - RW
+     - [1:0] action, [4] ``count_denied``.
+   * - ``0x014``
+     - ``POL_CMD``
+     - WO
+     - [11:0] policy, [31] 1 read, 0 write. A read loads the policy into the
+       staging registers and ``POL_RECIP``, ``POL_LABEL`` and ``POL_START``.
+   * - ``0x018``
+     - ``POL_RECIP``
+     - RO
+     - Reciprocal ``R`` of the policy last read.
+   * - ``0x01C``
+     - ``POL_LABEL``
+     - RO
+     - Label ``A`` of the policy last read, as held by tier 0.
+   * - ``0x020``, ``0x024``
+     - ``POL_START_LO``, ``POL_START_HI``
+     - RO
+     - Start ``S`` of window ``A``.
+
+Counters
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - ``0x000``-``0x00C``
+     - ``KEY_DIGEST[0..3]``
+     - RW
+     - Digest, word 0 is bits 31:0.
+   * - ``0x010``
+     - ``KEY_TENANT``
+     - RW
+     - [19:0] tenant.
+   * - ``0x014``
+     - ``KEY_ROUTE_METHOD``
+     - RW
+     - [15:0] route, [19:16] method.
+   * - ``0x018``
+     - ``CTR_CMD``
+     - WO
+     - [0] 1 clear, 0 read. The write response is sent when the result is
+       in the result registers.
+   * - ``0x100 + 0x20*t``
+     - ``CTR_STATUS[t]``
+     - RO
+     - [0] tier enabled, [1] hit, [3:2] way, [4] event-sent, [10:8] bank.
+   * - ``0x104 + 0x20*t``
+     - ``CTR_ROW[t]``
+     - RO
+     - [12:0] row.
+   * - ``0x108 + 0x20*t``
+     - ``CTR_EPOCH[t]``
+     - RO
+     - [19:0] epoch, [31:20] policy.
+   * - ``0x10C + 0x20*t``
+     - ``CTR_CURR[t]``
+     - RO
+     - [23:0] current count.
+   * - ``0x110 + 0x20*t``
+     - ``CTR_PREV[t]``
+     - RO
+     - [23:0] previous count.
+   * - ``0x114 + 0x20*t``
+     - ``CTR_LABEL[t]``
+     - RO
+     - [19:0] label of the policy's window at ``now``.
+
+Events
+~~~~~~
+
+``RING_BASE`` and ``RING_SIZE`` can be written only while ``EVT_CTRL.enable``
+is low, otherwise SLVERR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - ``0x000``
+     - ``EVT_CTRL``
+     - RW
+     - [0] ``enable``, [1] ``soft_reset`` (write 1 to start, reads back 1
+       until done).
+   * - ``0x004``
+     - ``EVT_STATUS``
+     - RO
+     - [0] ``error``, [1] ``soft_reset_done``, [2] bursts outstanding.
+   * - ``0x008``, ``0x00C``
+     - ``RING_BASE_LO``, ``RING_BASE_HI``
+     - RW
+     - 48-bit base, 4 KB aligned (bits 11:0 of a non-zero value answer
+       SLVERR).
+   * - ``0x010``
+     - ``RING_SIZE``
+     - RW
+     - Records, a power of two from 1 to 2^20, otherwise SLVERR.
+   * - ``0x014``
+     - ``PROD_INDEX``
+     - RO
+     - Records completed, free-running.
+   * - ``0x018``
+     - ``CONS_INDEX``
+     - RW
+     - Records consumed by software, free-running.
+   * - ``0x01C``
+     - ``DROP_COUNT``
+     - RW
+     - Records dropped, any write clears it.
+
+Statistics
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - ``0x000``
+     - ``STAT_POLICY``
+     - RW
+     - [11:0] policy.
+   * - ``0x004``
+     - ``STAT_CMD``
+     - WO
+     - [0] 1 read and clear, 0 read. The write response is sent when the
+       result is in the result registers.
+   * - ``0x010``-``0x02C``
+     - ``ALLOWED``, ``MARKED``, ``DENIED``, ``TABLE_FULL``
+     - RO
+     - Low then high word of each 64-bit sum.
+
+Register accesses follow AXI4-Lite ordering. AW and W are accepted
+independently and paired in order. Responses of one direction are returned
+in acceptance order, whichever window answers first, and a DECERR keeps its
+place. Reads and writes are not ordered against each other. Up to four
+accesses of each direction are accepted before the port stops accepting.
+
+Reset and initialization
+------------------------
+
+``rst_n`` resets the whole block. While it is low, no port accepts a
+transfer: ``s_req_tready``, ``awready``, ``wready``, ``arready`` and the AXI4
+manager's valid outputs are low, and ``bvalid``, ``rvalid`` and
+``m_dec_tvalid`` are low. Accesses outstanding on either AXI port are
+abandoned, so the interconnect must be reset with the block. After reset the
+block is disabled and an initialization pass clears every table, which takes
+about 4,100 cycles. Register accesses are accepted in the first cycle after
+reset. ``STATUS.init_done`` rises when the pass ends.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Unmapped register address
+     - DECERR in its place in the order.
+   * - Out-of-range stash slot, ``W`` out of range, seed or template write
+       while enabled, ring write while the engine is enabled, bad ring base
+       or size
+     - SLVERR, nothing written.
+   * - No classification match
+     - Default entry.
+   * - Set full
+     - Overflow action, ``table_full`` flag and count.
+   * - Count above 16,777,215
+     - Saturates.
+   * - Cost above the limit
+     - Denied.
+   * - Timestamp below ``now``
+     - Counted at ``now``, ``late`` flag.
+   * - Timestamp 1 ms or more beyond ``T_done``
+     - Time gate hold for one sweeper pass.
+   * - Ring full, engine stopped or disabled
+     - Record dropped and counted.
+   * - SLVERR or DECERR on a record write
+     - Sticky error, engine stopped, interrupt.
+   * - Counter request for an absent key
+     - Result with hit clear.
