@@ -1,0 +1,71 @@
+#!/usr/bin/env bash
+# Run one registered test in one simulator, once per seed
+#
+# Usage: dv/scripts/run_test.sh sim|verilator NAME FILE_LIST TOP SEED...
+# A run passes when it exits 0 and its last summary line reads "N passed, 0 failed" with N above 0.
+# STOP_ON_FAIL=1 skips the seeds after a failure, TEST_TIMEOUT limits each run (seconds).
+set -uo pipefail
+
+mode=$1
+name=$2
+file_list=$3
+top=$4
+shift 4
+dir=build/test/$name/$mode
+results=build/results/test/$name.$mode.res
+timeout_s=${TEST_TIMEOUT:-600}
+mkdir -p "$dir" "$(dirname "$results")"
+: >"$results"
+
+# Accept a log only with a clean closing line
+judge() {
+  local status=$1 log=$2 closing
+  [ "$status" -eq 0 ] || return 1
+  closing=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
+  [[ $closing =~ ^([0-9]+)\ passed,\ 0\ failed ]] && [ "${BASH_REMATCH[1]}" -gt 0 ]
+}
+
+# Record and print one verdict
+record() {
+  local verdict=$1 seed=$2 note=$3
+  echo "$verdict test $name $mode-seed$seed" >>"$results"
+  echo "$verdict test $name $mode seed $seed $note"
+}
+
+# Build once for Verilator, through ccache where it is installed
+built=1
+if [ "$mode" = verilator ]; then
+  if command -v ccache >/dev/null; then
+    export OBJCACHE=${OBJCACHE:-ccache} CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+  fi
+  start=$SECONDS
+  verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
+    --x-assign unique --x-initial unique --build-jobs 0 -F "$file_list" --top-module "$top" \
+    -Mdir "$dir/obj_dir" -o "$top" >"$dir/build.log" 2>&1 || built=0
+  echo "$([ "$built" = 1 ] && echo built || echo "failed to build") test $name for verilator ($((SECONDS - start)) s)"
+fi
+
+for seed in "$@"; do
+  log=$dir/seed$seed.log
+  if [ "$built" -eq 0 ]; then
+    record FAIL "$seed" "(build failed, see $dir/build.log)"
+    continue
+  fi
+
+  # Run one seed under the time limit
+  start=$SECONDS
+  if [ "$mode" = verilator ]; then
+    timeout "$timeout_s" "$dir/obj_dir/$top" "+verilator+seed+$seed" +verilator+rand+reset+2 \
+      >"$log" 2>&1
+  else
+    timeout "$timeout_s" tools/sim.sh run "$file_list" "$top" "$seed" >"$log" 2>&1
+  fi
+  status=$?
+  if judge "$status" "$log"; then
+    record PASS "$seed" "($((SECONDS - start)) s)"
+  else
+    record FAIL "$seed" "($((SECONDS - start)) s, exit $status, see $log)"
+    [ "${STOP_ON_FAIL:-0}" = 1 ] && break
+  fi
+done
+exit 0

@@ -1,0 +1,7 @@
+# Test registry
+#
+# One line a test: TEST.<name> := <file list> <top module> <seeds>
+# Every test runs in the simulator and under Verilator, once per seed (seeds from 1 up).
+
+TEST.ldn_fifo := dv/common/ldn_fifo_test.f ldn_fifo_tb 1 2 3
+TEST.ldn_credit := dv/common/ldn_credit_test.f ldn_credit_tb 1 2 3

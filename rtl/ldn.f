@@ -1,0 +1,3 @@
+// Default build: three tiers, events and statistics
+-F ldn_core.f
+top/ldn_top.sv

@@ -1,0 +1,25 @@
+// Package and interfaces
+pkg/ldn_pkg.sv
+if/ldn_axil_if.sv
+if/ldn_ctl_if.sv
+if/ldn_ctl_rsp_if.sv
+if/ldn_ctr_rd_if.sv
+if/ldn_ctr_wr_if.sv
+if/ldn_dec_if.sv
+if/ldn_evt_if.sv
+if/ldn_fe_if.sv
+if/ldn_pol_if.sv
+if/ldn_reg_if.sv
+if/ldn_resv_if.sv
+if/ldn_scrub_if.sv
+if/ldn_stat_if.sv
+if/ldn_steal_if.sv
+if/ldn_time_if.sv
+
+// Common cells
+common/ldn_sram.sv
+common/ldn_sram_macro.sv
+common/ldn_fifo.sv
+common/ldn_credit.sv
+
+// Units

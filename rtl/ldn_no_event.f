@@ -1,0 +1,3 @@
+// Three tiers and statistics, no events
++define+LDN_NO_EVENT
+-F ldn.f

@@ -1,0 +1,9 @@
+// Lint waivers
+//
+// Each waiver carries its reason in the comment above it.
+
+`verilator_config
+
+// The package holds the constants of every build, and a build that leaves out
+// events, statistics or tiers leaves some of them unread.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/ldn_pkg.sv"
