@@ -1,0 +1,3 @@
+../../rtl/common/ldn_fifo.sv
+../checkers/ldn_fifo_checker.sv
+ldn_fifo_tb.sv
