@@ -1,0 +1,95 @@
+#!/usr/bin/env bash
+# Run the mutant table
+#
+# Usage: dv/mutants/run.sh [ID...]
+# Each row is applied to its own copy of the tree under build/mutants, where its test runs in the
+# simulator. A row passes only when killed: a survivor, a row that no longer applies or does not
+# build, a row with no test, and a row whose test fails without the mutant all count as failed.
+set -uo pipefail
+
+self=$(realpath "$0")
+cd "$(dirname "$self")/../.." || exit 1
+table=dv/mutants/mutants.tsv
+work=build/mutants
+results=build/results/mutants
+separator=$'\037'
+export TEST_TIMEOUT=${TEST_TIMEOUT:-300} STOP_ON_FAIL=1
+
+# Copy the tree without build output
+copy_tree() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$1"
+}
+
+# Run one registered test in a copy; succeed if it ran and every seed passed
+run_in() {
+  local dir=$1 test=$2 results=$1/build/results/test/$2.sim.res
+  (cd "$dir" && dv/scripts/run_test.sh sim "$test" $(make -s print-test T="$test")) >"$dir/test.log" 2>&1
+  grep -q '^PASS' "$results" 2>/dev/null && ! grep -q '^FAIL' "$results"
+}
+
+# Apply one row and judge it
+one_row() {
+  local id=$1 file line old new test dir found start=$SECONDS
+  IFS=$separator read -r file line old new test < <(awk -F'\t' -v id="$id" -v OFS="$separator" \
+    '$1 == id { print $2, $3, $4, $5, $6 }' "$table")
+  dir=$work/$id
+
+  verdict() {
+    echo "$1 mutants $id $2" >"$results/$id.res"
+    echo "$1 mutant $id $2 ($file:$line${test:+, $test}, $((SECONDS - start)) s)"
+  }
+
+  [ -n "$test" ] && [ -n "$(make -s print-test T="$test")" ] || { verdict FAIL no-test; return; }
+  [ -f "$work/base/$test.fails" ] && { verdict FAIL test-fails-unmutated; return; }
+
+  # Old text must stand exactly once on its line
+  found=$(sed -n "${line}p" "$file" 2>/dev/null | awk -v old="$old" \
+    '{ while ((k = index($0, old)) > 0) { count++; $0 = substr($0, k + length(old)) } } END { print count + 0 }')
+  [ "$found" = 1 ] || { verdict FAIL not-applied; return; }
+
+  copy_tree "$dir"
+  awk -v line="$line" -v old="$old" -v new="$new" 'NR == line { k = index($0, old)
+    $0 = substr($0, 1, k - 1) new substr($0, k + length(old)) } { print }' "$file" >"$dir/$file"
+
+  # A build error is never a kill
+  read -r file_list top _ <<<"$(make -s print-test T="$test")"
+  (cd "$dir" && tools/sim.sh check "$file_list" "$top") >"$dir/check.log" 2>&1 ||
+    { verdict FAIL no-build; return; }
+
+  if run_in "$dir" "$test"; then
+    verdict FAIL survived
+  else
+    verdict PASS killed
+  fi
+}
+
+if [ "${1:-}" = --one ]; then
+  one_row "$2"
+  exit 0
+fi
+
+ids=("$@")
+[ ${#ids[@]} -gt 0 ] || mapfile -t ids < <(awk -F'\t' 'NR > 1 && $1 != "" { print $1 }' "$table")
+if [ ${#ids[@]} -eq 0 ]; then
+  echo "no rows in the mutant table"
+  exit 0
+fi
+rm -rf "$results" "$work"
+mkdir -p "$results"
+
+# Run each named test once without a mutant
+copy_tree "$work/base"
+for test in $(awk -F'\t' 'NR > 1 && $6 != "" { print $6 }' "$table" | sort -u); do
+  [ -n "$(make -s print-test T="$test")" ] || continue
+  if run_in "$work/base" "$test"; then
+    echo "test $test passes without a mutant"
+  else
+    echo "test $test fails without a mutant"
+    touch "$work/base/$test.fails"
+  fi
+done
+
+printf '%s\n' "${ids[@]}" | xargs -P "${JOBS:-$(nproc)}" -I{} "$self" --one {}
+dv/scripts/summary.sh mutants
