@@ -1,5 +1,8 @@
-// Package and interfaces
+// Packages
 pkg/ldn_pkg.sv
+policy/ldn_policy_pkg.sv
+
+// Interfaces
 if/ldn_axil_if.sv
 if/ldn_ctl_if.sv
 if/ldn_ctl_rsp_if.sv
@@ -23,3 +26,9 @@ common/ldn_fifo.sv
 common/ldn_credit.sv
 
 // Units
+policy/ldn_policy.sv
+policy/ldn_policy_advance.sv
+policy/ldn_policy_divider.sv
+policy/ldn_policy_lookup.sv
+policy/ldn_policy_regs.sv
+policy/ldn_policy_sweeper.sv

@@ -1,0 +1,337 @@
+Policy unit
+===========
+
+``ldn_policy`` holds the 4,096 policies and keeps each policy's window anchor
+current. For every slot it returns, per tier, the policy's static fields, the
+label and start of the window that holds the slot's time, the elapsed time in
+that window and the expiry of a counter way written in it. A sweeper walks the
+anchors once every 4,096 cycles, and a time gate pass moves them across a jump
+in time. Policy commands from the register window compute the reciprocal of
+``W`` with a sequential divider and take effect in one stolen slot.
+
+The unit is built from these modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``ldn_policy``
+     - Initialization pass, write port merge, submodules.
+   * - ``ldn_policy_lookup``
+     - Static and anchor tables of every tier, the label and elapsed pipeline.
+   * - ``ldn_policy_sweeper``
+     - Sweeper table, pass and gate control, the two-cycle row cadence.
+   * - ``ldn_policy_advance``
+     - Per-policy arithmetic of a sweeper or gate pass.
+   * - ``ldn_policy_regs``
+     - Register window, command sequence, stolen slot.
+   * - ``ldn_policy_divider``
+     - Restoring divider for the reciprocal.
+   * - ``ldn_policy_pkg``
+     - Table row types, reset values, register offsets.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronous active-low reset.
+   * - ``lookup``
+     - ``ldn_pol_if.policy``
+     - Slot and policy indices at ``STAGE_POLICY_LOOKUP`` (5), results at
+       ``STAGE_TIER`` (12).
+   * - ``time_base``
+     - ``ldn_time_if.policy``
+     - ``now`` and the gate request in, ``t_done`` and ``gate_busy`` out.
+   * - ``regs``
+     - ``ldn_reg_if.target``
+     - The policy register window at ``0x3000``.
+   * - ``steal``
+     - ``ldn_steal_if.requester``
+     - Stolen slot for policy commands.
+   * - ``init_busy``
+     - out
+     - High from reset until every table is initialized.
+
+Tables
+------
+
+Every table sits behind the single-port RAM wrapper. Anchors and sweeper
+entries hold two policies per row (even index in the low half), so one row
+write covers two policies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Rows x bits
+     - Instances
+     - Contents
+   * - Static fields
+     - 4,096 x 130
+     - one per tier
+     - ``policy_t``: limit, soft mark, ``W``, action, ``count_denied``,
+       reciprocal ``R``, shift ``s``.
+   * - Anchors
+     - 2,048 x 168
+     - two copies per tier
+     - Label ``A`` (20 bits) and start ``S`` (64 bits) of two policies.
+   * - Sweeper table
+     - 2,048 x 252
+     - one
+     - ``W``, ``A`` and ``S`` of two policies.
+
+An anchor row write goes to copy 0 of every tier in one cycle and to copy 1
+in the next, and two row writes never overlap. A lookup reads copy 1 while
+copy 0 is being written and copy 0 otherwise. When the copy 0 write of that
+cycle hits the row the lookup reads, its data is forwarded, so a lookup always
+sees the newest anchor and no anchor write waits for a lookup. The static
+tables are written only in the cycle in which a stolen slot reaches the lookup
+stage, which carries no lookup.
+
+Lookup
+------
+
+The ingress presents ``lookup_valid``, the slot kind, the slot's ``ts_eff``
+and one policy index per tier at stage 5. Slots of kind ``OP_REQUEST``,
+``OP_CTR_READ`` and ``OP_CTR_CLEAR`` read the tables. The other kinds read
+nothing and their results are undefined, apart from ``result_now_coarse``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 5
+     - Static and anchor reads, forward check.
+   * - 6
+     - Copy, half and forward select.
+   * - 7
+     - Low 32 bits of ``t - S``, ``t - S - W``, ``t - S + W``, ``S - W`` and
+       ``S + W``, each in carry-save form.
+   * - 8
+     - High 32 bits.
+   * - 9
+     - Window select from the two signs.
+   * - 10, 11
+     - Expiry sum, low 20 bits and then high 26 bits.
+   * - 12
+     - Results.
+
+With ``t`` the slot time, the window is chosen by two compares.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - ``result_label``
+     - ``result_win_start``
+     - ``result_elapsed``
+   * - ``t < S``
+     - ``A - 1``
+     - ``S - W``
+     - ``t - S + W``
+   * - ``S <= t < S + W``
+     - ``A``
+     - ``S``
+     - ``t - S``
+   * - ``t >= S + W``
+     - ``A + 1``
+     - ``S + W``
+     - ``t - S - W``
+
+``result_expiry`` is ``ceil((win_start + 2W) / 2^20) mod 2^26`` and
+``result_now_coarse`` is ``floor(t / 2^20) mod 2^26``. ``result_pol`` is the
+static entry as read. The choice is exact while ``S - W <= t < S + 2W``, which
+the sweeper and the time gate keep true for every slot that the ingress
+accepts.
+
+Sweeper
+-------
+
+The sweeper reads one row every second cycle and writes it back when either
+policy moved, so a pass takes 4,096 cycles. A pass has a reference time
+``T``, the larger of ``now`` and the reference time of the previous pass,
+taken when its first row is read. Each policy with ``S + W <= T`` advances by
+one window (``A + 1``, ``S + W``). The next pass starts right after the last
+row read of a pass. ``t_done`` becomes ``T`` in the cycle after the last row
+has been written to copy 1, about ten cycles after that row's read. It
+therefore never runs ahead of the anchors, and it never decreases.
+
+A policy command pauses the sweeper for about 25 cycles. A paused pass
+resumes where it stopped.
+
+Time gate pass
+--------------
+
+The ingress raises ``gate_req`` with the held beat's time on ``gate_ts`` when
+that time is at or beyond ``t_done + 1 ms``. A pulse or a level will do. The
+unit takes the request when ``gate_ts`` is above ``t_done``, raises
+``gate_busy`` two cycles after ``gate_req``, abandons a normal pass at its
+next row and waits until its row pipeline is empty, no command holds the
+sweeper and eight cycles have passed. It then samples ``now`` and runs one
+pass with ``T = gate_ts``. For each policy:
+
+#. The window ``n`` of ``now`` is the anchor's, or the next one when
+   ``now >= S + W``.
+#. ``k`` counts the boundaries ``S_n + jW`` (``j`` from 1 to 4) at or below
+   ``T``.
+#. When ``k`` is 4 the policy restarts (``S = T``, ``A = A_n + 3``).
+   Otherwise it moves to window ``n + k``.
+
+When the last row has landed, ``t_done`` becomes ``gate_ts`` and
+``gate_busy`` falls in the same cycle. A normal pass starts right after the
+last row read of the gate pass.
+The pass takes 4,096 cycles, and ``gate_busy`` is high for at most about
+4,130 cycles.
+
+The ingress must present no lookup from the cycle in which it raises
+``gate_req`` until ``gate_busy`` falls, and no beat may be accepted in that
+time. The slots accepted before ``gate_req`` finish their lookups before the
+first gate write, which comes at least 20 cycles after the request.
+
+Policy commands
+---------------
+
+A write of ``POL_CMD`` with bit 31 clear writes the staged policy. Table
+commands issued while ``init_busy`` is high wait for the end of the
+initialization pass.
+
+#. ``W`` is checked against 1 ms and 3,600 s. Outside, the response is an
+   error and nothing is written.
+#. The divider computes ``R`` and ``s`` in 33 cycles.
+#. Once ``gate_busy`` is low, the sweeper is paused and drained and the
+   policy's sweeper row is read. The old ``S + W`` is formed.
+#. ``steal.req`` rises. Counting the grant cycle as ``g``, ``now`` is sampled
+   at ``g + 3`` and compared with the old ``S + W``.
+#. At ``g + 5``, when the stolen slot reaches the lookup stage, the static
+   entry of every tier is written. When ``W`` changed, the anchor restarts at
+   ``now`` with ``A_n + 3`` in copy 0 and in the sweeper table, and in copy 1
+   at ``g + 6``.
+#. The response is presented at ``g + 7``, ``steal.req`` falls in the next
+   cycle and the sweeper resumes.
+
+The ingress grants no slot while a beat waits at the time gate, and the gate
+pass needs the sweeper. A write that sees ``gate_busy`` before its grant
+therefore drops ``steal.req`` and the pause and starts again from step 3 once
+``gate_busy`` is low. This is the only case in which ``steal.req`` falls
+before the response.
+
+A write of ``POL_CMD`` with bit 31 set reads a policy. It waits while
+``gate_busy`` is high, takes a stolen slot in the same way, reads tier 0 at
+``g + 5`` and answers at ``g + 8``. The
+staging registers receive the static fields, and ``POL_RECIP``, ``POL_LABEL``
+and ``POL_START`` the reciprocal and the anchor. The anchor is the one that
+the sweeper last set, so its window holds ``t_done`` or a later time up to
+``now``.
+
+The unit relies on two properties of the ingress. The grant cycle is a bubble
+at the lookup stage, and ``now`` includes every slot accepted before the
+grant by ``g + 3``.
+
+Any offset that the register map does not name answers with
+``rsp_error``. A write to a read-only register is ignored.
+
+Reciprocal
+----------
+
+The dividend ``2^(p+32) - 1`` consists of ones, and its top ``p`` bits form
+``2^p - 1``, which is below ``W``. The divider therefore starts from that
+remainder and produces one quotient bit per cycle for 32 cycles, with one
+44-bit subtraction per cycle. ``s`` is the leading-zero count of the 42-bit
+``W``.
+
+Initialization
+--------------
+
+After reset the unit writes every static entry, both anchor copies and the
+sweeper table in parallel, one row a cycle, for 4,096 cycles. Every policy gets
+limit 0, soft mark 0, ``W`` of 1,000,000 (``R`` = 2,251,799,813, ``s`` = 22),
+action allow, ``count_denied`` 0, ``A = 0`` and ``S = 0``. The first pass
+starts in the next cycle. ``t_done`` and ``gate_busy`` are zero from reset.
+
+Verification
+------------
+
+The unit testbench ``ldn_policy_tb`` plays the ingress and software. It
+checks every result of every slot, and every register read, against a model
+written from the interface specification. The model keeps each policy's
+``A``, ``S`` and ``W`` and applies the restart rule and the write rule to the
+request stream. It computes ``R`` with 128-bit integers and cross-checks it
+with real arithmetic. The test runs these phases in order, and you can run one
+alone with ``+TEST=NAME``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - What it checks
+   * - ``init``
+     - Pass length, reset values of policies 0, 1, 2, 2047, 2048, 4094, 4095
+       and random ones, first lookups.
+   * - ``due``
+     - Every policy on one grid crosses three boundaries under full-rate
+       lookups. One pass must advance all 2,048 rows.
+   * - ``range``
+     - ``W`` of 0, 1, 999,999, 3,600 s + 1 and values that exceed 42 bits or
+       3,600 s answer an error and write nothing. Unmapped offsets, a
+       read-only write, byte strobes.
+   * - ``recip``
+     - ``R`` and ``s`` for 1 ms, 3,600 s, every power of two from 2^20 to
+       2^41 with its neighbours and random values, by register and lookup.
+   * - ``boundary``
+     - Timestamps one below, on and one above three boundaries of six
+       policies, with late timestamps in between.
+   * - ``steady``
+     - 100,000 cycles of full-rate lookups across ten boundaries, with late
+       timestamps and 48 policies of six window lengths.
+   * - ``gate``
+     - Jumps of 2, 3 and 4 windows and just below and above, up to ten hours,
+       taken one window past most anchors, so that the count starts from the
+       window of ``now``.
+   * - ``rewrite``
+     - 40 writes of a policy under full-rate lookups and control slots, ``W``
+       changes one window past the anchor, writes that meet a gate pass
+       before their grant, and the exact restart at ``now``.
+   * - ``reset``
+     - Reset in mid-pass and during a gate pass, a register write in the
+       first cycle after reset, a command that waits for initialization.
+
+The bound checker ``ldn_policy_checker`` asserts these properties in every
+run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - Copies
+     - Outside initialization no cycle writes both copies, copy 1 repeats the
+       copy 0 write of the cycle before, and no lookup reads a copy that is
+       being written.
+   * - Newest anchor
+     - Every tier 0 read returns the newest anchor written to copy 0.
+   * - Visits
+     - Rows are read in order, and every row is read again within 4,096
+       cycles, not counting pauses and the wait before a gate pass.
+   * - Time base
+     - ``t_done`` never decreases, and ``gate_busy`` falls with ``t_done``
+       equal to the gate time.
+   * - Stolen slot
+     - ``steal.req`` stays high until the response, unless a gate pass comes
+       first. Static writes come exactly 5 cycles after a grant.
+   * - Environment
+     - No lookup during initialization, a gate pass or the stolen slot's
+       lookup stage.
+
+The test passes in the simulator and under Verilator on seeds 1 to 3. Run
+alone at the slow corner with its RAM macros, synthesis of the unit gives
+about 27,500 cells, 9,800 of them registers, and meets the 1,739 ps clock by
+its own estimate. Layout of the unit has not been run.

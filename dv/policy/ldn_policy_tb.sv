@@ -1,0 +1,1035 @@
+// Policy unit testbench
+
+`define LDN_QUOTE(text) `"text`"
+
+module ldn_policy_tb;
+  timeunit 1ns; timeprecision 1ps;
+  import ldn_pkg::*;
+  import ldn_policy_pkg::*;
+  import ldn_policy_model_pkg::*;
+
+  localparam int unsigned NUM_TIERS = MAX_TIERS;
+  localparam int unsigned NOW_DELAY = 2;
+  localparam int unsigned INIT_CYCLES = NUM_POLICIES;
+  localparam longint unsigned HOUR = 64'd3_600_000_000_000;
+  localparam int unsigned HOT_POLICIES = 48;
+  localparam string PHASES[9] = '{
+      "init",
+      "due",
+      "range",
+      "recip",
+      "boundary",
+      "steady",
+      "gate",
+      "rewrite",
+      "reset"
+  };
+
+  typedef struct {
+    longint unsigned ts;
+    int              policy[NUM_TIERS];
+  } beat_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    op_e             op;
+    longint unsigned ts;
+    int              policy[NUM_TIERS];
+    tier_expect_t    expected[NUM_TIERS];
+    bit              checked;
+  } slot_rec_t;
+
+  typedef struct {
+    bit              read;
+    int              policy;
+    longint unsigned limit;
+    longint unsigned soft_mark;
+    longint unsigned window;
+    int unsigned     action;
+    bit              count_denied;
+  } command_t;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic init_busy;
+
+  ldn_pol_if #(.NUM_TIERS(NUM_TIERS)) lookup ();
+  ldn_time_if time_base ();
+  ldn_reg_if regs ();
+  ldn_steal_if steal ();
+
+  ldn_policy #(
+      .NUM_TIERS(NUM_TIERS)
+  ) u_dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .lookup   (lookup),
+      .time_base(time_base),
+      .regs     (regs),
+      .steal    (steal),
+      .init_busy(init_busy)
+  );
+
+  always #1 clk = ~clk;
+
+  policy_model model = new();
+
+  // Tally
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned lookups_checked = 0;
+  int unsigned gate_passes = 0;
+  int unsigned policy_writes = 0;
+  string test_name;
+
+  // Cycle count and in-flight slots
+  longint unsigned cycle = 0;
+  slot_rec_t pipe[$];
+  longint unsigned now_history[$];
+
+  // Ingress state
+  bit beat_valid = 1'b0;
+  beat_t beat;
+  bit granted = 1'b0;
+  bit steal_seen = 1'b0;
+  int unsigned grant_wait = 0;
+  int unsigned grant_delay_max = 3;
+  int unsigned withdrawals = 0;
+  bit stream_on = 1'b0;
+  int unsigned beat_percent = 100;
+  int unsigned control_percent = 0;
+  int unsigned late_percent = 0;
+  longint unsigned step_min = 0;
+  longint unsigned step_max = 200;
+  longint unsigned last_ts = 0;
+  beat_t script[$];
+  bit use_script = 1'b0;
+  int hot[$];
+  int unsigned hot_percent = 80;
+  command_t pending_command;
+  bit pending_valid = 1'b0;
+  bit pending_applied = 1'b0;
+  longint unsigned accepted = 0;
+  logic gate_busy_seen = 1'b0;
+  longint unsigned all_due_passes = 0;
+
+  // Staging registers as software sees them
+  longint unsigned staged_limit = 0;
+  longint unsigned staged_soft = 0;
+  longint unsigned staged_window = 0;
+  int unsigned staged_action = 0;
+  bit staged_denied = 1'b0;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("[%0d] %s", cycle, what);
+    end
+  endfunction
+
+  function automatic int random_policy();
+    if (hot.size() != 0 && $urandom_range(99) < hot_percent) begin
+      return hot[$urandom_range(hot.size()-1)];
+    end
+    return $urandom_range(NUM_POLICIES - 1);
+  endfunction
+
+  function automatic longint unsigned random_long(input longint unsigned low,
+                                                  input longint unsigned high);
+    longint unsigned span;
+    longint unsigned value;
+    span  = high - low + 1;
+    value = {$urandom, $urandom};
+    return (span == 0) ? value : low + (value % span);
+  endfunction
+
+  // Next beat from the script or the stream settings
+  function automatic void next_beat();
+    if (use_script) begin
+      if (script.size() != 0) begin
+        beat = script.pop_front();
+        beat_valid = 1'b1;
+      end
+      return;
+    end
+    if (!stream_on || $urandom_range(99) >= beat_percent) begin
+      return;
+    end
+    last_ts = last_ts + random_long(step_min, step_max);
+    beat.ts = last_ts;
+    if (late_percent != 0 && $urandom_range(99) < late_percent) begin
+      beat.ts = last_ts - random_long(0, 5000 < last_ts ? 5000 : last_ts);
+    end
+    foreach (beat.policy[t]) begin
+      beat.policy[t] = random_policy();
+    end
+    beat_valid = 1'b1;
+  endfunction
+
+  function automatic slot_rec_t make_slot(input op_e op, input longint unsigned t,
+                                          input beat_t source);
+    slot_rec_t slot;
+    slot.cycle = cycle;
+    slot.op = op;
+    slot.ts = t;
+    slot.checked = (op inside {OP_REQUEST, OP_CTR_READ, OP_CTR_CLEAR});
+    foreach (slot.policy[i]) begin
+      slot.policy[i]   = source.policy[i];
+      slot.expected[i] = model.lookup(source.policy[i], t);
+    end
+    return slot;
+  endfunction
+
+  // Compare one tier result with the model
+  function automatic void check_tier(input slot_rec_t slot, input int t);
+    tier_expect_t exp;
+    string where;
+    exp = slot.expected[t];
+    where = $sformatf("slot of cycle %0d tier %0d policy %0d ts %0d", slot.cycle, t, slot.policy[t],
+                      slot.ts);
+    check(lookup.result_pol[t] == exp.pol, $sformatf(
+          "%s: fields %h, expected %h", where, lookup.result_pol[t], exp.pol));
+    check(lookup.result_label[t] == exp.label, $sformatf(
+          "%s: label %0d, expected %0d", where, lookup.result_label[t], exp.label));
+    check(lookup.result_elapsed[t] == exp.elapsed, $sformatf(
+          "%s: elapsed %0d, expected %0d", where, lookup.result_elapsed[t], exp.elapsed));
+    check(lookup.result_win_start[t] == exp.win_start, $sformatf(
+          "%s: start %0d, expected %0d", where, lookup.result_win_start[t], exp.win_start));
+    check(lookup.result_expiry[t] == exp.expiry, $sformatf(
+          "%s: expiry %0d, expected %0d", where, lookup.result_expiry[t], exp.expiry));
+  endfunction
+
+  // Ingress model: stolen slots, time gate, acceptance, lookups and results
+  always @(negedge clk) begin
+    bit gate_cond;
+    bit gnt_now;
+    bit accept;
+    slot_rec_t slot;
+    beat_t control_beat;
+
+    if (!rst_n) begin
+      pipe.delete();
+      now_history.delete();
+      beat_valid = 1'b0;
+      granted = 1'b0;
+      steal_seen = 1'b0;
+      steal.gnt = 1'b0;
+      lookup.lookup_valid = 1'b0;
+      time_base.gate_req = 1'b0;
+      time_base.now = '0;
+    end else begin
+      // Results at STAGE_TIER
+      if (pipe.size() != 0 && pipe[0].cycle + 64'(STAGE_TIER) == cycle) begin
+        slot = pipe.pop_front();
+        if (slot.checked) begin
+          for (int t = 0; t < NUM_TIERS; t++) begin
+            check_tier(slot, t);
+          end
+          check(lookup.result_now_coarse == policy_model::coarse(slot.ts), $sformatf(
+                "slot of cycle %0d: coarse time %0d", slot.cycle, lookup.result_now_coarse));
+          lookups_checked++;
+        end
+      end
+
+      // Lookup at STAGE_POLICY_LOOKUP
+      lookup.lookup_valid = 1'b0;
+      foreach (pipe[i]) begin
+        if (pipe[i].cycle + 64'(STAGE_POLICY_LOOKUP) == cycle) begin
+          lookup.lookup_valid = 1'b1;
+          lookup.lookup_op = pipe[i].op;
+          lookup.lookup_ts = pipe[i].ts;
+          for (int t = 0; t < NUM_TIERS; t++) begin
+            lookup.lookup_policy[t] = POLICY_IDX_W'(pipe[i].policy[t]);
+          end
+        end
+      end
+      if (!lookup.lookup_valid) begin
+        lookup.lookup_ts = {$urandom, $urandom};
+        for (int t = 0; t < NUM_TIERS; t++) begin
+          lookup.lookup_policy[t] = POLICY_IDX_W'($urandom);
+        end
+      end
+
+      // Grant a stolen slot after a random wait, never while a beat waits at the gate
+      if (!beat_valid) begin
+        next_beat();
+      end
+      gate_cond = beat_valid && (beat.ts >= time_base.t_done + MS);
+      gnt_now   = 1'b0;
+      if (!steal.req) begin
+        if (granted == 1'b0 && steal_seen) begin
+          withdrawals++;
+        end
+        granted = 1'b0;
+        grant_wait = $urandom_range(grant_delay_max);
+      end else if (!granted && !gate_cond && !time_base.gate_busy) begin
+        if (grant_wait == 0) begin
+          gnt_now = 1'b1;
+          granted = 1'b1;
+          if (pending_valid) begin
+            if (!pending_command.read) begin
+              model.write(pending_command.policy, pending_command.limit, pending_command.soft_mark,
+                          pending_command.window, pending_command.action,
+                          pending_command.count_denied);
+            end
+            pending_applied = 1'b1;
+            pending_valid   = 1'b0;
+          end else begin
+            check(1'b0, "stolen slot requested with no command pending");
+          end
+        end else begin
+          grant_wait--;
+        end
+      end
+      steal.gnt = gnt_now;
+      steal_seen = steal.req;
+
+      // Present the beat, which stays until accepted
+      time_base.gate_req = gate_cond;
+      time_base.gate_ts = beat_valid ? beat.ts : '0;
+
+      accept = beat_valid && !gate_cond && !init_busy && !steal.req && !gnt_now
+          && !time_base.gate_busy;
+      if (accept) begin
+        slot = make_slot(OP_REQUEST, model.accept(beat.ts), beat);
+        pipe.push_back(slot);
+        beat_valid = 1'b0;
+        accepted++;
+      end else if (!init_busy && !gnt_now && !time_base.gate_busy && control_percent != 0
+                   && $urandom_range(
+              99
+          ) < control_percent) begin
+        // Control slot at now, or a slot that needs no policy
+        foreach (control_beat.policy[t]) begin
+          control_beat.policy[t] = random_policy();
+        end
+        control_beat.ts = model.now;
+        slot =
+            make_slot(($urandom_range(1) == 1) ? OP_CTR_READ : OP_SCRUB, model.now, control_beat);
+        pipe.push_back(slot);
+      end
+
+      // now reaches the policy unit NOW_DELAY cycles after acceptance
+      now_history.push_back(model.now);
+      if (now_history.size() > NOW_DELAY) begin
+        time_base.now = now_history.pop_front();
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    gate_busy_seen <= time_base.gate_busy;
+    if (gate_busy_seen && !time_base.gate_busy) begin
+      gate_passes++;
+    end
+  end
+
+  // Register access, one at a time
+  task automatic reg_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                            input logic [3:0] strobe, output logic [31:0] rdata, output bit error);
+    regs.req_valid = 1'b1;
+    regs.req_write = write;
+    regs.req_addr  = addr;
+    regs.req_wdata = wdata;
+    regs.req_wstrb = strobe;
+    while (!regs.req_ready) begin
+      @(negedge clk);
+    end
+    @(negedge clk);
+    regs.req_valid = 1'b0;
+    while (!regs.rsp_valid) begin
+      @(negedge clk);
+    end
+    rdata = regs.rsp_rdata;
+    error = regs.rsp_error;
+    @(negedge clk);
+  endtask
+
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] wdata, output bit error);
+    logic [31:0] unused;
+    reg_access(1'b1, addr, wdata, 4'hF, unused, error);
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] rdata);
+    bit error;
+    reg_access(1'b0, addr, '0, 4'h0, rdata, error);
+    check(!error, $sformatf("read of 0x%03h answered an error", addr));
+  endtask
+
+  // Stage every field and commit with one command
+  task automatic policy_write(input int idx, input longint unsigned limit,
+                              input longint unsigned soft_mark, input longint unsigned window,
+                              input int unsigned action, input bit count_denied);
+    bit error;
+    bit in_range;
+    reg_write(REG_LIMIT, 32'(limit), error);
+    reg_write(REG_SOFT, 32'(soft_mark), error);
+    reg_write(REG_WINDOW_LO, window[31:0], error);
+    reg_write(REG_WINDOW_HI, window[63:32], error);
+    reg_write(REG_FLAGS, (32'(count_denied) << FLAG_DENIED_BIT) | 32'(action), error);
+    staged_limit = limit & 64'hFF_FFFF;
+    staged_soft = soft_mark & 64'hFF_FFFF;
+    staged_window = window & ((64'd1 << WINDOW_W) - 1);
+    staged_action = action;
+    staged_denied = count_denied;
+    in_range = (staged_window >= MS) && (staged_window <= HOUR);
+    pending_command = '{
+        read: 1'b0,
+        policy: idx,
+        limit: staged_limit,
+        soft_mark: staged_soft,
+        window: staged_window,
+        action: action,
+        count_denied: count_denied
+    };
+    pending_applied = 1'b0;
+    pending_valid = in_range;
+    reg_write(REG_CMD, 32'(idx), error);
+    check(error == !in_range, $sformatf("policy %0d W %0d: error %0d", idx, window, error));
+    if (in_range) begin
+      check(pending_applied, $sformatf("policy %0d: write answered before its stolen slot", idx));
+      policy_writes++;
+    end
+    pending_valid = 1'b0;
+  endtask
+
+  // Read a policy back and compare every register with the model
+  task automatic policy_check(input int idx);
+    bit error;
+    logic [31:0] value;
+    logic [31:0] label_word;
+    logic [63:0] start;
+    logic [RECIP_W-1:0] recip;
+    logic [NORM_SHIFT_W-1:0] shift;
+    model_policy_t expected;
+    longint unsigned ref_time;
+
+    pending_command = '{read: 1'b1, policy: idx, default: 0};
+    pending_applied = 1'b0;
+    pending_valid   = 1'b1;
+    reg_write(REG_CMD, (32'd1 << CMD_READ_BIT) | 32'(idx), error);
+    check(!error && pending_applied, $sformatf("policy %0d: read command failed", idx));
+    pending_valid = 1'b0;
+
+    expected = model.policies[idx];
+    reciprocal(expected.window, recip, shift);
+    reg_read(REG_LIMIT, value);
+    check(value == 32'(expected.limit), $sformatf("policy %0d: limit %0d", idx, value));
+    reg_read(REG_SOFT, value);
+    check(value == 32'(expected.soft_mark), $sformatf("policy %0d: soft mark %0d", idx, value));
+    reg_read(REG_WINDOW_LO, value);
+    check(value == expected.window[31:0], $sformatf("policy %0d: window low %0d", idx, value));
+    reg_read(REG_WINDOW_HI, value);
+    check(value == expected.window[63:32], $sformatf("policy %0d: window high %0d", idx, value));
+    reg_read(REG_FLAGS, value);
+    check(value == ((32'(expected.count_denied) << FLAG_DENIED_BIT) | 32'(expected.action)),
+          $sformatf("policy %0d: flags %h", idx, value));
+    reg_read(REG_RECIP, value);
+    check(value == recip, $sformatf("policy %0d: reciprocal %0d, expected %0d", idx, value, recip));
+    reg_read(REG_LABEL, label_word);
+    reg_read(REG_START_LO, start[31:0]);
+    reg_read(REG_START_HI, start[63:32]);
+    ref_time = (model.now > time_base.t_done) ? model.now : time_base.t_done;
+    check(model.anchor_plausible(idx, 64'(label_word), start, ref_time), $sformatf(
+          "policy %0d: anchor label %0d start %0d, model label %0d start %0d W %0d now %0d",
+          idx,
+          label_word,
+          start,
+          expected.label,
+          expected.start,
+          expected.window,
+          ref_time
+          ));
+    staged_limit  = expected.limit;
+    staged_soft   = expected.soft_mark;
+    staged_window = expected.window;
+    staged_action = expected.action;
+    staged_denied = expected.count_denied;
+  endtask
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic wait_init();
+    while (init_busy) begin
+      @(negedge clk);
+    end
+  endtask
+
+  // Wait until every scripted beat is accepted and its slot has left
+  task automatic drain_script();
+    while (script.size() != 0 || beat_valid) begin
+      @(negedge clk);
+    end
+    wait_cycles(STAGE_TIER + 2);
+  endtask
+
+  task automatic apply_reset(input int unsigned cycles);
+    rst_n = 1'b0;
+    regs.req_valid = 1'b0;
+    wait_cycles(cycles);
+    model.reset();
+    last_ts = 0;
+    script.delete();
+    staged_limit = 0;
+    staged_soft = 0;
+    staged_window = 0;
+    staged_action = 0;
+    staged_denied = 0;
+    rst_n = 1'b1;
+  endtask
+
+  // Initialization pass length and reset values
+  task automatic test_init();
+    int unsigned busy_cycles;
+    int corners[$] = '{0, 1, 2, 2047, 2048, 4094, 4095};
+    longint unsigned first_times[$] = '{0, 1, 500_000, 999_999};
+    busy_cycles = 0;
+    while (init_busy) begin
+      busy_cycles++;
+      @(negedge clk);
+    end
+    $display("init: pass took %0d cycles", busy_cycles);
+    check(busy_cycles == INIT_CYCLES, $sformatf("init pass took %0d cycles", busy_cycles));
+    foreach (corners[i]) begin
+      policy_check(corners[i]);
+    end
+    repeat (8) policy_check($urandom_range(NUM_POLICIES - 1));
+    $display("init: reset values read back");
+
+    // Lookups of reset policies, first steps of time
+    foreach (first_times[i]) begin
+      beat_t b;
+      b.ts = first_times[i];
+      foreach (b.policy[t]) b.policy[t] = $urandom_range(NUM_POLICIES - 1);
+      script.push_back(b);
+    end
+    use_script = 1'b1;
+    drain_script();
+    use_script = 1'b0;
+    $display("init: %0d lookups checked", lookups_checked);
+  endtask
+
+  // Reciprocal and shift for the limits, powers of two and random W
+  task automatic test_recip();
+    longint unsigned windows[$];
+    logic [RECIP_W-1:0] recip;
+    logic [NORM_SHIFT_W-1:0] shift;
+    longint unsigned approx;
+    int idx;
+
+    windows.push_back(MS);
+    windows.push_back(HOUR);
+    windows.push_back(MS + 1);
+    windows.push_back(HOUR - 1);
+    for (int p = 20; p <= 41; p++) begin
+      windows.push_back(64'd1 << p);
+      windows.push_back((64'd1 << p) - 1);
+      windows.push_back((64'd1 << p) + 1);
+    end
+    repeat (40) begin
+      int unsigned p;
+      p = $urandom_range(41, 20);
+      windows.push_back(random_long(64'd1 << (p - 1), (64'd1 << p) - 1));
+    end
+
+    // Cross-check the integer reference against real arithmetic
+    foreach (windows[i]) begin
+      if (windows[i] >= MS && windows[i] <= HOUR) begin
+        reciprocal(windows[i], recip, shift);
+        approx = reciprocal_real(windows[i]);
+        check(
+            recip >= 32'h8000_0000 && (approx == 64'(recip) || approx + 1 == 64'(recip)
+              || approx == 64'(recip) + 1),
+            $sformatf("reference R %0d for W %0d", recip, windows[i]));
+      end
+    end
+
+    stream_on = 1'b1;
+    beat_percent = 50;
+    step_max = 100;
+    foreach (windows[i]) begin
+      if (windows[i] < MS || windows[i] > HOUR) begin
+        continue;
+      end
+      idx = $urandom_range(NUM_POLICIES - 1);
+      hot.push_back(idx);
+      policy_write(idx, 64'($urandom_range(32'hFF_FFFF)), 64'($urandom_range(32'hFF_FFFF)),
+                   windows[i], $urandom_range(3), 1'($urandom));
+      policy_check(idx);
+      if (i % 20 == 19) begin
+        $display("recip: %0d of %0d windows written", i + 1, windows.size());
+      end
+    end
+    wait_cycles(2000);
+    stream_on = 1'b0;
+    wait_cycles(STAGE_TIER + 2);
+    $display("recip: %0d windows, %0d lookups checked", windows.size(), lookups_checked);
+  endtask
+
+  // Out-of-range W answers an error and writes nothing
+  task automatic test_range();
+    longint unsigned bad[$] = '{
+        0,
+        1,
+        MS - 1,
+        HOUR + 1,
+        (64'd1 << WINDOW_W) - 1,
+        (64'd7 << 39),
+        64'd1 << WINDOW_W
+    };
+    int idx;
+    bit error;
+    logic [31:0] value;
+
+    idx = 77;
+    policy_write(idx, 1000, 900, 5 * MS, 2, 1);
+    foreach (bad[i]) begin
+      policy_write(idx, 5, 5, bad[i], 0, 0);
+      policy_check(idx);
+    end
+
+    // Unmapped offsets and writes to read-only registers
+    reg_write(12'h028, 32'h1, error);
+    check(error, "write to an unmapped offset answered OKAY");
+    reg_access(1'b0, 12'h800, '0, 4'h0, value, error);
+    check(error, "read of an unmapped offset answered OKAY");
+    reg_write(REG_RECIP, 32'h1234, error);
+    check(!error, "write to POL_RECIP answered an error");
+    reg_read(REG_CMD, value);
+    check(value == 0, "POL_CMD read back non-zero");
+
+    // Byte strobes on a staging register
+    reg_write(REG_LIMIT, 32'h00AA_BBCC, error);
+    reg_access(1'b1, REG_LIMIT, 32'h0011_2233, 4'b0010, value, error);
+    reg_read(REG_LIMIT, value);
+    check(value == 32'h00AA_22CC, $sformatf("strobed limit %h", value));
+    $display("range: %0d out-of-range windows refused", bad.size());
+  endtask
+
+  // Timestamps on a boundary, one below, and late
+  task automatic test_boundary();
+    int idx[$];
+    longint unsigned windows[$] = '{MS, 3 * MS / 2, 64'd1 << 20, MS + 1, 3 * MS, 7 * MS + 3};
+    longint unsigned times[$];
+    longint unsigned label;
+    longint unsigned start;
+
+    foreach (windows[i]) begin
+      idx.push_back(100 + i);
+      policy_write(100 + i, 10, 10, windows[i], 0, 0);
+    end
+    hot = idx;
+
+    // Boundaries of each policy after now, and one below each
+    foreach (idx[i]) begin
+      model.window_of(idx[i], model.now, label, start);
+      for (int k = 1; k <= 3; k++) begin
+        times.push_back(start + k * windows[i] - 1);
+        times.push_back(start + k * windows[i]);
+        times.push_back(start + k * windows[i] + 1);
+      end
+    end
+    times.sort();
+    foreach (times[i]) begin
+      beat_t b;
+      b.ts = times[i];
+      foreach (b.policy[t]) b.policy[t] = idx[$urandom_range(idx.size()-1)];
+      script.push_back(b);
+
+      // A late timestamp after each boundary is counted at now
+      if (i % 3 == 1) begin
+        b.ts = times[i] - 10;
+        script.push_back(b);
+      end
+    end
+    use_script = 1'b1;
+    drain_script();
+    use_script = 1'b0;
+    $display("boundary: %0d timestamps, %0d gate passes, %0d lookups checked", times.size(),
+             gate_passes, lookups_checked);
+  endtask
+
+  // Every policy crosses the same boundaries under full-rate lookups
+  task automatic test_due();
+    int unsigned sharing;
+    int unsigned rows_written;
+    int unsigned most_rows;
+    longint unsigned last_done;
+    sharing = 0;
+    foreach (model.policies[i]) begin
+      if (model.policies[i].window == MS
+          && model.policies[i].start == model.policies[0].start) begin
+        sharing++;
+      end
+    end
+    $display("due: %0d policies share one window grid", sharing);
+    last_ts = model.now;
+    stream_on = 1'b1;
+    beat_percent = 100;
+    step_min = 0;
+    step_max = 200;
+    most_rows = 0;
+    rows_written = 0;
+    fork
+      wait_cycles(40_000);
+      // Count sweeper row writes between reference time updates
+      forever begin
+        last_done = time_base.t_done;
+        @(negedge clk);
+        if (u_dut.anchor_we[0]) begin
+          rows_written++;
+        end
+        if (time_base.t_done != last_done) begin
+          most_rows = (rows_written > most_rows) ? rows_written : most_rows;
+          rows_written = 0;
+        end
+      end
+    join_any
+    disable fork;
+    stream_on = 1'b0;
+    wait_cycles(STAGE_TIER + 2);
+    $display("due: time %0d ns, most rows advanced in one pass %0d, %0d lookups", model.now,
+             most_rows, lookups_checked);
+    check(sharing == NUM_POLICIES && most_rows == ANCHOR_ROWS, $sformatf(
+          "due: %0d policies share the grid, %0d rows advanced in one pass", sharing, most_rows));
+  endtask
+
+  // Long full-rate run across many boundaries
+  task automatic test_steady(input int unsigned cycles);
+    longint unsigned windows  [$] = '{MS, MS + 7, 5 * MS / 4, 64'd1 << 20, 2 * MS, 3 * MS + 1};
+    longint unsigned start_ts;
+    for (int i = 0; i < HOT_POLICIES; i++) begin
+      policy_write(200 + i, 64'($urandom_range(1000)), 64'($urandom_range(1000)),
+                   windows[i%windows.size()], 0, 0);
+      hot.push_back(200 + i);
+    end
+    start_ts = model.now;
+    last_ts = model.now;
+    stream_on = 1'b1;
+    beat_percent = 100;
+    step_min = 0;
+    step_max = 200;
+    late_percent = 3;
+    control_percent = 0;
+    for (int unsigned c = 0; c < cycles; c += 10_000) begin
+      wait_cycles(10_000);
+      $display("steady: %0d cycles, time %0d ns, %0d lookups, %0d gate passes", c + 10_000,
+               model.now - start_ts, lookups_checked, gate_passes);
+    end
+    stream_on = 1'b0;
+    wait_cycles(STAGE_TIER + 2);
+  endtask
+
+  // Jumps of two, three, four and many windows through the gate pass
+  task automatic test_gate();
+    longint unsigned windows[$] = '{MS, 2 * MS, 3 * MS, 5 * MS / 2, 4 * MS, 10 * MS, HOUR};
+    longint unsigned offsets[$] = '{
+        2 * MS + 5,
+        3 * MS + 5,
+        4 * MS - 1,
+        4 * MS,
+        4 * MS + 1,
+        5 * MS,
+        7 * MS,
+        8 * MS + 7,
+        12 * MS,
+        1000 * MS,
+        HOUR,
+        10 * HOUR
+    };
+    longint unsigned label;
+    longint unsigned start;
+    longint unsigned boundary;
+    int unsigned restarts_before;
+    beat_t b;
+
+    foreach (windows[i]) begin
+      policy_write(300 + i, 100, 50, windows[i], 0, 0);
+      hot.push_back(300 + i);
+    end
+    hot_percent = 90;
+    foreach (offsets[j]) begin
+      // Run up to just below the next boundary of policy 300, then let T_done catch up
+      model.window_of(300, model.now, label, start);
+      boundary = start + MS;
+      last_ts = model.now;
+      stream_on = 1'b1;
+      beat_percent = 100;
+      step_min = 0;
+      step_max = 200;
+      late_percent = 0;
+      while (model.now + 300_000 < boundary) begin
+        @(negedge clk);
+      end
+      stream_on = 1'b0;
+      wait_cycles(2 * NUM_POLICIES + 100);
+
+      // Cross the boundary, so now is one window past most anchors, and jump at once
+      foreach (b.policy[t]) b.policy[t] = random_policy();
+      b.ts = boundary + 50;
+      script.push_back(b);
+      b.ts = boundary + offsets[j];
+      script.push_back(b);
+      b.ts = b.ts + 10;
+      script.push_back(b);
+      restarts_before = model.restarts;
+      use_script = 1'b1;
+      drain_script();
+      use_script = 1'b0;
+      last_ts = model.now;
+      $display("gate: jump to %0d ns past the boundary, %0d policies restarted, %0d gate passes",
+               offsets[j], model.restarts - restarts_before, gate_passes);
+
+      // Traffic after each jump
+      stream_on = 1'b1;
+      wait_cycles(2000);
+      stream_on = 1'b0;
+      wait_cycles(STAGE_TIER + 2);
+    end
+    foreach (windows[i]) begin
+      policy_check(300 + i);
+    end
+  endtask
+
+  // Policy rewritten while its lookups are in flight
+  task automatic test_rewrite();
+    int idx;
+    longint unsigned label;
+    longint unsigned start;
+    logic [31:0] value;
+    idx = 1234;
+    policy_write(idx, 10, 5, 2 * MS, 0, 0);
+    hot.delete();
+    hot.push_back(idx);
+    hot_percent = 60;
+    stream_on = 1'b1;
+    beat_percent = 100;
+    step_min = 0;
+    step_max = 200;
+    control_percent = 20;
+    wait_cycles(500);
+    for (int i = 0; i < 40; i++) begin
+      longint unsigned window;
+      window = (i % 3 == 0) ? 2 * MS : (i % 3 == 1) ? 2 * MS : random_long(MS, 6 * MS);
+      policy_write(idx, 64'($urandom_range(1000)), 64'($urandom_range(1000)), window,
+                   $urandom_range(3), 1'($urandom));
+      wait_cycles($urandom_range(40));
+      if (i % 10 == 9) begin
+        $display("rewrite: %0d writes under traffic, %0d lookups", i + 1, lookups_checked);
+      end
+    end
+    control_percent = 0;
+    stream_on = 1'b0;
+    wait_cycles(STAGE_TIER + 2);
+
+    // A W change just after now crosses a boundary counts from the window of now
+    for (int i = 0; i < 6; i++) begin
+      beat_t b;
+      idx = 1500 + 97 * i;
+      policy_write(idx, 10, 10, 2 * MS, 0, 0);
+      model.window_of(idx, model.now, label, start);
+      if (start + 2 * MS > model.now + 300_000) begin
+        b.ts = start + 2 * MS - 300_000;
+        foreach (b.policy[t]) b.policy[t] = idx;
+        script.push_back(b);
+        use_script = 1'b1;
+        drain_script();
+      end
+      wait_cycles(2 * NUM_POLICIES + 100);
+      b.ts = start + 2 * MS + 10;
+      foreach (b.policy[t]) b.policy[t] = idx;
+      script.push_back(b);
+      use_script = 1'b1;
+      drain_script();
+      use_script = 1'b0;
+      policy_write(idx, 10, 10, 3 * MS, 0, 0);
+      policy_check(idx);
+      reg_read(REG_LABEL, value);
+      check(value == 32'(model.policies[idx].label), $sformatf(
+            "policy %0d: label %0d after a restart, expected %0d",
+            idx,
+            value,
+            model.policies[idx].label
+            ));
+    end
+    last_ts = model.now;
+    $display("rewrite: W changes one window past the anchor checked");
+
+    // A gated beat arrives while a write waits for its slot; the write yields to the gate pass
+    grant_delay_max = 60;
+    for (int i = 0; i < 8; i++) begin
+      beat_t b;
+      idx = 2500 + i;
+      fork
+        if (i % 4 == 3) begin
+          policy_check(idx);
+        end else begin
+          policy_write(idx, 20, 10, (i % 2 == 0) ? 3 * MS : MS, 0, 0);
+        end
+        begin
+          while (!steal.req) @(negedge clk);
+          wait_cycles($urandom_range(20));
+          b.ts = model.now + 2 * MS + random_long(0, 5 * MS);
+          foreach (b.policy[t]) b.policy[t] = idx;
+          script.push_back(b);
+          use_script = 1'b1;
+          drain_script();
+          use_script = 1'b0;
+        end
+      join
+      policy_check(idx);
+      $display("rewrite: command %0d met a gate pass, %0d withdrawn requests", i, withdrawals);
+    end
+    check(withdrawals != 0, "no slot request was withdrawn for a gate pass");
+    grant_delay_max = 3;
+    last_ts = model.now;
+
+    // A W change in a quiet moment restarts exactly at now
+    idx = 1234;
+    model.window_of(idx, model.now, label, start);
+    policy_write(idx, 1, 1, model.policies[idx].window + 1000, 0, 0);
+    policy_check(idx);
+    reg_read(REG_LABEL, value);
+    check(value == 32'((label + 3) % LABEL_MOD), $sformatf("restart label %0d", value));
+    check(model.policies[idx].start == model.now, "model restart start");
+    reg_read(REG_START_LO, value);
+    check(value == 32'(model.now), $sformatf("restart start %0d, now %0d", value, model.now));
+  endtask
+
+  // Reset in mid-pass, an access in the first cycle after it
+  task automatic test_reset();
+    bit error;
+    logic [31:0] value;
+    int unsigned busy_cycles;
+
+    for (int round = 0; round < 3; round++) begin
+      stream_on = 1'b1;
+      beat_percent = 100;
+      step_max = 300;
+      control_percent = 5;
+      wait_cycles($urandom_range(9000, 500));
+      if (round == 2) begin
+        // Reset while a gate pass runs
+        stream_on = 1'b0;
+        wait_cycles(4);
+        begin
+          beat_t b;
+          foreach (b.policy[t]) b.policy[t] = random_policy();
+          b.ts = model.now + 20 * MS;
+          script.push_back(b);
+          use_script = 1'b1;
+        end
+        while (!time_base.gate_busy) @(negedge clk);
+        wait_cycles($urandom_range(2000, 10));
+        use_script = 1'b0;
+      end
+      $display("reset: round %0d at cycle %0d, gate %0d", round, cycle, time_base.gate_busy);
+      stream_on = 1'b0;
+      control_percent = 0;
+      apply_reset($urandom_range(3, 1));
+
+      // First cycle after reset
+      regs.req_valid = 1'b1;
+      regs.req_write = 1'b1;
+      regs.req_addr  = REG_LIMIT;
+      regs.req_wdata = 32'd4321;
+      regs.req_wstrb = 4'hF;
+      check(regs.req_ready, "register access refused in the first cycle after reset");
+      check(init_busy, "init_busy low after reset");
+      check(!steal.req && !time_base.gate_busy && time_base.t_done == 0, "state not reset");
+      @(negedge clk);
+      regs.req_valid = 1'b0;
+      check(regs.rsp_valid && !regs.rsp_error, "first access not answered");
+      staged_limit = 4321;
+      @(negedge clk);
+
+      // A command waits for the initialization pass
+      busy_cycles = 2;
+      fork
+        policy_write(9, 4321, 7, 2 * MS, 1, 0);
+        while (init_busy) begin
+          busy_cycles++;
+          @(negedge clk);
+        end
+      join
+      check(busy_cycles == INIT_CYCLES, $sformatf("init pass took %0d cycles", busy_cycles));
+      policy_check(9);
+      policy_check(10);
+      reg_read(REG_LIMIT, value);
+      check(value == 0, "policy 10 limit after reset");
+    end
+  endtask
+
+  task automatic run_phase(input string phase);
+    $display("phase %s at cycle %0d", phase, cycle);
+    if (phase != "init") begin
+      wait_init();
+    end
+    case (phase)
+      "init": test_init();
+      "due": test_due();
+      "recip": test_recip();
+      "range": test_range();
+      "boundary": test_boundary();
+      "steady": test_steady(100_000);
+      "gate": test_gate();
+      "rewrite": test_rewrite();
+      "reset": test_reset();
+      default: check(1'b0, $sformatf("unknown phase %s", phase));
+    endcase
+    hot.delete();
+    hot_percent = 80;
+    control_percent = 0;
+    late_percent = 0;
+    stream_on = 1'b0;
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    regs.req_valid = 1'b0;
+    regs.req_write = 1'b0;
+    regs.req_addr = '0;
+    regs.req_wdata = '0;
+    regs.req_wstrb = '0;
+    steal.gnt = 1'b0;
+    lookup.lookup_valid = 1'b0;
+    lookup.lookup_op = OP_REQUEST;
+    time_base.now = '0;
+    time_base.gate_req = 1'b0;
+    time_base.gate_ts = '0;
+    // Test from the file list's define, or +TEST= on the command line
+    test_name = "all";
+`ifdef LDN_POLICY_TEST
+    test_name = `LDN_QUOTE(`LDN_POLICY_TEST);
+`endif
+    void'($value$plusargs("TEST=%s", test_name));
+    $display("policy test %s", test_name);
+    wait_cycles(3);
+    rst_n = 1'b1;
+
+    // Run one phase, or every phase in order
+    if (test_name == "all") begin
+      foreach (PHASES[i]) begin
+        run_phase(PHASES[i]);
+      end
+    end else begin
+      run_phase(test_name);
+    end
+
+    $display("policy %s: %0d lookups, %0d policy writes, %0d gate passes", test_name,
+             lookups_checked, policy_writes, gate_passes);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  initial begin
+    #10ms;
+    $fatal(1, "timeout");
+  end
+
+endmodule

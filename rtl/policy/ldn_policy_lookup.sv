@@ -1,0 +1,330 @@
+// Policy lookup, window label and elapsed time
+
+module ldn_policy_lookup
+  import ldn_pkg::*;
+  import ldn_policy_pkg::*;
+#(
+    parameter int unsigned NUM_TIERS = MAX_TIERS
+) (
+    input logic clk,
+
+    ldn_pol_if.policy lookup,
+
+    // Static field writes, every tier
+    input logic                       static_we,
+    input logic    [POLICY_IDX_W-1:0] static_addr,
+    input policy_t                    static_wdata,
+
+    // Anchor row writes, every tier, one bit per copy
+    input logic        [ANCHOR_COPIES-1:0] anchor_we,
+    input logic        [ ANCHOR_ROW_W-1:0] anchor_row,
+    input anchor_row_t                     anchor_wdata,
+
+    // Register read of tier 0 in a stolen slot
+    input  logic                           reg_read,
+    input  logic        [POLICY_IDX_W-1:0] reg_policy,
+    output policy_cfg_t                    reg_cfg,
+    output logic        [     RECIP_W-1:0] reg_recip,
+    output anchor_t                        reg_anchor,
+
+    // Copies read by each tier this cycle
+    output logic [NUM_TIERS-1:0][ANCHOR_COPIES-1:0] anchor_read
+);
+
+  localparam int unsigned HALF_W = TS_W / 2;
+  localparam int unsigned ELAPSED_HI_W = WINDOW_W - HALF_W;
+  localparam int unsigned EXPIRY_LO_W = EXPIRY_SHIFT;
+  localparam int unsigned EXPIRY_SUM_W = EXPIRY_SHIFT + EXPIRY_W;
+  localparam logic [EXPIRY_SUM_W-1:0] EXPIRY_ROUND = EXPIRY_SUM_W'((64'd1 << EXPIRY_SHIFT) - 1);
+
+  // Slot fields common to every tier
+  logic                read_slot;
+  logic [    TS_W-1:0] ts_c6;
+  logic [    TS_W-1:0] ts_c7;
+  logic [EXPIRY_W-1:0] now_coarse_c8;
+  logic [EXPIRY_W-1:0] now_coarse_c9;
+  logic [EXPIRY_W-1:0] now_coarse_c10;
+  logic [EXPIRY_W-1:0] now_coarse_c11;
+  logic [EXPIRY_W-1:0] now_coarse_c12;
+
+  // Read the tables for requests and counter accesses only
+  assign read_slot = lookup.lookup_valid
+      && (lookup.lookup_op inside {OP_REQUEST, OP_CTR_READ, OP_CTR_CLEAR});
+
+  // Carry the slot time along
+  always_ff @(posedge clk) begin
+    ts_c6 <= lookup.lookup_ts;
+    ts_c7 <= ts_c6;
+    now_coarse_c8 <= ts_c7[EXPIRY_SHIFT+:EXPIRY_W];
+    now_coarse_c9 <= now_coarse_c8;
+    now_coarse_c10 <= now_coarse_c9;
+    now_coarse_c11 <= now_coarse_c10;
+    now_coarse_c12 <= now_coarse_c11;
+  end
+
+  assign lookup.result_now_coarse = now_coarse_c12;
+
+  for (genvar t = 0; t < NUM_TIERS; t++) begin : g_tier
+    logic                            tier_read;
+    logic        [ POLICY_IDX_W-1:0] tier_policy;
+    logic                            read_copy;
+    logic        [ANCHOR_COPIES-1:0] copy_ce;
+    anchor_row_t                     copy_rdata      [ANCHOR_COPIES];
+    policy_t                         static_rdata;
+
+    // Stage 6, which half, copy and forward
+    logic                            odd_c6;
+    logic                            copy_c6;
+    logic                            forward_c6;
+    anchor_t                         forward_c6_data;
+    anchor_row_t                     read_row_c6;
+
+    // Stage 7, fields as read
+    policy_t                         pol_c7;
+    anchor_t                         anchor_c7;
+    logic        [         TS_W-1:0] window_c7;
+    logic        [         TS_W-1:0] diff_sum;
+    logic        [         TS_W-1:0] diff_carry;
+    logic        [         TS_W-1:0] ahead_sum;
+    logic        [         TS_W-1:0] ahead_carry;
+    logic        [     WINDOW_W-1:0] behind_sum;
+    logic        [     WINDOW_W-1:0] behind_carry;
+
+    // Stage 8, low halves done
+    policy_t                         pol_c8;
+    logic        [      EPOCH_W-1:0] label_c8;
+    logic        [       HALF_W-1:0] start_hi_c8;
+    logic        [       HALF_W-1:0] start_lo_c8;
+    logic        [         HALF_W:0] diff_lo_c8;
+    logic        [       HALF_W-1:0] diff_a_hi_c8;
+    logic        [       HALF_W-1:0] diff_b_hi_c8;
+    logic        [         HALF_W:0] ahead_lo_c8;
+    logic        [       HALF_W-1:0] ahead_a_hi_c8;
+    logic        [       HALF_W-1:0] ahead_b_hi_c8;
+    logic        [         HALF_W:0] behind_lo_c8;
+    logic        [ ELAPSED_HI_W-1:0] behind_a_hi_c8;
+    logic        [ ELAPSED_HI_W-1:0] behind_b_hi_c8;
+    logic        [         HALF_W:0] prev_lo_c8;
+    logic        [       HALF_W-1:0] prev_b_hi_c8;
+    logic        [         HALF_W:0] next_lo_c8;
+    logic        [       HALF_W-1:0] next_b_hi_c8;
+
+    // Stage 9, full differences and window starts
+    policy_t                         pol_c9;
+    logic        [      EPOCH_W-1:0] label_c9;
+    logic        [         TS_W-1:0] start_c9;
+    logic        [         TS_W-1:0] diff_c9;
+    logic        [         TS_W-1:0] ahead_c9;
+    logic        [     WINDOW_W-1:0] behind_c9;
+    logic        [         TS_W-1:0] prev_start_c9;
+    logic        [         TS_W-1:0] next_start_c9;
+
+    // Stage 10, chosen window
+    policy_t                         pol_c10;
+    logic        [      EPOCH_W-1:0] label_c10;
+    logic        [     WINDOW_W-1:0] elapsed_c10;
+    logic        [         TS_W-1:0] win_start_c10;
+    logic        [ EXPIRY_SUM_W-1:0] double_window;
+    logic        [ EXPIRY_SUM_W-1:0] expiry_sum;
+    logic        [ EXPIRY_SUM_W-1:0] expiry_carry;
+
+    // Stage 11, expiry low bits
+    policy_t                         pol_c11;
+    logic        [      EPOCH_W-1:0] label_c11;
+    logic        [     WINDOW_W-1:0] elapsed_c11;
+    logic        [         TS_W-1:0] win_start_c11;
+    logic        [    EXPIRY_LO_W:0] expiry_lo_c11;
+    logic        [     EXPIRY_W-1:0] expiry_a_hi_c11;
+    logic        [     EXPIRY_W-1:0] expiry_b_hi_c11;
+
+    // Stage 12, results
+    policy_t                         pol_c12;
+    logic        [      EPOCH_W-1:0] label_c12;
+    logic        [     WINDOW_W-1:0] elapsed_c12;
+    logic        [         TS_W-1:0] win_start_c12;
+    logic        [     EXPIRY_W-1:0] expiry_c12;
+
+    // Tier 0 also serves register reads, which arrive only in a stolen slot
+    if (t == 0) begin : g_reg_port
+      assign tier_read   = read_slot || reg_read;
+      assign tier_policy = reg_read ? reg_policy : lookup.lookup_policy[t];
+    end else begin : g_lookup_only
+      assign tier_read   = read_slot;
+      assign tier_policy = lookup.lookup_policy[t];
+    end
+
+    // Read the copy that is not being written
+    assign read_copy = anchor_we[0];
+    for (genvar c = 0; c < ANCHOR_COPIES; c++) begin : g_copy
+      assign anchor_read[t][c] = tier_read && (read_copy == 1'(c));
+      assign copy_ce[c] = anchor_we[c] || anchor_read[t][c];
+
+      ldn_sram #(
+          .DEPTH(ANCHOR_ROWS),
+          .WIDTH($bits(anchor_row_t))
+      ) u_anchor (
+          .clk  (clk),
+          .ce   (copy_ce[c]),
+          .we   (anchor_we[c]),
+          .addr (anchor_we[c] ? anchor_row : tier_policy[POLICY_IDX_W-1:1]),
+          .wdata(anchor_wdata),
+          .rdata(copy_rdata[c])
+      );
+    end
+
+    ldn_sram #(
+        .DEPTH(NUM_POLICIES),
+        .WIDTH($bits(policy_t))
+    ) u_static (
+        .clk  (clk),
+        .ce   (static_we || tier_read),
+        .we   (static_we),
+        .addr (static_we ? static_addr : tier_policy),
+        .wdata(static_wdata),
+        .rdata(static_rdata)
+    );
+
+    // Forward a copy 0 write that the other copy has not seen yet
+    always_ff @(posedge clk) begin
+      odd_c6 <= tier_policy[0];
+      copy_c6 <= read_copy;
+      forward_c6 <= anchor_we[0] && (anchor_row == tier_policy[POLICY_IDX_W-1:1]);
+      forward_c6_data <= anchor_wdata[tier_policy[0]];
+    end
+
+    // Pick copy, half and forward
+    assign read_row_c6 = copy_c6 ? copy_rdata[1] : copy_rdata[0];
+
+    always_ff @(posedge clk) begin
+      pol_c7 <= static_rdata;
+      anchor_c7 <= forward_c6 ? forward_c6_data : read_row_c6[odd_c6];
+    end
+
+    // Form t - S, t - S - W and t - S + W in carry-save form
+    assign window_c7 = TS_W'(pol_c7.cfg.window);
+    assign diff_sum = ts_c7;
+    assign diff_carry = ~anchor_c7.start;
+    assign ahead_sum = ts_c7 ^ ~anchor_c7.start ^ ~window_c7;
+    assign ahead_carry = {
+      (ts_c7[TS_W-2:0] & ~anchor_c7.start[TS_W-2:0])
+          | (ts_c7[TS_W-2:0] & ~window_c7[TS_W-2:0])
+          | (~anchor_c7.start[TS_W-2:0] & ~window_c7[TS_W-2:0]),
+      1'b1
+    };
+    assign behind_sum = ts_c7[WINDOW_W-1:0] ^ ~anchor_c7.start[WINDOW_W-1:0] ^ pol_c7.cfg.window;
+    assign behind_carry = {
+      (ts_c7[WINDOW_W-2:0] & ~anchor_c7.start[WINDOW_W-2:0])
+          | (ts_c7[WINDOW_W-2:0] & pol_c7.cfg.window[WINDOW_W-2:0])
+          | (~anchor_c7.start[WINDOW_W-2:0] & pol_c7.cfg.window[WINDOW_W-2:0]),
+      1'b1
+    };
+
+    // Add the low halves
+    always_ff @(posedge clk) begin
+      pol_c8 <= pol_c7;
+      label_c8 <= anchor_c7.label;
+      start_hi_c8 <= anchor_c7.start[TS_W-1:HALF_W];
+      start_lo_c8 <= anchor_c7.start[HALF_W-1:0];
+
+      diff_lo_c8 <= {1'b0, diff_sum[HALF_W-1:0]} + {1'b0, diff_carry[HALF_W-1:0]} + 1'b1;
+      diff_a_hi_c8 <= diff_sum[TS_W-1:HALF_W];
+      diff_b_hi_c8 <= diff_carry[TS_W-1:HALF_W];
+
+      ahead_lo_c8 <= {1'b0, ahead_sum[HALF_W-1:0]} + {1'b0, ahead_carry[HALF_W-1:0]} + 1'b1;
+      ahead_a_hi_c8 <= ahead_sum[TS_W-1:HALF_W];
+      ahead_b_hi_c8 <= ahead_carry[TS_W-1:HALF_W];
+
+      behind_lo_c8 <= {1'b0, behind_sum[HALF_W-1:0]} + {1'b0, behind_carry[HALF_W-1:0]};
+      behind_a_hi_c8 <= behind_sum[WINDOW_W-1:HALF_W];
+      behind_b_hi_c8 <= behind_carry[WINDOW_W-1:HALF_W];
+
+      prev_lo_c8 <= {1'b0, anchor_c7.start[HALF_W-1:0]} + {1'b0, ~window_c7[HALF_W-1:0]} + 1'b1;
+      prev_b_hi_c8 <= ~window_c7[TS_W-1:HALF_W];
+      next_lo_c8 <= {1'b0, anchor_c7.start[HALF_W-1:0]} + {1'b0, window_c7[HALF_W-1:0]};
+      next_b_hi_c8 <= window_c7[TS_W-1:HALF_W];
+    end
+
+    // Add the high halves
+    always_ff @(posedge clk) begin
+      pol_c9 <= pol_c8;
+      label_c9 <= label_c8;
+      start_c9 <= {start_hi_c8, start_lo_c8};
+      diff_c9 <= {
+        diff_a_hi_c8 + diff_b_hi_c8 + HALF_W'(diff_lo_c8[HALF_W]), diff_lo_c8[HALF_W-1:0]
+      };
+      ahead_c9 <= {
+        ahead_a_hi_c8 + ahead_b_hi_c8 + HALF_W'(ahead_lo_c8[HALF_W]), ahead_lo_c8[HALF_W-1:0]
+      };
+      behind_c9 <= {
+        behind_a_hi_c8 + behind_b_hi_c8 + ELAPSED_HI_W'(behind_lo_c8[HALF_W]),
+        behind_lo_c8[HALF_W-1:0]
+      };
+      prev_start_c9 <= {
+        start_hi_c8 + prev_b_hi_c8 + HALF_W'(prev_lo_c8[HALF_W]), prev_lo_c8[HALF_W-1:0]
+      };
+      next_start_c9 <= {
+        start_hi_c8 + next_b_hi_c8 + HALF_W'(next_lo_c8[HALF_W]), next_lo_c8[HALF_W-1:0]
+      };
+    end
+
+    // Choose the window before the anchor, the anchor's or the next
+    always_ff @(posedge clk) begin
+      pol_c10 <= pol_c9;
+      if (diff_c9[TS_W-1]) begin
+        label_c10 <= label_c9 - 1'b1;
+        elapsed_c10 <= behind_c9;
+        win_start_c10 <= prev_start_c9;
+      end else if (!ahead_c9[TS_W-1]) begin
+        label_c10 <= label_c9 + 1'b1;
+        elapsed_c10 <= ahead_c9[WINDOW_W-1:0];
+        win_start_c10 <= next_start_c9;
+      end else begin
+        label_c10 <= label_c9;
+        elapsed_c10 <= diff_c9[WINDOW_W-1:0];
+        win_start_c10 <= start_c9;
+      end
+    end
+
+    // Round start + 2W up to 2^20, low bits first
+    assign double_window = EXPIRY_SUM_W'({pol_c10.cfg.window, 1'b0});
+    assign expiry_sum = win_start_c10[EXPIRY_SUM_W-1:0] ^ double_window ^ EXPIRY_ROUND;
+    assign expiry_carry = {
+      (win_start_c10[EXPIRY_SUM_W-2:0] & double_window[EXPIRY_SUM_W-2:0])
+          | (win_start_c10[EXPIRY_SUM_W-2:0] & EXPIRY_ROUND[EXPIRY_SUM_W-2:0])
+          | (double_window[EXPIRY_SUM_W-2:0] & EXPIRY_ROUND[EXPIRY_SUM_W-2:0]),
+      1'b0
+    };
+
+    always_ff @(posedge clk) begin
+      pol_c11 <= pol_c10;
+      label_c11 <= label_c10;
+      elapsed_c11 <= elapsed_c10;
+      win_start_c11 <= win_start_c10;
+      expiry_lo_c11 <= {1'b0, expiry_sum[EXPIRY_LO_W-1:0]} + {1'b0, expiry_carry[EXPIRY_LO_W-1:0]};
+      expiry_a_hi_c11 <= expiry_sum[EXPIRY_SUM_W-1:EXPIRY_LO_W];
+      expiry_b_hi_c11 <= expiry_carry[EXPIRY_SUM_W-1:EXPIRY_LO_W];
+    end
+
+    // Add the expiry high bits, mod 2^26
+    always_ff @(posedge clk) begin
+      pol_c12 <= pol_c11;
+      label_c12 <= label_c11;
+      elapsed_c12 <= elapsed_c11;
+      win_start_c12 <= win_start_c11;
+      expiry_c12 <= expiry_a_hi_c11 + expiry_b_hi_c11 + EXPIRY_W'(expiry_lo_c11[EXPIRY_LO_W]);
+    end
+
+    assign lookup.result_pol[t] = pol_c12;
+    assign lookup.result_label[t] = label_c12;
+    assign lookup.result_elapsed[t] = elapsed_c12;
+    assign lookup.result_win_start[t] = win_start_c12;
+    assign lookup.result_expiry[t] = expiry_c12;
+
+    if (t == 0) begin : g_reg_result
+      assign reg_cfg    = pol_c7.cfg;
+      assign reg_recip  = pol_c7.recip;
+      assign reg_anchor = anchor_c7;
+    end
+  end
+
+endmodule
