@@ -6,3 +6,5 @@
 TEST.ldn_fifo := dv/common/ldn_fifo_test.f ldn_fifo_tb 1 2 3
 TEST.ldn_credit := dv/common/ldn_credit_test.f ldn_credit_tb 1 2 3
 TEST.ldn_policy := dv/policy/ldn_policy_test.f ldn_policy_tb 1 2 3
+TEST.ldn_event := dv/event/ldn_event_test.f ldn_event_tb 1 2 3
+TEST.ldn_stats := dv/stats/ldn_stats_test.f ldn_stats_tb 1 2

@@ -3,6 +3,7 @@ pkg/ldn_pkg.sv
 policy/ldn_policy_pkg.sv
 
 // Interfaces
+if/ldn_axi_wr_if.sv
 if/ldn_axil_if.sv
 if/ldn_ctl_if.sv
 if/ldn_ctl_rsp_if.sv
@@ -32,3 +33,10 @@ policy/ldn_policy_divider.sv
 policy/ldn_policy_lookup.sv
 policy/ldn_policy_regs.sv
 policy/ldn_policy_sweeper.sv
+event/ldn_event.sv
+event/ldn_event_dma.sv
+event/ldn_event_queue.sv
+event/ldn_event_regs.sv
+stats/ldn_stats.sv
+stats/ldn_stats_bank.sv
+stats/ldn_stats_tier.sv

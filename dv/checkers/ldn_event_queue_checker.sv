@@ -1,0 +1,71 @@
+// Record queue checker
+
+module ldn_event_queue_checker #(
+    parameter int unsigned DEPTH  = 128,
+    parameter int unsigned FREE_W = 8
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              reserve,
+    input logic              release_slot,
+    input logic              write,
+    input logic              read,
+    input logic              pop,
+    input logic              head_valid,
+    input logic [FREE_W-1:0] free,
+    input logic [FREE_W-1:0] stored
+);
+
+  int unsigned reserved;
+
+  // Reservations not yet turned into records or released
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserved <= 0;
+    end else begin
+      reserved <= reserved + 32'(reserve) - 32'(release_slot) - 32'(write);
+    end
+  end
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {reserve, release_slot, write, read, pop}
+  ));
+  a_slot_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (release_slot || write) |-> reserved != 0 || reserve);
+  a_release_or_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(release_slot && write));
+
+  // Never more records than the RAM holds
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(stored) + int'(reserved) <= DEPTH && free <= FREE_W'(DEPTH));
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(free) + int'(stored) + int'(reserved) == DEPTH);
+  a_read_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) read |-> stored != 0 && !write);
+  a_pop_head :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
+
+  c_nearly_full :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(stored) >= DEPTH - 4);
+
+endmodule
+
+bind ldn_event_queue ldn_event_queue_checker #(
+    .DEPTH (DEPTH),
+    .FREE_W(FREE_W)
+) u_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .reserve     (reserve),
+    .release_slot(release_slot),
+    .write       (write),
+    .read        (read),
+    .pop         (pop),
+    .head_valid  (head_valid),
+    .free        (free),
+    .stored      (stored)
+);

@@ -1,0 +1,106 @@
+// Record queue of one tier
+
+module ldn_event_queue
+  import ldn_pkg::*;
+#(
+    parameter int unsigned DEPTH = RECORD_QUEUE_DEPTH,
+    parameter int unsigned HOLD_THRESHOLD = RESV_HOLD_MARGIN + 1
+) (
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                reserve,
+    input  logic                release_slot,
+    input  logic                write,
+    input  logic [RECORD_W-1:0] write_record,
+    input  logic                pop,
+    output logic                head_valid,
+    output logic [RECORD_W-1:0] head_record,
+    output logic                settled,
+    output logic                low
+);
+
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned FREE_W = $clog2(DEPTH + 1);
+  localparam int unsigned PREFETCH_DEPTH = 2;
+  localparam int unsigned PREFETCH_FREE_W = $clog2(PREFETCH_DEPTH + 1);
+
+  logic [          PTR_W-1:0] write_ptr;
+  logic [          PTR_W-1:0] read_ptr;
+  logic [         FREE_W-1:0] stored;
+  logic [         FREE_W-1:0] free;
+  logic [         FREE_W-1:0] free_next;
+  logic                       read;
+  logic                       read_pending;
+  logic [       RECORD_W-1:0] read_data;
+  logic                       prefetch_full;
+  logic                       prefetch_empty;
+  logic [PREFETCH_FREE_W-1:0] prefetch_count;
+
+  // Read ahead when the RAM is not being written
+  assign read = !write && (stored != '0) && (read_pending ? (prefetch_count == '0) : !prefetch_full);
+
+  ldn_sram #(
+      .DEPTH(DEPTH),
+      .WIDTH(RECORD_W)
+  ) u_ram (
+      .clk  (clk),
+      .ce   (write || read),
+      .we   (write),
+      .addr (write ? write_ptr : read_ptr),
+      .wdata(write_record),
+      .rdata(read_data)
+  );
+
+  // Track pointers and occupancy
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr <= '0;
+      read_ptr <= '0;
+      stored <= '0;
+      read_pending <= 1'b0;
+    end else begin
+      if (write) begin
+        write_ptr <= write_ptr + 1'b1;
+      end
+      if (read) begin
+        read_ptr <= read_ptr + 1'b1;
+      end
+      stored <= stored + FREE_W'(write) - FREE_W'(read);
+      read_pending <= read;
+    end
+  end
+
+  ldn_fifo #(
+      .WIDTH(RECORD_W),
+      .DEPTH(PREFETCH_DEPTH)
+  ) u_prefetch (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (read_pending),
+      .push_data(read_data),
+      .full     (prefetch_full),
+      .pop      (pop),
+      .pop_data (head_record),
+      .empty    (prefetch_empty),
+      .count    (prefetch_count)
+  );
+
+  assign head_valid = !prefetch_empty;
+
+  // A tier is settled when its oldest record is visible or it holds none
+  assign settled = !prefetch_empty || (stored == '0 && !read_pending);
+
+  // Count records neither reserved nor stored in the RAM
+  assign free_next = free - FREE_W'(reserve) + FREE_W'(release_slot) + FREE_W'(read);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free <= FREE_W'(DEPTH);
+      low  <= 1'b0;
+    end else begin
+      free <= free_next;
+      low  <= free_next < FREE_W'(HOLD_THRESHOLD);
+    end
+  end
+
+endmodule
