@@ -196,11 +196,11 @@ output port.
    * - Record space
      - A tier's record queue has no record left to reserve.
    * - Stolen slot
-     - A control request, a classification write, a policy write or a forced
-       scrub takes the cycle.
-   * - Table write
-     - From a classification or policy write's stolen slot until its write
-       response is presented.
+     - A control request, a classification write, a policy read or write,
+       or a forced scrub takes the cycle.
+   * - Table access
+     - From a classification write's or a policy read's or write's stolen
+       slot until its register response is presented.
    * - Time gate
      - The presented timestamp is at or above ``T_done + 1,000,000`` (1 ms).
        The hold ends after one sweeper pass, at most 4,200 cycles.
@@ -490,9 +490,10 @@ request order. Record ``i`` goes to ``RING_BASE + 32 * (i mod RING_SIZE)``.
 Each record is one burst of two 16-byte beats (``awlen`` 1, ``awsize`` 4,
 ``awburst`` INCR, ``awid`` 0, ``awcache`` 0011, ``awprot`` 000, ``wstrb``
 all ones). A burst never crosses a 4 KB boundary. ``PROD_INDEX`` advances by
-one only after the record's B response has returned. The ring is full when
-``PROD_INDEX - CONS_INDEX`` (32-bit) equals ``RING_SIZE``, counting records
-issued but not completed. A record that finds the ring full, or the engine
+one only after the record's B response has returned. The ring is full when the
+records issued (completed or not) minus ``CONS_INDEX`` (32-bit) is
+``RING_SIZE`` or more. Every B response completes its record and advances
+``PROD_INDEX``, an error response too. A record that finds the ring full, or the engine
 disabled, stopped or draining, is dropped and counted in ``DROP_COUNT``.
 
 A B response of SLVERR or DECERR sets ``EVT_STATUS.error``, stops the engine
@@ -500,7 +501,9 @@ and raises the event error interrupt. Records issued before are still
 completed. While stopped the engine drops every record. Writing
 ``EVT_CTRL.soft_reset`` stops new bursts, finishes the beats already owed,
 waits for every B response, clears the error and the indices, and then sets
-``EVT_STATUS.soft_reset_done``.
+``EVT_STATUS.soft_reset_done``. It keeps ``EVT_CTRL.enable``, the ring
+settings and ``DROP_COUNT``. Starting a soft reset clears
+``soft_reset_done``.
 
 Statistics
 ----------
@@ -531,7 +534,8 @@ Register map
 Addresses are byte offsets, every register is 32 bits, and an address
 outside every window or register answers DECERR. Table commands issued
 before ``STATUS.init_done`` wait and complete after it. Reading a write-only
-register returns zero.
+register returns zero, and a write to a read-only register is ignored and
+answered OKAY.
 
 .. list-table:: Windows
    :header-rows: 1
@@ -680,7 +684,10 @@ A write command checks ``W``, computes its reciprocal and then takes one
 stolen slot that updates every tier. Requests accepted before the cycle in
 which its write response is presented use the old policy, and later ones the
 new policy. ``W`` outside 1 ms to 3,600 s answers SLVERR and writes nothing.
-Policy writes wait while a time gate pass runs.
+A policy read also takes a stolen slot. Policy commands, classification
+commands and control requests wait while a beat is held by the time gate
+and while its sweeper pass runs, and the held beat is accepted before any of
+them.
 
 .. list-table::
    :header-rows: 1
@@ -805,7 +812,8 @@ is low, otherwise SLVERR.
    * - ``0x010``
      - ``RING_SIZE``
      - RW
-     - Records, a power of two from 1 to 2^20, otherwise SLVERR.
+     - Records, a power of two from 1 to 2^20, otherwise SLVERR. Reset
+       value 1.
    * - ``0x014``
      - ``PROD_INDEX``
      - RO
@@ -817,7 +825,7 @@ is low, otherwise SLVERR.
    * - ``0x01C``
      - ``DROP_COUNT``
      - RW
-     - Records dropped, any write clears it.
+     - Records dropped, saturating. Any write clears it.
 
 Statistics
 ~~~~~~~~~~
