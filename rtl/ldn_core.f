@@ -1,10 +1,12 @@
 // Packages
 pkg/ldn_pkg.sv
+ingress/ldn_hash_pkg.sv
 policy/ldn_policy_pkg.sv
 
 // Interfaces
 if/ldn_axi_wr_if.sv
 if/ldn_axil_if.sv
+if/ldn_cls_if.sv
 if/ldn_ctl_if.sv
 if/ldn_ctl_rsp_if.sv
 if/ldn_ctr_rd_if.sv
@@ -27,6 +29,12 @@ common/ldn_fifo.sv
 common/ldn_credit.sv
 
 // Units
+ingress/ldn_ingress.sv
+ingress/ldn_ingress_regs.sv
+ingress/ldn_ingress_slot.sv
+ingress/ldn_tier_key.sv
+classify/ldn_classify.sv
+classify/ldn_cls_regs.sv
 policy/ldn_policy.sv
 policy/ldn_policy_advance.sv
 policy/ldn_policy_divider.sv

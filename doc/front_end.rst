@@ -1,0 +1,462 @@
+Front end
+=========
+
+The front end takes one slot per cycle, classifies it and builds its three
+tier keys. ``ldn_ingress`` owns ``s_req_tready``, chooses what each cycle
+carries (a request beat, a control request, a scrub or a stolen slot for a
+table write), keeps ``now`` and hands every slot to the counter path at
+``STAGE_TIER`` (12). ``ldn_classify`` holds the cuckoo table that maps
+``{tenant, route, method}`` to a profile and answers at stage 5.
+
+The units are built from these modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``ldn_ingress``
+     - Input register, ``now`` and the time clamp, stage 2 to 12 pipeline,
+       policy lookup, assembly of ``ldn_fe_if``.
+   * - ``ldn_ingress_slot``
+     - Slot choice, ``s_req_tready`` and its holds, decision credits, scrub
+       cadence, time gate requests.
+   * - ``ldn_ingress_regs``
+     - Ingress register window: seeds, templates, ``NOW`` and ``TDONE``.
+   * - ``ldn_tier_key``
+     - Template mask and keyed hash of one tier.
+   * - ``ldn_hash_pkg``
+     - Round function of the keyed hash, shared with the classification.
+   * - ``ldn_classify``
+     - Lookup pipeline, the two ways, stash, default entry, initialization.
+   * - ``ldn_cls_regs``
+     - Classification register window, commands, ``CLS_BUCKETS``.
+
+Pipeline
+--------
+
+A slot accepted in cycle ``t`` is at stage ``k`` in cycle ``t + k``. No
+stage ever waits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Unit
+     - Work
+   * - 0
+     - ``ldn_ingress``
+     - Handshake, ``resv.accept``, decision credit.
+   * - 1
+     - ``ldn_ingress``, ``ldn_classify``
+     - Input register. ``ts_eff``, ``late`` and ``now``. Classification
+       request on ``ldn_cls_if``. First two rounds of the bucket hash.
+   * - 2
+     - ``ldn_classify``
+     - Last two rounds, the two buckets.
+   * - 3
+     - ``ldn_classify``
+     - Way reads, stash compare, stash or default chosen as the fallback.
+   * - 4
+     - ``ldn_classify``
+     - Key compare of both ways, profile selected.
+   * - 5 (``STAGE_POLICY_LOOKUP``)
+     - ``ldn_ingress``
+     - Profile register. Effective cost, tier enables, policy lookup on
+       ``ldn_pol_if``, template mask of each tier.
+   * - 6 to 11
+     - ``ldn_ingress``
+     - Tier hashes, two rounds a stage.
+   * - 12 (``STAGE_TIER``)
+     - ``ldn_ingress``
+     - ``ldn_fe_if`` with the policy results that ``ldn_pol_if`` presents in
+       the same cycle.
+
+Ports
+-----
+
+``ldn_ingress`` has parameters ``NUM_TIERS`` (1 to 3) and ``CTR_ENTRIES``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronous active-low reset.
+   * - ``s_req_tvalid``, ``s_req_tready``, ``s_req_tdata``
+     - in, out, in
+     - Request stream.
+   * - ``regs``
+     - ``ldn_reg_if.target``
+     - Ingress window at ``0x1000``.
+   * - ``ctl``
+     - ``ldn_ctl_if.ingress``
+     - Control requests. ``ready`` is high in the cycle that takes the
+       request.
+   * - ``cls_steal``, ``pol_steal``
+     - ``ldn_steal_if.ingress``
+     - Stolen slots for classification and policy commands.
+   * - ``resv``
+     - ``ldn_resv_if.ingress``
+     - ``accept`` pulses for every slot, ``hold`` is the OR of every owner.
+   * - ``dec_pop``
+     - in
+     - A decision left ``m_dec``.
+   * - ``enable``, ``init_done``
+     - in
+     - ``CTRL.enable``, and every table's initialization is over.
+   * - ``time_base``
+     - ``ldn_time_if.ingress``
+     - ``now`` and the gate request out, ``t_done`` and ``gate_busy`` in.
+   * - ``pol``
+     - ``ldn_pol_if.front``
+     - Lookup at stage 5, results at stage 12.
+   * - ``cls``
+     - ``ldn_cls_if.ingress``
+     - Classification request at stage 1 and the seed, profile at stage 5.
+   * - ``fe``
+     - ``ldn_fe_if.source``
+     - The slot and one ``tier_req_t`` per tier at stage 12.
+
+``ldn_classify`` has the ports ``clk``, ``rst_n``, ``cls``
+(``ldn_cls_if.classify``), ``regs`` (``ldn_reg_if.target``, window
+``0x2000``), ``steal`` (``ldn_steal_if.requester``) and ``init_busy``.
+
+.. list-table:: ``ldn_cls_if``
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Description
+   * - ``req_valid``, ``req_tenant``, ``req_route``, ``req_method``
+     - ingress to classify
+     - Key of the slot at stage 1.
+   * - ``seed``
+     - ingress to classify
+     - ``CLS_SEED``, 128 bits.
+   * - ``profile``
+     - classify to ingress
+     - ``profile_t`` of the slot at stage 5.
+
+Slots and flow control
+----------------------
+
+Every cycle carries at most one of these, chosen a cycle ahead in this order
+of priority: a classification grant, a policy grant, a control request, a
+forced scrub, request beats. A scrub may also take a cycle in which no beat is
+accepted, as described below. A classification or policy grant takes the
+cycle without a slot: nothing enters the pipeline and ``resv.accept`` stays
+low. Every other kind is a slot and pulses ``resv.accept``.
+
+``s_req_tready`` is ``rst_n``, a registered term and the time gate ANDed
+together. The registered term is decided in the cycle before from the holds
+below. The time gate compares the timestamp of the beat on ``s_req_tdata``
+with ``T_done + 1 ms``, which is kept in a register loaded from ``t_done``
+every cycle. A change of ``t_done`` therefore reaches the gate one cycle
+later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hold
+     - Decided from
+     - Kind
+   * - Reset
+     - ``rst_n``
+     - combinational
+   * - Time gate
+     - Presented ``ts`` at or above ``T_done + 1 ms``
+     - combinational
+   * - Initialization
+     - ``init_done`` low
+     - registered
+   * - Disabled
+     - ``enable`` low
+     - registered
+   * - Decision credits
+     - No credit left after this cycle's beat and ``dec_pop``
+     - registered
+   * - Reservations
+     - ``resv.hold``
+     - registered
+   * - Table write
+     - ``cls_steal.req`` or ``pol_steal.req`` high
+     - registered
+   * - Stolen slot
+     - A grant, control request or forced scrub chosen for the cycle, or
+       ``ctl.valid`` waiting
+     - registered
+   * - Forced scrub due
+     - ``SCRUB_FORCE_INTERVAL`` cycles without a scrub
+     - registered
+   * - Gate pass
+     - ``gate_req`` sent, ``gate_busy`` high or high in the cycle before
+     - registered
+
+The decision credit counter starts at ``EGRESS_DEPTH`` (64), loses one for
+every accepted beat and gains one for every ``dec_pop``. Control and scrub
+slots produce no decision and take no credit. A held beat is taken in the
+cycle after the ``dec_pop`` that frees a credit.
+
+Note that ``rst_n`` reaches ``s_req_tready`` combinationally, so that no beat
+is taken in the first cycle of a reset, before the registered term has been
+cleared.
+
+Stolen slots
+~~~~~~~~~~~~
+
+A requester raises ``req`` and the ingress answers with one ``gnt`` cycle.
+``s_req_tready`` is low in every cycle after one with ``req`` high, so a table
+command that keeps ``req`` high until its response orders itself with the
+request stream. Once granted, a request is not granted again until ``req``
+has been low for a cycle. A control request is taken in the cycle in which
+``ctl.ready`` is high, and ``ctl.valid`` must stay high until then. The
+ingress takes at most one control request every second cycle.
+
+Grants, control requests and forced scrubs wait while a gate pass runs or a
+beat waits at the time gate with the block enabled. A gated beat while the
+block is disabled blocks nothing, so control requests still run (design
+review R5). Grants and control requests run while the block is disabled,
+once ``init_done`` is high.
+
+Time gate
+~~~~~~~~~
+
+When an enabled block is presented a beat at or above the limit, the ingress
+pulses ``gate_req`` for one cycle with that timestamp on ``gate_ts``. The
+pulse waits until no control, scrub or stolen slot has been taken for
+``STAGE_TIER`` cycles, so that every such slot has read its policy before the
+pass begins. No new request goes out until ``gate_busy`` has risen and fallen
+again. The policy unit must raise ``gate_busy`` after the request and must
+present the new ``t_done`` no later than the cycle in which ``gate_busy``
+falls. The beat is taken at the earliest two cycles after ``gate_busy`` falls.
+
+Scrub slots
+~~~~~~~~~~~
+
+A scrub slot is taken in a cycle in which no beat is accepted and nothing else
+was chosen, at most once every ``SCRUB_IDLE_INTERVAL`` (64) cycles. With no
+traffic the spacing is exactly 64 cycles. When ``SCRUB_FORCE_INTERVAL``
+(131,072) cycles pass without a scrub, the next one is chosen a cycle ahead
+like a stolen slot, with ``s_req_tready`` low. Scrub slots need
+``init_done`` and no reservation hold, and they also run while the block is
+disabled. A scrub carries zero key fields, ``ts_eff = now`` and every present
+tier enabled. Its policy indices and key fields mean nothing.
+
+Time
+----
+
+``now`` is zero after reset. At stage 1 a beat gets
+``ts_eff = max(ts, now)`` and ``late = (ts < now)``, and ``now`` becomes
+``ts_eff``. Control and scrub slots get ``ts_eff = now`` and ``late`` clear.
+``lookup_ts`` is the slot's ``ts_eff``.
+
+Keys
+----
+
+A tier key is the request's ``k = {method, route, tenant, digest}`` masked by
+the template that the profile names for that tier. The hash is the one of the
+interface specification (section Keys and hashing):
+
+.. code-block:: text
+
+   f(x)      = (rotl(x, 1) & rotl(x, 8)) ^ rotl(x, 2)
+   C[0..3]   = 9E3779B97F4A7C15, BF58476D1CE4E5B9,
+               94D049BB133111EB, D6E8FEB86659FD93   (hexadecimal)
+
+   H(seed, w[0..n-1]):
+     L = seed[63:0]
+     R = seed[127:64]
+     for i in 0 .. n-1:
+       L = L ^ w[i]
+       for j in 0 .. 3:
+         (L, R) = (R ^ f(L) ^ C[j], L)
+     return L ^ R
+
+The tier hash takes ``w[0] = k'[63:0]``, ``w[1] = k'[127:64]`` and
+``w[2] = k'[167:128]`` with the tier's seed, two rounds per stage from stage
+6. Bits 2:0 of ``h`` are the bank, the next ``log2(CTR_ENTRIES / 32)`` bits
+the row, and bits 63:16 the key tag. The classification hash takes the 40-bit
+``{method, route, tenant}`` as one word with ``CLS_SEED``, and its buckets are
+``h[11:0]`` for way 0 and ``h[43:32]`` for way 1.
+
+Front-end output
+----------------
+
+.. list-table:: ``ldn_fe_if`` by slot kind
+   :header-rows: 1
+
+   * - Field
+     - ``OP_REQUEST``
+     - ``OP_CTR_READ``, ``OP_CTR_CLEAR``
+     - ``OP_STAT_READ``, ``OP_STAT_CLEAR``
+     - ``OP_SCRUB``
+   * - ``tag``
+     - beat
+     - 0
+     - 0
+     - 0
+   * - ``cost``
+     - 1 when ``cost_per_call``, else the beat's
+     - 1 or 0
+     - 1 or 0
+     - any
+   * - ``stat_policy``
+     - 0
+     - ``ctl.policy``
+     - ``ctl.policy``
+     - 0
+   * - ``tier[t].en``
+     - ``tier_en[t]``
+     - ``tier_en[t]``
+     - 0
+     - 1
+   * - ``tier[t].policy``, key tag, bank, row
+     - profile and key
+     - profile and key of ``ctl``
+     - profile and key of ``ctl``
+     - any
+
+The policy fields of each tier (``pol``, ``label``, ``elapsed``,
+``win_start``, ``expiry``) and ``now_coarse`` pass from ``ldn_pol_if``
+unchanged.
+
+Ingress registers
+-----------------
+
+The window follows the register map of the interface specification. Seeds and
+templates are written only while ``enable`` is low, and a write while enabled
+answers with ``rsp_error`` and changes nothing. Tier seeds of absent tiers
+read as zero. Template word 5 keeps bits 7:0. ``NOW`` and ``TDONE`` are read
+live, so the two halves of a value are read in two accesses. A write to them
+is ignored. Byte strobes apply to every writable register, and address bits
+1:0 are ignored. Offsets that the map does not name answer with
+``rsp_error``. The response comes in the cycle
+after the request.
+
+Classification
+--------------
+
+The two ways are ``ldn_sram`` instances of 4,096 x 93 bits (valid, profile,
+key). The stash of eight entries and the default profile are registers. A
+lookup takes the first valid match among way 0 at bucket 0, way 1 at bucket
+1 and stash slots 0 to 7, and the default profile otherwise.
+
+Commands
+~~~~~~~~
+
+A write of ``CLS_CMD`` with a stash index of 8 or more answers with
+``rsp_error`` at once and takes no slot. Every other command raises
+``steal.req`` once the initialization pass is over. Counting its grant cycle
+as ``g``:
+
+#. At ``g + 3`` a write lands in the way, stash slot or default entry, and a
+   read reads it. No lookup uses the way port in that cycle, because the
+   grant cycle carries no slot.
+#. At ``g + 4`` a read loads the staging registers. A read of the default
+   entry loads the profile fields and keeps the staged key and valid bit.
+#. At ``g + 5`` the response is presented. ``steal.req`` falls in the next
+   cycle.
+
+Slots accepted before ``g`` classify with the old entry and slots accepted
+after it with the new one.
+
+``CLS_BUCKETS`` hashes the staged key with a separate two-stage copy of the
+bucket hash and answers four cycles after the request. ``CLS_CMD`` reads as
+zero, writes to ``CLS_BUCKETS`` are ignored, byte strobes apply to the
+staging registers and ``CLS_CMD``, and address bits 1:0 are ignored. Offsets that the map does not name answer
+with ``rsp_error``.
+
+Initialization
+~~~~~~~~~~~~~~
+
+After reset ``init_busy`` is high for 4,096 cycles while both ways are
+written invalid, one row a cycle. Stash and default entry are cleared by the
+reset. Register accesses are taken from the first cycle after reset, and a
+command waits for the end of the pass.
+
+Register access
+---------------
+
+Both windows take one access at a time on ``ldn_reg_if``: ``req_ready`` is
+low until the response of the access before has been presented, and
+``rsp_valid`` is a one-cycle pulse. ``rsp_error`` means SLVERR for a refused
+write and an unmapped offset alike.
+
+Verification
+------------
+
+The tests are registered in the test registry and run in the simulator and
+under Verilator. Expected values come from the model package
+``ldn_fe_model_pkg``, written from the interface specification: the hash,
+buckets, templates and a software view of the classification table that
+places keys in way 0, way 1 and then the stash. The known-answer vectors in
+``dv/tests/cases/hash_vectors.txt`` check the model and the hardware. The
+first vector carries its round-by-round trace for checking by hand.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``ldn_classify``
+     - Initialization length and a register access in the first cycle after
+       reset. Hash vectors through ``CLS_BUCKETS``. 300 random keys placed by
+       software, keys that collide into way 1, eight that overflow to the
+       stash and a ninth that stays on the default entry. Duplicate keys in
+       way 0, way 1 and two stash slots, invalid entries. Read-back of ways,
+       stash and default. SLVERR for stash slots 8 to 4,095 with no slot
+       taken, unmapped offsets, byte strobes. Every lookup at stage 5 against
+       the model, with lookups before and after each command's slot. Reset
+       with a command in flight.
+   * - ``ldn_ingress``
+     - The ingress with the real classification table and stand-ins for the
+       policy unit, reservation owners, decision queue and register file.
+       Every slot's lookup at stage 5 and output at stage 12 against the
+       model. Holds: nothing before ``init_done``, control requests while
+       disabled (R5) with beats held, full rate with no hold for 3,000
+       cycles, exactly 64 decisions without pops and one more a cycle after
+       each pop, a reservation hold that blocks exactly the next cycle,
+       classification and policy writes in traffic, a beat one below
+       ``T_done + 1 ms`` taken at once and one on it taken only after a gate
+       pass, stolen slots and control requests held during the pass, a beat
+       gated right after a classification or policy grant, a gated beat while
+       disabled, a full 4,096-cycle pass after enable. Late
+       timestamps and ``NOW``, ``TDONE``. Scrub slots exactly 64 cycles apart
+       when idle and 131,072 apart under full-rate traffic. SLVERR for seed
+       and template writes while enabled. Reset in mid-traffic and a register
+       access in the first cycle after it.
+   * - ``ldn_ingress_1tier``
+     - The same test with one tier and 8,192 counter entries.
+
+The bound checkers assert in every run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Properties
+   * - ``ldn_ingress_checker``
+     - ``s_req_tready`` low in reset. TVALID and TDATA held until taken. At
+       most one slot or grant a cycle. ``s_req_tready`` low in grant and
+       control cycles and after a cycle with a steal request. No slot after a
+       reservation hold or before ``init_done``. Credits within 0 to 64 and
+       never taken at 0. The gate limit follows ``t_done`` by one cycle, no
+       beat is taken at or above it, ``gate_req`` is a pulse outside a pass
+       and comes no sooner than ``STAGE_TIER + 1`` cycles after a control,
+       scrub or stolen slot, no grant during a pass. Classification request at stage 1, lookup at
+       stage 5, output at stage 12 for every slot and never without one.
+   * - ``ldn_classify_checker``
+     - One register access at a time, one response each. ``steal.req`` held
+       until the grant and through the response, never during
+       initialization. No lookup in the cycle after a grant, no lookup or
+       command during initialization, and no command in a lookup's way
+       cycle. Profile known at stage 5.
+
+Both tests pass in the simulator and under Verilator, and lint is clean under
+Verilator ``-Wall`` and slang for one and three tiers. Synthesis of the front
+end alone at the slow corner met 1,739 ps by the synthesis estimate. Layout
+has not been run.

@@ -1,0 +1,102 @@
+// Classification table checker
+
+module ldn_classify_checker (
+    input logic clk,
+    input logic rst_n,
+
+    // Register window
+    input logic req_valid,
+    input logic req_ready,
+    input logic rsp_valid,
+
+    // Stolen slot
+    input logic steal_req,
+    input logic steal_gnt,
+
+    // Lookups and table ports
+    input logic              lookup_valid,
+    input logic              s3_valid,
+    input logic              s4_valid,
+    input logic              cmd_exec,
+    input logic              init_busy,
+    input ldn_pkg::profile_t profile
+);
+
+  int unsigned outstanding;
+  logic        granted;
+
+  // Count register accesses awaiting their response
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= 0;
+    end else begin
+      outstanding <= outstanding + ((req_valid && req_ready) ? 1 : 0) - (rsp_valid ? 1 : 0);
+    end
+  end
+
+  // Remember a grant until the request drops
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      granted <= 1'b0;
+    end else begin
+      granted <= steal_req && (granted || steal_gnt);
+    end
+  end
+
+  // Register window: one access at a time, one response each
+  a_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 1);
+  a_rsp_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> outstanding == 1);
+  a_rsp_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |=> !rsp_valid);
+
+  // Slot request held until its grant and through the response
+  a_req_until_gnt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      steal_req && !steal_gnt && !granted |=> steal_req);
+  a_req_ends_at_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(steal_req) |-> $past(rsp_valid));
+  a_no_req_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !steal_req);
+
+  // Grants and lookups never meet the command's table cycle
+  a_gnt_needs_req :
+  assert property (@(posedge clk) disable iff (!rst_n) steal_gnt |-> steal_req);
+  a_slot_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) steal_gnt |=> !lookup_valid);
+  a_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cmd_exec && s3_valid));
+  a_no_lookup_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !lookup_valid);
+  a_no_cmd_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !cmd_exec);
+  a_init_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_busy |=> !init_busy);
+
+  // The profile is known at stage 5
+  a_profile_known :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(s4_valid) |-> !$isunknown(profile));
+
+  c_gnt_after_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) steal_req && !steal_gnt ##1 steal_gnt);
+  c_lookup_beside_cmd :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_exec && s4_valid);
+
+endmodule
+
+bind ldn_classify ldn_classify_checker u_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .req_valid   (regs.req_valid),
+    .req_ready   (regs.req_ready),
+    .rsp_valid   (regs.rsp_valid),
+    .steal_req   (steal.req),
+    .steal_gnt   (steal.gnt),
+    .lookup_valid(cls.req_valid),
+    .s3_valid    (s3_valid),
+    .s4_valid    (s4_valid),
+    .cmd_exec    (cmd_exec),
+    .init_busy   (init_busy),
+    .profile     (cls.profile)
+);

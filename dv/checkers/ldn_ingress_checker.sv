@@ -1,0 +1,205 @@
+// Ingress checker
+
+module ldn_ingress_checker
+  import ldn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Request stream
+    input logic                  s_req_tvalid,
+    input logic                  s_req_tready,
+    input logic [REQ_BEAT_W-1:0] s_req_tdata,
+
+    // Slots and their requesters
+    input logic beat_slot,
+    input logic ctl_slot,
+    input logic scrub_slot,
+    input logic slot_valid,
+    input logic ctl_valid,
+    input logic ctl_ready,
+    input logic cls_req,
+    input logic cls_gnt,
+    input logic pol_req,
+    input logic pol_gnt,
+    input logic resv_accept,
+    input logic resv_hold,
+    input logic init_done,
+    input logic enable,
+
+    // Decision credits
+    input logic                              dec_pop,
+    input logic [$clog2(EGRESS_DEPTH+1)-1:0] credits,
+
+    // Time gate
+    input logic            gate_req,
+    input logic            gate_busy,
+    input logic [TS_W-1:0] t_done,
+    input logic [TS_W-1:0] gate_limit,
+
+    // Later stages
+    input logic cls_req_valid,
+    input logic lookup_valid,
+    input logic fe_valid
+);
+
+  localparam logic [$clog2(EGRESS_DEPTH+1)-1:0] CREDITS_FULL = EGRESS_DEPTH;
+
+  req_beat_t beat;
+
+  assign beat = s_req_tdata;
+
+  // No transfer while in reset
+  a_no_accept_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_req_tready);
+
+  // Manager rules on the stream, checked so a faulty source is caught here
+  a_tvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_req_tvalid && !s_req_tready |=> s_req_tvalid && $stable(
+      s_req_tdata
+  ));
+
+  // At most one slot or grant a cycle
+  a_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {beat_slot, ctl_slot, scrub_slot, cls_gnt, pol_gnt}
+  ));
+  a_accept_is_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) resv_accept == slot_valid);
+
+  // Stolen slots and table writes keep TREADY low
+  a_gnt_no_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cls_gnt || pol_gnt || ctl_ready |-> !s_req_tready);
+  a_cls_req_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      cls_req
+  ) && !$past(
+      after_gate
+  ) |-> !s_req_tready);
+  a_pol_req_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      pol_req
+  ) && !$past(
+      after_gate
+  ) |-> !s_req_tready);
+  a_gnt_needs_req :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cls_gnt |-> cls_req) and (pol_gnt |-> pol_req));
+  a_ctl_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_valid && !ctl_ready |=> ctl_valid);
+  a_ctl_ready_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_ready |=> !ctl_ready);
+
+  // Holds decided a cycle ahead
+  a_resv_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(resv_hold) |-> !resv_accept);
+  a_init_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      init_done
+  ) |-> !resv_accept && !cls_gnt && !pol_gnt);
+  a_disable_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(enable) |-> !s_req_tready);
+
+  // Credits never run out
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) credits <= CREDITS_FULL);
+  a_credit_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_slot |-> credits != '0);
+  a_credit_returned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_pop && !beat_slot |-> credits != CREDITS_FULL);
+
+  // Time gate
+  a_gate_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> gate_limit == $past(
+      t_done
+  ) + GATE_MARGIN);
+  a_gate_open :
+  assert property (@(posedge clk) disable iff (!rst_n) s_req_tready |-> beat.ts < gate_limit);
+  a_gate_req_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) gate_req |-> !gate_busy);
+  a_gate_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) gate_req |=> !gate_req);
+  a_gate_after_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_slot || scrub_slot || cls_gnt || pol_gnt |=> !gate_req [* STAGE_TIER + 1]);
+  // Track a beat held through a gate pass until it is taken
+  logic after_gate;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      after_gate <= 1'b0;
+    end else begin
+      after_gate <= s_req_tvalid && !(s_req_tvalid && s_req_tready) &&
+          (after_gate || (!gate_busy && $past(gate_busy)));
+    end
+  end
+
+  a_gate_beat_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      after_gate |-> !(ctl_slot || scrub_slot || cls_gnt || pol_gnt));
+  a_gate_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      gate_busy
+  ) |-> !ctl_ready && !cls_gnt && !pol_gnt);
+
+  // Fixed stages of a slot
+  a_stage_classify :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid |=> cls_req_valid);
+  a_stage_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_valid |-> ##STAGE_POLICY_LOOKUP lookup_valid);
+  a_stage_tier :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid |-> ##STAGE_TIER fe_valid);
+  a_tier_has_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_valid && $past(
+      rst_n, STAGE_TIER
+  ) |-> $past(
+      slot_valid, STAGE_TIER
+  ));
+
+  c_credits_out :
+  cover property (@(posedge clk) disable iff (!rst_n) credits == '0);
+  c_gated_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) s_req_tvalid && beat.ts == gate_limit);
+  c_forced_scrub :
+  cover property (@(posedge clk) disable iff (!rst_n) scrub_slot && s_req_tvalid);
+  c_ctl_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n) ctl_slot && !enable);
+
+endmodule
+
+bind ldn_ingress ldn_ingress_checker u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_req_tvalid (s_req_tvalid),
+    .s_req_tready (s_req_tready),
+    .s_req_tdata  (s_req_tdata),
+    .beat_slot    (beat_slot),
+    .ctl_slot     (ctl_slot),
+    .scrub_slot   (scrub_slot),
+    .slot_valid   (slot_valid),
+    .ctl_valid    (ctl.valid),
+    .ctl_ready    (ctl.ready),
+    .cls_req      (cls_steal.req),
+    .cls_gnt      (cls_steal.gnt),
+    .pol_req      (pol_steal.req),
+    .pol_gnt      (pol_steal.gnt),
+    .resv_accept  (resv.accept),
+    .resv_hold    (resv.hold),
+    .init_done    (init_done),
+    .enable       (enable),
+    .dec_pop      (dec_pop),
+    .credits      (u_slot.credits),
+    .gate_req     (time_base.gate_req),
+    .gate_busy    (time_base.gate_busy),
+    .t_done       (time_base.t_done),
+    .gate_limit   (u_slot.gate_limit),
+    .cls_req_valid(cls.req_valid),
+    .lookup_valid (pol.lookup_valid),
+    .fe_valid     (fe.valid)
+);

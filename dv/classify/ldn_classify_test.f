@@ -1,0 +1,14 @@
+../../rtl/pkg/ldn_pkg.sv
+../../rtl/ingress/ldn_hash_pkg.sv
+../../rtl/if/ldn_reg_if.sv
+../../rtl/if/ldn_steal_if.sv
+../../rtl/if/ldn_cls_if.sv
+-F ../../rtl/ldn_sim.f
+../../rtl/common/ldn_sram.sv
+../../rtl/common/ldn_sram_macro.sv
+../../rtl/classify/ldn_cls_regs.sv
+../../rtl/classify/ldn_classify.sv
+../checkers/ldn_classify_checker.sv
+../ingress/ldn_fe_tb_clk_if.sv
+../ingress/ldn_fe_model_pkg.sv
+ldn_classify_tb.sv

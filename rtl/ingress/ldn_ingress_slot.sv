@@ -1,0 +1,214 @@
+// Slot arbitration and request stream flow control
+
+module ldn_ingress_slot
+  import ldn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Request stream handshake
+    input  logic            s_req_tvalid,
+    output logic            s_req_tready,
+    input  logic [TS_W-1:0] s_req_ts,
+
+    // Slot requesters
+    input  logic ctl_valid,
+    output logic ctl_ready,
+    input  logic cls_req,
+    output logic cls_gnt,
+    input  logic pol_req,
+    output logic pol_gnt,
+
+    // Holds
+    input logic resv_hold,
+    input logic dec_pop,
+    input logic enable,
+    input logic init_done,
+
+    // Time gate
+    input  logic [TS_W-1:0] t_done,
+    input  logic            gate_busy,
+    output logic            gate_req,
+    output logic [TS_W-1:0] gate_ts,
+
+    // The slot taken in this cycle
+    output logic slot_valid,
+    output logic beat_slot,
+    output logic ctl_slot,
+    output logic scrub_slot
+);
+
+  localparam int unsigned CREDIT_W = $clog2(EGRESS_DEPTH + 1);
+  localparam int unsigned SCRUB_COUNT_W = $clog2(SCRUB_FORCE_INTERVAL + 1);
+  localparam int unsigned QUIET_W = $clog2(STAGE_TIER + 1);
+  localparam logic [SCRUB_COUNT_W-1:0] SCRUB_IDLE = SCRUB_COUNT_W'(SCRUB_IDLE_INTERVAL);
+  localparam logic [SCRUB_COUNT_W-1:0] SCRUB_FORCE = SCRUB_COUNT_W'(SCRUB_FORCE_INTERVAL);
+
+  // Decisions registered for this cycle
+  logic                     tready_q;
+  logic                     cls_gnt_q;
+  logic                     pol_gnt_q;
+  logic                     ctl_ready_q;
+  logic                     force_scrub_q;
+  logic                     idle_scrub_q;
+  logic                     cls_granted;
+  logic                     pol_granted;
+
+  // Decisions for the next cycle
+  logic                     cls_pending;
+  logic                     pol_pending;
+  logic                     ctl_pending;
+  logic                     grant_ok;
+  logic                     cls_gnt_d;
+  logic                     pol_gnt_d;
+  logic                     ctl_ready_d;
+  logic                     force_scrub_d;
+  logic                     idle_scrub_d;
+  logic                     tready_d;
+  logic                     stolen_d;
+
+  // Decision credits
+  logic [     CREDIT_W-1:0] credits;
+  logic [     CREDIT_W-1:0] credits_next;
+  logic                     credit_ok;
+
+  // Scrub cadence
+  logic [SCRUB_COUNT_W-1:0] since_scrub;
+  logic [SCRUB_COUNT_W-1:0] since_scrub_next;
+  logic                     force_due;
+
+  // Time gate
+  logic [         TS_W-1:0] gate_limit;
+  logic                     gate_open;
+  logic                     beat_gated;
+  logic                     gate_req_q;
+  logic [         TS_W-1:0] gate_ts_q;
+  logic                     gate_wait;
+  logic                     gate_busy_q;
+  logic                     gate_pass;
+  logic                     gate_block;
+  logic                     gate_release;
+  logic [      QUIET_W-1:0] quiet;
+  logic                     stolen_now;
+
+  // Form this cycle's handshake and slot
+  assign gate_open    = (s_req_ts < gate_limit);
+  assign s_req_tready = rst_n && tready_q && gate_open;
+  assign beat_slot    = s_req_tvalid && s_req_tready;
+  assign ctl_ready    = rst_n && ctl_ready_q;
+  assign ctl_slot     = ctl_ready && ctl_valid;
+  assign cls_gnt      = rst_n && cls_gnt_q;
+  assign pol_gnt      = rst_n && pol_gnt_q;
+  assign scrub_slot   = rst_n && (force_scrub_q || (idle_scrub_q && !beat_slot));
+  assign slot_valid   = beat_slot || ctl_slot || scrub_slot;
+
+  // Hold stolen slots and control requests off a running or pending gate pass
+  assign beat_gated   = s_req_tvalid && enable && init_done && !gate_open;
+  assign gate_pass    = gate_busy || gate_busy_q || gate_wait || gate_req_q;
+  assign gate_block   = gate_pass || beat_gated || gate_release;
+
+  // Credits for the next cycle, counting this cycle's beat and pop
+  assign credits_next = credits - CREDIT_W'(beat_slot) + CREDIT_W'(dec_pop);
+  assign credit_ok    = (credits_next != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credits <= CREDIT_W'(EGRESS_DEPTH);
+    end else begin
+      credits <= credits_next;
+    end
+  end
+
+  // Count cycles since the last scrub slot
+  always_comb begin
+    if (scrub_slot) begin
+      since_scrub_next = SCRUB_COUNT_W'(1);
+    end else if (since_scrub == SCRUB_FORCE) begin
+      since_scrub_next = since_scrub;
+    end else begin
+      since_scrub_next = since_scrub + 1'b1;
+    end
+  end
+
+  assign force_due = (since_scrub_next == SCRUB_FORCE);
+
+  // Pick the next cycle's slot: classification, policy, control, forced scrub, beats
+  assign cls_pending = cls_req && !cls_granted && !cls_gnt_q;
+  assign pol_pending = pol_req && !pol_granted && !pol_gnt_q;
+  assign ctl_pending = ctl_valid && !ctl_ready_q;
+  assign grant_ok = rst_n && init_done && !gate_block;
+
+  assign cls_gnt_d = grant_ok && cls_pending;
+  assign pol_gnt_d = grant_ok && pol_pending && !cls_gnt_d;
+  assign ctl_ready_d = grant_ok && ctl_pending && !resv_hold && !cls_gnt_d && !pol_gnt_d;
+  assign force_scrub_d = grant_ok && force_due && !resv_hold && !cls_gnt_d && !pol_gnt_d &&
+      !ctl_ready_d;
+  assign stolen_d = cls_gnt_d || pol_gnt_d || ctl_ready_d || force_scrub_d;
+
+  assign tready_d = rst_n && init_done && enable && credit_ok && !resv_hold && !gate_pass &&
+      (gate_release || (!cls_req && !pol_req && !ctl_pending && !force_due)) && !stolen_d;
+
+  assign idle_scrub_d = rst_n && init_done && !resv_hold && !gate_block && !stolen_d &&
+      !force_due && (since_scrub_next >= SCRUB_IDLE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tready_q      <= 1'b0;
+      cls_gnt_q     <= 1'b0;
+      pol_gnt_q     <= 1'b0;
+      ctl_ready_q   <= 1'b0;
+      force_scrub_q <= 1'b0;
+      idle_scrub_q  <= 1'b0;
+      cls_granted   <= 1'b0;
+      pol_granted   <= 1'b0;
+      since_scrub   <= '0;
+    end else begin
+      tready_q      <= tready_d;
+      cls_gnt_q     <= cls_gnt_d;
+      pol_gnt_q     <= pol_gnt_d;
+      ctl_ready_q   <= ctl_ready_d;
+      force_scrub_q <= force_scrub_d;
+      idle_scrub_q  <= idle_scrub_d;
+      cls_granted   <= cls_req && (cls_granted || cls_gnt_q);
+      pol_granted   <= pol_req && (pol_granted || pol_gnt_q);
+      since_scrub   <= since_scrub_next;
+    end
+  end
+
+  // Start a gate pass for a held beat, once no stolen slot is still ahead of its lookup.
+  // After the pass the held beat goes in before any stolen slot, because the reference
+  // model applies its window restart before any later table access.
+  assign stolen_now = ctl_slot || scrub_slot || cls_gnt || pol_gnt;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gate_limit   <= GATE_MARGIN;
+      gate_req_q   <= 1'b0;
+      gate_wait    <= 1'b0;
+      gate_busy_q  <= 1'b0;
+      gate_release <= 1'b0;
+      quiet        <= '0;
+    end else begin
+      gate_limit <= t_done + GATE_MARGIN;
+      gate_req_q <= beat_gated && !gate_pass && !stolen_now && (quiet == '0);
+      gate_wait <= (gate_wait || gate_req_q) && !gate_busy;
+      gate_busy_q <= gate_busy;
+      gate_release <= s_req_tvalid && !beat_slot && (gate_release || (gate_busy_q && !gate_busy));
+      if (stolen_now) begin
+        quiet <= QUIET_W'(STAGE_TIER);
+      end else if (quiet != '0) begin
+        quiet <= quiet - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_gated) begin
+      gate_ts_q <= s_req_ts;
+    end
+  end
+
+  assign gate_req = gate_req_q;
+  assign gate_ts  = gate_ts_q;
+
+endmodule
