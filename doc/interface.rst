@@ -172,10 +172,10 @@ stall is a cycle with ``s_req_tready`` low. The decision queue holds 64
 decisions, and the block holds ``s_req_tready`` low while the decisions in
 flight and queued would not fit.
 
-``s_req_tready`` is the AND of a registered term and the time gate. The time
-gate is combinational from ``s_req_tdata`` (the timestamp) to
-``s_req_tready``, and is the only combinational path from an input port to an
-output port.
+``s_req_tready`` is the AND of a registered term, ``rst_n`` and the time
+gate. The time gate is combinational from ``s_req_tdata`` (the timestamp) to
+``s_req_tready``. Apart from ``rst_n``, it is the only combinational path
+from an input port to an output port.
 
 .. list-table::
    :header-rows: 1
@@ -636,9 +636,11 @@ Classification
 ~~~~~~~~~~~~~~
 
 Software stages a key and a profile and commits them with one command. A
-write command takes one stolen slot. Requests accepted before the cycle in
-which its write response is presented use the old entry, and later ones the
-new entry.
+write command takes one stolen slot. Requests accepted before the write's W
+beat is accepted use the old entry, and requests accepted after its write
+response is presented use the new entry. For requests accepted in between
+the order is free. A read of the default entry loads its profile and leaves
+the staged key and valid bit unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -681,9 +683,10 @@ Policies
 ~~~~~~~~
 
 A write command checks ``W``, computes its reciprocal and then takes one
-stolen slot that updates every tier. Requests accepted before the cycle in
-which its write response is presented use the old policy, and later ones the
-new policy. ``W`` outside 1 ms to 3,600 s answers SLVERR and writes nothing.
+stolen slot that updates every tier. Requests accepted before the write's W
+beat is accepted use the old policy, and requests accepted after its write
+response is presented use the new policy. For requests accepted in between
+the order is free. ``W`` outside 1 ms to 3,600 s answers SLVERR and writes nothing.
 A policy read also takes a stolen slot. Policy commands, classification
 commands and control requests wait while a beat is held by the time gate
 and while its sweeper pass runs, and the held beat is accepted before any of
