@@ -174,8 +174,10 @@ flight and queued would not fit.
 
 ``s_req_tready`` is the AND of a registered term, ``rst_n`` and the time
 gate. The time gate is combinational from ``s_req_tdata`` (the timestamp) to
-``s_req_tready``. Apart from ``rst_n``, it is the only combinational path
-from an input port to an output port.
+``s_req_tready``. Apart from ``rst_n``, which also gates the AXI4-Lite
+ready and response valid outputs so that nothing is taken or offered during
+reset, it is the only combinational path from an input port to an output
+port.
 
 .. list-table::
    :header-rows: 1
@@ -531,8 +533,10 @@ way and returns it as it was.
 Register map
 ------------
 
-Addresses are byte offsets, every register is 32 bits, and an address
-outside every window or register answers DECERR. Table commands issued
+Addresses are byte offsets, every register is 32 bits, address bits 1:0
+are ignored, and an address outside every window or register answers DECERR.
+Registers of a tier index below 3 are always mapped and read zero for a tier
+that the build leaves out. Table commands issued
 before ``STATUS.init_done`` wait and complete after it. Reading a write-only
 register returns zero, and a write to a read-only register is ignored and
 answered OKAY.
@@ -591,7 +595,9 @@ Global
    * - ``0x018``
      - ``IRQ_STATUS``
      - RW1C
-     - [0] event engine error, [1] record dropped.
+     - [0] event engine error (set when the error rises), [1] record
+       dropped. A new event wins over a clear in the same cycle, and ``irq``
+       follows a change one cycle later.
    * - ``0x01C``
      - ``IRQ_ENABLE``
      - RW

@@ -11,3 +11,6 @@ TEST.ldn_ingress := dv/ingress/ldn_ingress_test.f ldn_ingress_tb 1 2 3
 TEST.ldn_ingress_1tier := dv/ingress/ldn_ingress_1tier_test.f ldn_ingress_tb 1 2
 TEST.ldn_event := dv/event/ldn_event_test.f ldn_event_tb 1 2 3
 TEST.ldn_stats := dv/stats/ldn_stats_test.f ldn_stats_tb 1 2
+TEST.ldn_csr_decoder := dv/csr/ldn_csr_decoder_test.f ldn_csr_decoder_tb 1 2 3
+TEST.ldn_csr := dv/csr/ldn_csr_test.f ldn_csr_tb 1 2 3
+TEST.ldn_csr_reduced := dv/csr/ldn_csr_reduced_test.f ldn_csr_reduced_tb 1 2

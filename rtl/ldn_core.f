@@ -2,6 +2,7 @@
 pkg/ldn_pkg.sv
 ingress/ldn_hash_pkg.sv
 policy/ldn_policy_pkg.sv
+csr/ldn_csr_pkg.sv
 
 // Interfaces
 if/ldn_axi_wr_if.sv
@@ -41,6 +42,14 @@ policy/ldn_policy_divider.sv
 policy/ldn_policy_lookup.sv
 policy/ldn_policy_regs.sv
 policy/ldn_policy_sweeper.sv
+csr/ldn_csr.sv
+csr/ldn_csr_bridge.sv
+csr/ldn_csr_counter.sv
+csr/ldn_csr_ctl.sv
+csr/ldn_csr_decoder.sv
+csr/ldn_csr_global.sv
+csr/ldn_csr_map.sv
+csr/ldn_csr_stats.sv
 event/ldn_event.sv
 event/ldn_event_dma.sv
 event/ldn_event_queue.sv

@@ -1,0 +1,281 @@
+// Register file and AXI4-Lite port
+
+module ldn_csr
+  import ldn_pkg::*;
+  import ldn_csr_pkg::*;
+#(
+    parameter int unsigned NUM_TIERS = MAX_TIERS,
+    parameter int unsigned CTR_ENTRIES = CTR_ENTRIES_DEFAULT,
+    parameter bit HAS_EVENT = 1'b1,
+    parameter bit HAS_STATS = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    ldn_axil_if.subordinate s_axil,
+
+    // Windows of the other units
+    ldn_reg_if.host ingress_reg,
+    ldn_reg_if.host cls_reg,
+    ldn_reg_if.host pol_reg,
+    ldn_reg_if.host evt_reg,
+
+    ldn_ctl_if.requester ctl,
+    ldn_ctl_rsp_if.sink  ctl_rsp,
+
+    output logic enable,
+    input  logic init_done,
+    input  logic gate_busy,
+    input  logic event_error,
+    input  logic event_drop,
+    output logic irq
+);
+
+  localparam logic [NUM_WINDOWS-1:0] WINDOW_BUILT = ~(NUM_WINDOWS'(!HAS_EVENT) << WINDOW_EVENT) &
+      ~(NUM_WINDOWS'(!HAS_STATS) << WINDOW_STATS);
+
+  logic [  NUM_WINDOWS-1:0]                 child_awvalid;
+  logic [  NUM_WINDOWS-1:0]                 child_awready;
+  logic [WINDOW_ADDR_W-1:0]                 child_awaddr;
+  logic [  NUM_WINDOWS-1:0]                 child_wvalid;
+  logic [  NUM_WINDOWS-1:0]                 child_wready;
+  logic [   CSR_DATA_W-1:0]                 child_wdata;
+  logic [   CSR_STRB_W-1:0]                 child_wstrb;
+  logic [  NUM_WINDOWS-1:0]                 child_bvalid;
+  logic [  NUM_WINDOWS-1:0]                 child_bready;
+  logic [  NUM_WINDOWS-1:0][           1:0] child_bresp;
+  logic [  NUM_WINDOWS-1:0]                 child_arvalid;
+  logic [  NUM_WINDOWS-1:0]                 child_arready;
+  logic [WINDOW_ADDR_W-1:0]                 child_araddr;
+  logic [  NUM_WINDOWS-1:0]                 child_rvalid;
+  logic [  NUM_WINDOWS-1:0]                 child_rready;
+  logic [  NUM_WINDOWS-1:0][CSR_DATA_W-1:0] child_rdata;
+  logic [  NUM_WINDOWS-1:0][           1:0] child_rresp;
+
+  logic                                     counter_valid;
+  logic                                     counter_ready;
+  logic                                     counter_clear;
+  logic [     DIGEST_W-1:0]                 key_digest;
+  logic [     TENANT_W-1:0]                 key_tenant;
+  logic [      ROUTE_W-1:0]                 key_route;
+  logic [     METHOD_W-1:0]                 key_method;
+  logic                                     stats_valid;
+  logic                                     stats_ready;
+  logic                                     stats_clear;
+  logic [ POLICY_IDX_W-1:0]                 stats_policy;
+
+  logic [              5:0]                 unused_prot;
+
+  ldn_reg_if window_reg[NUM_WINDOWS] ();
+
+  // The protection bits carry no meaning here
+  assign unused_prot = {s_axil.awprot, s_axil.arprot};
+
+  // Ordered-response decoder
+  ldn_csr_decoder #(
+      .DEPTH    (ORDER_DEPTH),
+      .HAS_EVENT(HAS_EVENT),
+      .HAS_STATS(HAS_STATS)
+  ) u_decoder (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_awvalid    (s_axil.awvalid),
+      .s_awready    (s_axil.awready),
+      .s_awaddr     (s_axil.awaddr),
+      .s_wvalid     (s_axil.wvalid),
+      .s_wready     (s_axil.wready),
+      .s_wdata      (s_axil.wdata),
+      .s_wstrb      (s_axil.wstrb),
+      .s_bvalid     (s_axil.bvalid),
+      .s_bready     (s_axil.bready),
+      .s_bresp      (s_axil.bresp),
+      .s_arvalid    (s_axil.arvalid),
+      .s_arready    (s_axil.arready),
+      .s_araddr     (s_axil.araddr),
+      .s_rvalid     (s_axil.rvalid),
+      .s_rready     (s_axil.rready),
+      .s_rdata      (s_axil.rdata),
+      .s_rresp      (s_axil.rresp),
+      .child_awvalid(child_awvalid),
+      .child_awready(child_awready),
+      .child_awaddr (child_awaddr),
+      .child_wvalid (child_wvalid),
+      .child_wready (child_wready),
+      .child_wdata  (child_wdata),
+      .child_wstrb  (child_wstrb),
+      .child_bvalid (child_bvalid),
+      .child_bready (child_bready),
+      .child_bresp  (child_bresp),
+      .child_arvalid(child_arvalid),
+      .child_arready(child_arready),
+      .child_araddr (child_araddr),
+      .child_rvalid (child_rvalid),
+      .child_rready (child_rready),
+      .child_rdata  (child_rdata),
+      .child_rresp  (child_rresp)
+  );
+
+  // One bridge per built window; a window left out is never addressed
+  for (genvar i = 0; i < NUM_WINDOWS; i++) begin : g_window
+    if (WINDOW_BUILT[i]) begin : g_bridge
+      ldn_csr_bridge u_bridge (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .awvalid(child_awvalid[i]),
+          .awready(child_awready[i]),
+          .awaddr (child_awaddr),
+          .wvalid (child_wvalid[i]),
+          .wready (child_wready[i]),
+          .wdata  (child_wdata),
+          .wstrb  (child_wstrb),
+          .bvalid (child_bvalid[i]),
+          .bready (child_bready[i]),
+          .bresp  (child_bresp[i]),
+          .arvalid(child_arvalid[i]),
+          .arready(child_arready[i]),
+          .araddr (child_araddr),
+          .rvalid (child_rvalid[i]),
+          .rready (child_rready[i]),
+          .rdata  (child_rdata[i]),
+          .rresp  (child_rresp[i]),
+          .target (window_reg[i])
+      );
+    end else begin : g_absent
+      logic [4:0] unused_requests;
+      assign unused_requests = {
+        child_awvalid[i], child_wvalid[i], child_bready[i], child_arvalid[i], child_rready[i]
+      };
+      assign child_awready[i] = 1'b0;
+      assign child_wready[i] = 1'b0;
+      assign child_bvalid[i] = 1'b0;
+      assign child_bresp[i] = RESP_DECERR;
+      assign child_arready[i] = 1'b0;
+      assign child_rvalid[i] = 1'b0;
+      assign child_rdata[i] = '0;
+      assign child_rresp[i] = RESP_DECERR;
+      assign window_reg[i].req_valid = 1'b0;
+      assign window_reg[i].req_write = 1'b0;
+      assign window_reg[i].req_addr = '0;
+      assign window_reg[i].req_wdata = '0;
+      assign window_reg[i].req_wstrb = '0;
+    end
+  end
+
+  // Windows held here
+  ldn_csr_global #(
+      .NUM_TIERS  (NUM_TIERS),
+      .CTR_ENTRIES(CTR_ENTRIES),
+      .HAS_EVENT  (HAS_EVENT),
+      .HAS_STATS  (HAS_STATS)
+  ) u_global (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .regs       (window_reg[WINDOW_GLOBAL]),
+      .enable     (enable),
+      .init_done  (init_done),
+      .gate_busy  (gate_busy),
+      .event_error(event_error),
+      .event_drop (event_drop),
+      .irq        (irq)
+  );
+
+  ldn_csr_counter #(
+      .NUM_TIERS(NUM_TIERS)
+  ) u_counter (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .regs      (window_reg[WINDOW_COUNTER]),
+      .cmd_valid (counter_valid),
+      .cmd_ready (counter_ready),
+      .cmd_clear (counter_clear),
+      .key_digest(key_digest),
+      .key_tenant(key_tenant),
+      .key_route (key_route),
+      .key_method(key_method),
+      .results   (ctl_rsp)
+  );
+
+  if (HAS_STATS) begin : g_stats
+    ldn_csr_stats u_stats (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .regs     (window_reg[WINDOW_STATS]),
+        .cmd_valid(stats_valid),
+        .cmd_ready(stats_ready),
+        .cmd_clear(stats_clear),
+        .policy   (stats_policy),
+        .results  (ctl_rsp)
+    );
+  end else begin : g_no_stats
+    logic unused_results;
+    assign unused_results = ^{stats_ready, ctl_rsp.stat_valid, ctl_rsp.stat};
+    assign stats_valid = 1'b0;
+    assign stats_clear = 1'b0;
+    assign stats_policy = '0;
+    assign window_reg[WINDOW_STATS].req_ready = 1'b0;
+    assign window_reg[WINDOW_STATS].rsp_valid = 1'b0;
+    assign window_reg[WINDOW_STATS].rsp_rdata = '0;
+    assign window_reg[WINDOW_STATS].rsp_error = 1'b0;
+  end
+
+  // Control requests into the pipeline
+  ldn_csr_ctl u_ctl (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .counter_valid(counter_valid),
+      .counter_ready(counter_ready),
+      .counter_clear(counter_clear),
+      .key_digest   (key_digest),
+      .key_tenant   (key_tenant),
+      .key_route    (key_route),
+      .key_method   (key_method),
+      .stats_valid  (stats_valid),
+      .stats_ready  (stats_ready),
+      .stats_clear  (stats_clear),
+      .stats_policy (stats_policy),
+      .ctl          (ctl),
+      .results      (ctl_rsp)
+  );
+
+  // Windows of the other units pass through
+  assign ingress_reg.req_valid = window_reg[WINDOW_INGRESS].req_valid;
+  assign ingress_reg.req_write = window_reg[WINDOW_INGRESS].req_write;
+  assign ingress_reg.req_addr = window_reg[WINDOW_INGRESS].req_addr;
+  assign ingress_reg.req_wdata = window_reg[WINDOW_INGRESS].req_wdata;
+  assign ingress_reg.req_wstrb = window_reg[WINDOW_INGRESS].req_wstrb;
+  assign window_reg[WINDOW_INGRESS].req_ready = ingress_reg.req_ready;
+  assign window_reg[WINDOW_INGRESS].rsp_valid = ingress_reg.rsp_valid;
+  assign window_reg[WINDOW_INGRESS].rsp_rdata = ingress_reg.rsp_rdata;
+  assign window_reg[WINDOW_INGRESS].rsp_error = ingress_reg.rsp_error;
+
+  assign cls_reg.req_valid = window_reg[WINDOW_CLASSIFY].req_valid;
+  assign cls_reg.req_write = window_reg[WINDOW_CLASSIFY].req_write;
+  assign cls_reg.req_addr = window_reg[WINDOW_CLASSIFY].req_addr;
+  assign cls_reg.req_wdata = window_reg[WINDOW_CLASSIFY].req_wdata;
+  assign cls_reg.req_wstrb = window_reg[WINDOW_CLASSIFY].req_wstrb;
+  assign window_reg[WINDOW_CLASSIFY].req_ready = cls_reg.req_ready;
+  assign window_reg[WINDOW_CLASSIFY].rsp_valid = cls_reg.rsp_valid;
+  assign window_reg[WINDOW_CLASSIFY].rsp_rdata = cls_reg.rsp_rdata;
+  assign window_reg[WINDOW_CLASSIFY].rsp_error = cls_reg.rsp_error;
+
+  assign pol_reg.req_valid = window_reg[WINDOW_POLICY].req_valid;
+  assign pol_reg.req_write = window_reg[WINDOW_POLICY].req_write;
+  assign pol_reg.req_addr = window_reg[WINDOW_POLICY].req_addr;
+  assign pol_reg.req_wdata = window_reg[WINDOW_POLICY].req_wdata;
+  assign pol_reg.req_wstrb = window_reg[WINDOW_POLICY].req_wstrb;
+  assign window_reg[WINDOW_POLICY].req_ready = pol_reg.req_ready;
+  assign window_reg[WINDOW_POLICY].rsp_valid = pol_reg.rsp_valid;
+  assign window_reg[WINDOW_POLICY].rsp_rdata = pol_reg.rsp_rdata;
+  assign window_reg[WINDOW_POLICY].rsp_error = pol_reg.rsp_error;
+
+  assign evt_reg.req_valid = window_reg[WINDOW_EVENT].req_valid;
+  assign evt_reg.req_write = window_reg[WINDOW_EVENT].req_write;
+  assign evt_reg.req_addr = window_reg[WINDOW_EVENT].req_addr;
+  assign evt_reg.req_wdata = window_reg[WINDOW_EVENT].req_wdata;
+  assign evt_reg.req_wstrb = window_reg[WINDOW_EVENT].req_wstrb;
+  assign window_reg[WINDOW_EVENT].req_ready = evt_reg.req_ready;
+  assign window_reg[WINDOW_EVENT].rsp_valid = evt_reg.rsp_valid;
+  assign window_reg[WINDOW_EVENT].rsp_rdata = evt_reg.rsp_rdata;
+  assign window_reg[WINDOW_EVENT].rsp_error = evt_reg.rsp_error;
+
+endmodule
