@@ -296,6 +296,7 @@ module ldn_ingress_tb #(
       template_m = '0;
       cls_cmd_pending = 1'b0;
       last_scrub = cycle;
+      held_by_gate = 1'b0;
     end else begin
       beat_hs = s_req_tvalid && s_req_tready;
       ctl_hs = ctl.valid && ctl.ready;
@@ -504,11 +505,11 @@ module ldn_ingress_tb #(
     prev_hold = resv.hold;
     prev_cls_req = cls_steal.req;
     prev_pol_req = pol_steal.req;
-    if (held_by_gate) begin
+    if (rst_n && held_by_gate) begin
       check(!(ctl_hs || scrub || cls_steal.gnt || pol_steal.gnt),
             "stolen slot ahead of the beat held through a gate pass");
     end
-    held_by_gate = s_req_tvalid && !beat_hs &&
+    held_by_gate = rst_n && s_req_tvalid && !beat_hs &&
         (held_by_gate || (prev_gate_busy && !time_base.gate_busy));
     prev_gate_busy = time_base.gate_busy;
     prev_t_done = time_base.t_done;
