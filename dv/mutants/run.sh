@@ -3,7 +3,8 @@
 #
 # Usage: dv/mutants/run.sh [ID...]
 # Each row is applied to its own copy of the tree under build/mutants, where its test runs in the
-# simulator. A row passes only when killed: a survivor, a row that no longer applies or does not
+# simulator. A row passes only when killed, or when it survives and dv/mutants/waivers.tsv gives
+# the reason it cannot be caught: any other survivor, a row that no longer applies or does not
 # build, a row with no test, and a row whose test fails without the mutant all count as failed.
 set -uo pipefail
 
@@ -59,7 +60,11 @@ one_row() {
     { verdict FAIL no-build; return; }
 
   if run_in "$dir" "$test"; then
-    verdict FAIL survived
+    if waiver=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' dv/mutants/waivers.tsv) && [ -n "$waiver" ]; then
+      verdict PASS "survived, waived: $waiver"
+    else
+      verdict FAIL survived
+    fi
   else
     verdict PASS killed
   fi
