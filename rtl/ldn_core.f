@@ -15,6 +15,8 @@ if/ldn_ctr_wr_if.sv
 if/ldn_dec_if.sv
 if/ldn_evt_if.sv
 if/ldn_fe_if.sv
+if/ldn_hz_if.sv
+if/ldn_ip_if.sv
 if/ldn_pol_if.sv
 if/ldn_reg_if.sv
 if/ldn_resv_if.sv
@@ -42,6 +44,11 @@ policy/ldn_policy_divider.sv
 policy/ldn_policy_lookup.sv
 policy/ldn_policy_regs.sv
 policy/ldn_policy_sweeper.sv
+ctr/ldn_ctr_path.sv
+ctr/ldn_hazard.sv
+ctr/ldn_interp.sv
+commit/ldn_commit.sv
+commit/ldn_commit_tier.sv
 csr/ldn_csr.sv
 csr/ldn_csr_bridge.sv
 csr/ldn_csr_counter.sv

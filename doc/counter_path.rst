@@ -1,0 +1,478 @@
+Counter path
+============
+
+The counter path decides every request against its tiers and keeps the
+counter ways current. Each tier has one ``ldn_hazard`` and one
+``ldn_interp``, and one ``ldn_commit`` joins the tiers. ``ldn_ctr_path``
+instantiates them for ``NUM_TIERS`` tiers, so the top level places one path
+beside one ``ldn_ctr_bank`` per tier. Every slot enters at ``STAGE_TIER``
+(12), writes its way at stage 21 and leaves at ``STAGE_DECISION`` (25).
+Nothing in the path stalls.
+
+The hazard unit reads the slot's row, overlays the ways that slots still in
+flight will write, and picks the way. The interpolation unit turns
+``elapsed`` into the weight and forms the headroom
+``limit - cost - ceil(prev * w)`` before the commit. The commit stage compares
+each tier's current count with its headroom, ANDs the tiers, and forwards the
+new count and event-sent bit to the next slot in the same cycle.
+
+Modules and ports
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``ldn_ctr_path``
+     - The tiers' hazard and interpolation units and the commit.
+   * - ``ldn_hazard``
+     - Row read, overlay of slots in flight, way choice, count expressions.
+   * - ``ldn_interp``
+     - Weight, products, pending terms, headroom candidates.
+   * - ``ldn_commit_tier``
+     - One tier's commit loop, way write, remaining quota and flags.
+   * - ``ldn_commit``
+     - AND of the tiers, verdict, reported tier, outputs.
+
+.. list-table:: ``ldn_ctr_path`` ports
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronous active-low reset.
+   * - ``fe``
+     - ``ldn_fe_if.sink``
+     - The slot and one ``tier_req_t`` per tier at stage 12.
+   * - ``rd[t]``
+     - ``ldn_ctr_rd_if.requester``
+     - Row read at stage 12, row back at stage 15.
+   * - ``wr[t]``
+     - ``ldn_ctr_wr_if.committer``
+     - One ``wr_valid`` per slot at stage 21, ``wr_en`` with the way.
+   * - ``scrub[t]``
+     - ``ldn_scrub_if.path_side``
+     - Scrubber position, ``take`` at stage 12 of a scrub slot.
+   * - ``dec``
+     - ``ldn_dec_if.source``
+     - One decision per ``OP_REQUEST`` slot at stage 25.
+   * - ``records``
+     - ``ldn_evt_if.source``
+     - ``slot`` for every slot at stage 25, with the tiers' records.
+   * - ``stats``
+     - ``ldn_stat_if.source``
+     - ``valid`` for every slot at stage 25, with the tiers' updates.
+   * - ``ctl_rsp``
+     - ``ldn_ctl_rsp_if.ctr_source``
+     - Counter read and clear results at stage 25.
+
+A read is issued for a slot of kind ``OP_REQUEST``, ``OP_CTR_READ``,
+``OP_CTR_CLEAR`` or ``OP_SCRUB`` in every tier whose ``en`` is set. A
+scrub slot reads the row that the tier's ``ldn_scrub_if`` names and pulses
+``take``. Statistics slots read nothing. ``wr_valid`` comes for every slot in
+every tier, also for disabled tiers and for slots that write nothing.
+
+Stage map
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - ``ldn_hazard``
+     - ``ldn_interp``
+     - ``ldn_commit``
+   * - 12
+     - Read issued, scrub ``take``
+     - ``elapsed << s``
+     -
+   * - 13
+     -
+     - Six 16-bit partial products of ``(elapsed << s) * R``
+     - Limit and elapsed taken off
+   * - 14
+     -
+     - Sums of equal weight
+     -
+   * - 15
+     - Row back: per-way match, label and expiry flags; compares with the
+       six slots ahead
+     - Low 41 bits, carry kept
+     -
+   * - 16
+     - Way choice over the overlaid row, count expressions
+     - Fraction ``q``
+     -
+   * - 17
+     - ``ldn_hz_if`` valid
+     - Products ``base * q`` and ``c_k * q``, four slots ahead
+     -
+   * - 18
+     -
+     - Sum, slots four and three ahead folded
+     -
+   * - 19
+     -
+     - Four candidates, slot two ahead folded
+     - Committed count of a slot two to four ahead selected
+   * - 20
+     -
+     - ``ldn_ip_if`` valid
+     - Commit loop
+   * - 21
+     -
+     -
+     - Way write; headroom plus cost and plus soft margin
+   * - 22
+     -
+     -
+     - Remaining quota, mark and deny per tier
+   * - 23
+     -
+     -
+     - Ranking of the tiers, records and results per tier
+   * - 24
+     -
+     -
+     - Verdict, reported tier, reset time
+   * - 25
+     -
+     -
+     - Decision, records, statistics, counter result
+
+Fixed-point rules
+-----------------
+
+The path computes the estimate of the interface specification (section "The
+estimate"). With ``W`` in ``[2^p, 2^(p+1))``, ``s = 41 - p`` (the policy's
+``norm_shift``) and ``R = floor((2^(p+32) - 1) / W)``:
+
+.. code-block:: text
+
+   q      = floor(((elapsed << s) * R) / 2^41)
+   w      = 2^32 - q
+   pw_int = ceil(prev * w / 2^32) = prev - floor(prev * q / 2^32)
+
+Because ``elapsed < W``, ``elapsed << s`` fits in 42 bits and ``q`` in 32. The
+product is cut into 16-bit partial products, one multiply level per stage.
+
+The tier allows when ``curr + c + pw_int <= limit``, that is when
+``curr <= h`` with the headroom
+
+.. code-block:: text
+
+   h = limit - c - pw_int = floor(X / 2^32)
+   X = (limit - c - P) * 2^32 + P * q
+
+in which ``P`` is the rolled ``prev``. ``X`` is a 60-bit signed number and
+``h`` its upper 28 bits, so ``pw_int`` is rounded up exactly once. When ``P``
+is made of a final base and the costs of slots still in flight (see
+`Pending previous-window slots`_), ``X`` is summed from ``(limit - c - base)
+* 2^32``, ``base * q`` and one term ``-c_k * w`` for each slot that counts.
+When that sum of counts exceeds ``2^24 - 1``, ``prev`` saturates and ``h``
+becomes ``limit - c - (2^24 - 1) + floor((2^24 - 1) * q / 2^32)``, which the
+unit computes beside the others.
+
+After the commit, with ``curr'`` the new count:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Computed as
+   * - Mark
+     - ``curr > h + soft_mark - limit``
+   * - Remaining quota
+     - ``max(0, h + c - curr')``
+   * - Reset time
+     - ``W - elapsed`` of the reported tier
+
+Error budget
+~~~~~~~~~~~~
+
+The estimate ``est = curr + ceil(prev * w / 2^24) / 256`` is never below the
+real value ``curr + prev * (1 - elapsed / W)`` and exceeds it by less than
+1/64, for ``W`` from 1 ms to 3,600 s and counts up to ``2^24 - 1``.
+
+Let ``e = elapsed`` and ``d = w - 2^32 * (1 - e / W)``, the error of the
+weight in units of ``2^-32``.
+
+Lower bound. ``R <= 2^(p+32) / W``, so ``q <= e * 2^(s+p+32) / (W * 2^41)
+= 2^32 * e / W`` and ``d >= 0``. Rounding up only adds, so ``est`` is never
+below the real value.
+
+Upper bound. ``R > (2^(p+32) - 1) / W - 1``, so before the floor
+
+.. code-block:: text
+
+   e * 2^s * R / 2^41 > 2^32 * e / W - e * 2^s * (1 + W) / (W * 2^41)
+
+Since ``e < W`` and ``1 + W <= 2^(p+1)``, the last term is below
+``2^(s+p+1) / 2^41 = 2``. The floor takes off less than one more, so
+``d < 3``. The weight error then adds less than ``(2^24 - 1) * 3 / 2^32 <
+3/256`` to the estimate, and rounding up to 1/256 adds less than ``1/256``.
+The total stays below ``4/256 = 1/64``.
+
+The decision rounds ``pw_int`` up to a whole request, which is at or above the
+estimate's fraction, so a request is allowed only when the real-valued
+estimate plus its cost is within the limit.
+
+The unit testbench measures the bound on 20,000 draws per seed: ``W``
+log-uniform over the whole range and at both ends, ``prev`` up to
+``2^24 - 1``, ``elapsed`` anywhere in the window and on both window edges. The
+estimate is formed from the fraction that the unit computes and compared with
+exact integer arithmetic. The worst error seen over three seeds was 0.0141 of a
+request.
+
+Hazard window
+-------------
+
+The row that a slot reads at stage 12 comes back at stage 15 and holds every
+way write presented up to its stage 14. Way writes are presented at stage 21,
+so the writes of the six slots just ahead are missing from the row. At stage
+16 those slots are at stages 17 to 22. The hazard unit keeps, for each of
+them, its bank, row, way, key, label, expiry and what it writes (a whole way,
+an invalid way, or nothing).
+
+At stage 15 the slot is compared with each of the six (same row, same key,
+same policy, label difference 0 or 1, and whether that slot's expiry has
+passed at this slot's coarse time). At stage 16 each way of the row takes the
+state of its youngest writer among the six, or else the row's own. The way is
+then chosen by the rules of the interface specification (section "Counter
+tables"): the matching way, or else the lowest free way, or none. A way that
+a slot in flight has given to another key is therefore never matched, and a
+way that such a slot has taken is free only if its new state is free. The
+choice of one slot is ready for the next slot one cycle later, which closes
+the allocation loop in one cycle.
+
+Forwarding cases
+~~~~~~~~~~~~~~~~
+
+The counts of the chosen way depend on where its youngest state comes from.
+``k`` is the distance to the writer, in slots ahead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Youngest writer
+     - Label difference 0, not expired
+     - Label difference 1, not expired
+     - Otherwise
+   * - The row
+     - ``curr``, ``prev`` and event bit of the row
+     - ``curr = 0``, ``prev`` = row's ``curr``, event clear
+     - All zero
+   * - Slot ``k`` = 5 or 6 (committed)
+     - Its committed ``curr``, ``prev`` and event bit
+     - ``curr = 0``, ``prev`` = its committed ``curr``, event clear
+     - All zero
+   * - Slot ``k`` = 1 to 4 (not yet committed)
+     - ``curr`` and event bit forwarded from slot ``k`` at commit, ``prev``
+       as slot ``k``'s
+     - ``curr = 0``, ``prev`` = slot ``k``'s new ``curr``, event clear
+     - All zero
+   * - None (allocated)
+     - All zero
+     - All zero
+     - All zero
+
+Counter read and clear slots take the state as stored, without roll-forward
+and without the expiry test. A scrub slot clears its way when the youngest
+state is valid and expired at its ``now_coarse``, and otherwise writes
+nothing.
+
+Each count is carried as a final base and a set of up to four slots ahead
+whose increments are still to come. A slot's new ``curr`` is its base plus
+the costs of the slots in its set that count, plus its own cost when it
+counts. The set is shifted by the writer's distance and cut at four, and the
+youngest slot that has already committed gives the base. The commit takes
+the current count of the nearest slot in the set: slot one ahead through the
+loop register, slots two to four ahead from the committed values at stage 19.
+
+Pending previous-window slots
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A slot's ``prev`` stays open when slots of the same key in the previous window
+are still ahead of it (a pair that straddles a boundary). Their increments
+become known at these stages of the slot:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot ahead
+     - Increment known
+     - Folded in
+   * - 4
+     - Stage 17
+     - Stage 18, term added to the sum
+   * - 3
+     - Stage 18
+     - Stage 18, late select between the sums with and without the term
+   * - 2
+     - Stage 19
+     - Stage 19, late select between candidate pairs
+   * - 1
+     - Stage 20
+     - Commit, select between candidates ``a`` (without) and ``b`` (with)
+
+Every term is kept at full width until the candidates are formed, so the
+headroom equals the one of the slots handled alone, whatever their spacing.
+The same selects give the ``prev`` that the slot writes.
+
+Commit loop
+-----------
+
+At stage 20 each tier of a request slot:
+
+#. takes ``curr`` and the event bit from the loop register when the slot one
+   ahead holds its count, and otherwise from the value selected at stage 19;
+#. takes headroom ``b`` when the slot one ahead is in its ``prev`` set and
+   counted, and otherwise headroom ``a``;
+#. allows when ``curr <= h``, or for a full set when the action is allow or
+   mark.
+
+The request is allowed when every enabled tier allows. A tier with a way then
+adds the cost, saturating at ``2^24 - 1``, when the request is allowed or the
+policy has ``count_denied`` set. A tier that denies on its own compare sets
+the event bit and sends a record when the bit was clear. The new count,
+event bit and increment go into the loop register for the next slot.
+
+Outputs
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Stage
+     - Content
+   * - Way write
+     - 21
+     - Request with a way: key tag, policy, epoch = label, new ``curr``,
+       rolled ``prev``, event bit, valid, the slot's expiry. Counter clear
+       with a hit, scrub of an expired way: all zero.
+   * - Decision
+     - 25
+     - As the interface specification gives it (section "Decision rules").
+   * - Records
+     - 25
+     - ``slot`` for every slot. ``valid[t]`` when tier ``t`` denied on its own
+       compare with its event bit clear.
+   * - Statistics
+     - 25
+     - ``valid`` and ``op`` for every slot. For a request, ``update_en[t]``
+       for each enabled tier with the request's verdict and the tier's full
+       set. For a statistics slot, ``read_policy``.
+   * - Counter result
+     - 25
+     - For a counter read or clear, per enabled tier: hit, way, bank, row,
+       policy, the slot's label, and event bit, counts and epoch as stored
+       before the clear. A tier that is not enabled returns all zero.
+
+Interfaces inside the path
+--------------------------
+
+.. list-table:: ``ldn_hz_if`` (one per tier, stage 17)
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Description
+   * - ``has_way``, ``hit``, ``way``, ``bank``, ``row``
+     - hazard to commit
+     - Chosen way. ``bank`` and ``row`` are the scrubber's for a scrub slot.
+   * - ``wr_en``, ``wr_clear``
+     - hazard to commit
+     - The slot writes a way, and whether it writes zero.
+   * - ``fresh``, ``epoch``
+     - hazard to commit
+     - State taken as stored, and its epoch.
+   * - ``curr_base``, ``curr_pend``, ``event_base``
+     - hazard to commit
+     - ``curr`` as a base and the slots ahead (bit ``i`` is slot ``i + 1``).
+   * - ``prev_base``, ``prev_pend``
+     - hazard to interp and commit
+     - ``prev`` likewise.
+   * - ``done_curr[0..3]``, ``done_event[0..1]``, ``done_prev[0..1]``
+     - commit to hazard
+     - Committed values at stages 21 to 24.
+
+.. list-table:: ``ldn_ip_if`` (one per tier, stage 20)
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Description
+   * - ``head_a``, ``head_b``
+     - interp to commit
+     - Headroom without and with the slot one ahead.
+   * - ``prev_a``, ``prev_b``
+     - interp to commit
+     - Saturated ``prev`` likewise.
+   * - ``done_inc``
+     - commit to interp
+     - Increment of the slot at stage 21.
+
+Verification
+------------
+
+The unit testbench in ``dv/ctr_path`` drives ``ldn_fe_if`` directly, models
+each tier's banks with the read and write timing of ``ldn_ctr_bank``, and
+checks every way write, decision, record, statistics update and counter
+result against a sequential model written from the interface specification.
+The test runs with three tiers (``ldn_ctr_path``), with one tier
+(``ldn_ctr_path_1tier``), and with three ``ldn_ctr_bank`` instances of 8,192
+entries in place of the bank model (``ldn_ctr_path_bank``). The last one leaves
+out the cases that load the table directly or place the scrubber, replaces
+scrub slots by statistics slots, and holds the slot stream while a bank
+raises its hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it covers
+   * - Hot key
+     - One key at full rate across many window boundaries, three tiers.
+   * - Straddle
+     - One to six previous-window slots in flight, gaps of 0 to 7 cycles,
+       weights near 0.37 with the limit at the exact bound, so that rounding
+       each term up would deny; and a saturated previous count.
+   * - One row
+     - Six keys in one row, three overflow actions (R1).
+   * - Stale way taken
+     - A key's stale way taken by another key of the same policy, and an
+       expired way taken by another policy (R2).
+   * - Set full
+     - Four live keys and each overflow action, one tier full while another
+       allows.
+   * - Limits
+     - Cost above the limit with and without ``count_denied``, current and
+       previous counts at saturation.
+   * - ``count_denied``
+     - Tiers that count denied calls next to tiers that do not.
+   * - Records
+     - A hot key crossing its limit sends one record per tier; a cost above
+       the limit alternating with a second key in its row sends one (R4).
+   * - Scrub
+     - Expired, live and invalid ways, and scrubs next to requests in flight
+       on the same way.
+   * - Counter
+     - Reads and clears between requests of the same key.
+   * - Reset
+     - Reset in mid-traffic, a slot in the first cycle after it.
+   * - Accuracy
+     - The error budget above.
+   * - Random
+     - 50,000 slots of every kind on a few crowded rows, random table image,
+       window jumps and restarts.
+
+Bound checkers assert, in both simulators, that every slot writes exactly
+once per tier at stage 21, that decisions leave in slot order and every slot
+leaves after 13 cycles, that a key holds at most one way of a row, that a hit
+takes its way and a miss the lowest free one, that every pending slot writes
+a way, and that the forwarded count equals the youngest committed value of
+the way.

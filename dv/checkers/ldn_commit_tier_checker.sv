@@ -1,0 +1,147 @@
+// Commit loop checker, one tier
+
+module ldn_commit_tier_checker
+  import ldn_pkg::*;
+#(
+    parameter int unsigned HEAD_W = 28
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        fe_valid,
+    input logic                        wr_valid,
+    input logic                        wr_en,
+    input ctr_write_t                  wr,
+    input logic                        active,
+    input logic                        has_way,
+    input logic                        hit,
+    input logic                        fresh,
+    input logic                        prev_pend,
+    input logic        [   BANK_W-1:0] bank,
+    input logic        [ROW_W_MAX-1:0] row,
+    input logic        [WAY_IDX_W-1:0] way,
+    input logic        [  COUNT_W-1:0] curr_sel,
+    input logic                        event_sel,
+    input logic        [  COUNT_W-1:0] prev_sel,
+    input logic        [  COUNT_W-1:0] curr_new,
+    input logic                        inc,
+    input logic                        fits,
+    input logic                        tier_ok,
+    input logic                        forward,
+    input logic                        use_b,
+    input logic signed [   HEAD_W-1:0] head_a,
+    input logic signed [   HEAD_W-1:0] head_b,
+    input logic        [  COUNT_W-1:0] prev_a,
+    input logic        [  COUNT_W-1:0] prev_b
+);
+
+  localparam int unsigned WRITE_DELAY = STAGE_DECISION - 4 - STAGE_TIER;
+  localparam int unsigned ADDR_W = BANK_W + ROW_W_MAX + WAY_IDX_W;
+
+  ctr_way_t                  shadow      [logic [ADDR_W-1:0]];
+  logic        [ ADDR_W-1:0] commit_addr;
+  logic        [ ADDR_W-1:0] write_addr;
+  logic                      check_q;
+  ctr_way_t                  youngest_q;
+  logic        [COUNT_W-1:0] curr_sel_q;
+  logic                      event_sel_q;
+  logic        [COUNT_W-1:0] prev_sel_q;
+  int unsigned               since_reset;
+  logic                      settled;
+
+  assign commit_addr = {bank, row, way};
+  assign write_addr  = {wr.bank, wr.row, wr.way};
+
+  // Shadow every way written, and compare a fresh hit with its youngest write
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shadow.delete();
+      check_q <= 1'b0;
+      since_reset <= 0;
+    end else begin
+      check_q <= 1'b0;
+      if (active && hit && fresh) begin
+        if (wr_valid && wr_en && (write_addr == commit_addr)) begin
+          check_q <= 1'b1;
+          youngest_q <= wr.data;
+        end else if (shadow.exists(commit_addr)) begin
+          check_q <= 1'b1;
+          youngest_q <= shadow[commit_addr];
+        end
+      end
+      curr_sel_q  <= curr_sel;
+      event_sel_q <= event_sel;
+      prev_sel_q  <= prev_sel;
+      if (wr_valid && wr_en) shadow[write_addr] = wr.data;
+      if (since_reset < WRITE_DELAY) since_reset <= since_reset + 1;
+    end
+  end
+
+  assign settled = (since_reset >= WRITE_DELAY);
+
+  // Exactly one write strobe per slot, at a fixed stage
+  a_one_write_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !settled) wr_valid == $past(
+      fe_valid, WRITE_DELAY
+  ));
+  a_write_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> wr_valid);
+
+  // Forwarded counts equal the youngest committed way
+  a_forward_youngest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_q |-> curr_sel_q == youngest_q.entry.curr && event_sel_q == youngest_q.event_sent &&
+          prev_sel_q == youngest_q.entry.prev);
+
+  // Commit decisions
+  a_tier_compare :
+  assert property (@(posedge clk) disable iff (!rst_n) active && has_way |-> tier_ok == fits);
+  a_inc_needs_way :
+  assert property (@(posedge clk) disable iff (!rst_n) inc |-> active && has_way);
+  a_count_rises :
+  assert property (@(posedge clk) disable iff (!rst_n) inc |-> curr_new >= curr_sel);
+  a_count_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) active && !inc |-> curr_new == curr_sel);
+  a_candidates_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && prev_pend |-> head_b <= head_a && prev_b >= prev_a);
+
+  c_forward :
+  cover property (@(posedge clk) disable iff (!rst_n) active && forward);
+  c_use_b :
+  cover property (@(posedge clk) disable iff (!rst_n) active && use_b);
+  c_fresh_hit :
+  cover property (@(posedge clk) disable iff (!rst_n) check_q);
+
+endmodule
+
+bind ldn_commit_tier ldn_commit_tier_checker #(
+    .HEAD_W(HEAD_W)
+) u_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .fe_valid (fe.valid),
+    .wr_valid (wr.wr_valid),
+    .wr_en    (wr.wr_en),
+    .wr       (wr.wr),
+    .active   (active),
+    .has_way  (hz_q[HZ_COMMIT].has_way),
+    .hit      (hz_q[HZ_COMMIT].hit),
+    .fresh    (hz_q[HZ_COMMIT].fresh),
+    .prev_pend(hz_q[HZ_COMMIT].prev_pend),
+    .bank     (hz_q[HZ_COMMIT].bank),
+    .row      (hz_q[HZ_COMMIT].row),
+    .way      (hz_q[HZ_COMMIT].way),
+    .curr_sel (curr_sel),
+    .event_sel(event_sel),
+    .prev_sel (prev_sel),
+    .curr_new (curr_new),
+    .inc      (inc),
+    .fits     (fits),
+    .tier_ok  (tier_ok),
+    .forward  (forward_q),
+    .use_b    (use_b),
+    .head_a   (ip.head_a),
+    .head_b   (ip.head_b),
+    .prev_a   (ip.prev_a),
+    .prev_b   (ip.prev_b)
+);

@@ -1,0 +1,134 @@
+// Hazard unit checker
+
+module ldn_hazard_checker
+  import ldn_pkg::*;
+#(
+    parameter int unsigned PEND   = 4,
+    parameter int unsigned WINDOW = 6
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 fe_valid,
+    input op_e                  fe_op,
+    input logic                 rd_valid,
+    input logic                 rd_data_valid,
+    input logic                 scrub_take,
+    input logic                 me_uses,
+    input op_e                  me_op,
+    input logic [ NUM_WAYS-1:0] way_match,
+    input logic [ NUM_WAYS-1:0] way_free,
+    input logic                 hit,
+    input logic                 has_way,
+    input logic [WAY_IDX_W-1:0] way,
+    input logic                 wr_en,
+    input logic [     WINDOW:1] writer_en,
+    input logic [     WINDOW:1] writer_entry,
+    input logic                 out_uses,
+    input logic [     PEND-1:0] curr_pend,
+    input logic [     PEND-1:0] prev_pend
+);
+
+  logic request;
+  logic control;
+  logic [NUM_WAYS-1:0] below_way;
+
+  assign request   = me_uses && (me_op == OP_REQUEST);
+  assign control   = me_uses && (me_op inside {OP_CTR_READ, OP_CTR_CLEAR});
+  assign below_way = (NUM_WAYS'(1) << way) - NUM_WAYS'(1);
+
+  // Bank read contract
+  a_row_returns :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> ##CTR_RD_LATENCY rd_data_valid);
+  a_row_only_when_read :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_data_valid |-> $past(
+      rd_valid, CTR_RD_LATENCY
+  ));
+  a_take_on_scrub :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_take |-> fe_valid && (fe_op == OP_SCRUB));
+
+  // A key holds at most one way of its row, after the overlay
+  a_one_way_per_key :
+  assert property (@(posedge clk) disable iff (!rst_n) (request || control) |-> $onehot0(
+      way_match
+  ));
+
+  // A hit takes its way, a miss the lowest free way, a full set none
+  a_hit_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (request || control) && hit |-> has_way == 1'b1 && way_match[way]);
+  a_lowest_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request && !hit && has_way |-> way_free[way] && ((way_free & below_way) == '0));
+  a_full_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request && !has_way |-> (way_free == '0) && (way_match == '0) && !wr_en);
+  a_clear_on_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      me_uses && (me_op == OP_CTR_CLEAR) && wr_en |-> hit);
+  a_read_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      me_uses && (me_op == OP_CTR_READ) |-> !wr_en);
+
+  // Every pending increment belongs to a slot ahead that writes an entry
+  for (genvar d = 1; d <= PEND; d++) begin : g_pend
+    a_curr_pend_writer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_uses && curr_pend[d-1] |-> writer_en[d+1] && writer_entry[d+1]);
+    a_prev_pend_writer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_uses && prev_pend[d-1] |-> writer_en[d+1] && writer_entry[d+1]);
+    c_curr_pend :
+    cover property (@(posedge clk) disable iff (!rst_n) out_uses && curr_pend[d-1]);
+    c_prev_pend :
+    cover property (@(posedge clk) disable iff (!rst_n) out_uses && prev_pend[d-1]);
+  end
+
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) request && !has_way);
+  c_alloc :
+  cover property (@(posedge clk) disable iff (!rst_n) request && !hit && has_way);
+  c_scrub_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) me_uses && (me_op == OP_SCRUB) && wr_en);
+
+endmodule
+
+bind ldn_hazard ldn_hazard_checker #(
+    .PEND  (PEND),
+    .WINDOW(WINDOW)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .fe_valid(fe.valid),
+    .fe_op(fe.slot.op),
+    .rd_valid(rd.rd_valid),
+    .rd_data_valid(rd.rd_data_valid),
+    .scrub_take(scrub.take),
+    .me_uses(me_uses),
+    .me_op(me_op),
+    .way_match(way_match),
+    .way_free(way_free),
+    .hit(hit),
+    .has_way(has_way),
+    .way(way),
+    .wr_en(wr_en),
+    .writer_en({
+      writer_q[6].wr_en,
+      writer_q[5].wr_en,
+      writer_q[4].wr_en,
+      writer_q[3].wr_en,
+      writer_q[2].wr_en,
+      writer_q[1].wr_en
+    }),
+    .writer_entry({
+      writer_q[6].entry,
+      writer_q[5].entry,
+      writer_q[4].entry,
+      writer_q[3].entry,
+      writer_q[2].entry,
+      writer_q[1].entry
+    }),
+    .out_uses(uses_q[KEY_HAZARD+1]),
+    .curr_pend(hz.curr_pend),
+    .prev_pend(hz.prev_pend)
+);

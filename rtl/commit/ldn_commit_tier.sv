@@ -1,0 +1,374 @@
+// Commit loop of one tier
+
+module ldn_commit_tier
+  import ldn_pkg::*;
+#(
+    parameter int unsigned TIER = 0
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+           ldn_fe_if.sink                             fe,
+           ldn_hz_if.commit                           hz,
+           ldn_ip_if.commit                           ip,
+           ldn_ctr_wr_if.committer                    wr,
+    input  logic                                      allow,
+    output logic                                      tier_ok,
+    output logic                                      ranked,
+    output logic                                      denied,
+    output logic                                      marked,
+    output logic                                      full,
+    output logic                   [     COUNT_W-1:0] remaining,
+    output logic                                      record_valid,
+    output record_t                                   record,
+    output logic                                      update_en,
+    output logic                   [POLICY_IDX_W-1:0] policy,
+    output logic                   [    WINDOW_W-1:0] reset_left,
+    output ctr_result_t                               ctr
+);
+
+  localparam int unsigned STAGE_HAZARD_OUT = STAGE_TIER + CTR_RD_LATENCY + 2;
+  localparam int unsigned STAGE_COMMIT = STAGE_DECISION - 5;
+  localparam int unsigned STAGE_LAST = STAGE_DECISION - 1;
+  localparam int unsigned STAGES = STAGE_LAST - STAGE_TIER;
+  localparam int unsigned AT_COMMIT = STAGE_COMMIT - STAGE_TIER - 1;
+  localparam int unsigned AT_LAST = STAGES - 1;
+  localparam int unsigned HZ_STAGES = STAGE_LAST - STAGE_HAZARD_OUT;
+  localparam int unsigned HZ_EARLY = STAGE_COMMIT - STAGE_HAZARD_OUT - 2;
+  localparam int unsigned HZ_COMMIT = HZ_EARLY + 1;
+  localparam int unsigned HZ_LAST = HZ_STAGES - 1;
+  localparam int unsigned POST = STAGE_LAST - STAGE_COMMIT;
+  localparam int unsigned PEND = 4;
+  localparam int unsigned DONE_CURR = 4;
+  localparam int unsigned DONE_WAY = 2;
+  localparam int unsigned HEAD_W = 28;
+  localparam int unsigned WIDE_W = HEAD_W + 1;
+  localparam int unsigned SUM_W = COUNT_W + 1;
+  localparam int unsigned MARGIN_W = COUNT_W + 1;
+
+  typedef struct packed {
+    logic                       request;
+    logic                       en;
+    logic [COST_W-1:0]          cost;
+    logic [POLICY_IDX_W-1:0]    policy;
+    logic [KEY_TAG_W-1:0]       key_tag;
+    logic [EPOCH_W-1:0]         label;
+    logic [TS_W-1:0]            win_start;
+    logic [EXPIRY_W-1:0]        expiry;
+    action_e                    action;
+    logic                       count_denied;
+    logic signed [MARGIN_W-1:0] soft_margin;
+    logic [WINDOW_W-1:0]        reset_left;
+  } tier_pipe_t;
+
+  typedef struct packed {
+    logic                 has_way;
+    logic                 hit;
+    logic                 fresh;
+    logic [WAY_IDX_W-1:0] way;
+    logic [BANK_W-1:0]    bank;
+    logic [ROW_W_MAX-1:0] row;
+    logic                 wr_en;
+    logic                 wr_clear;
+    logic [EPOCH_W-1:0]   epoch;
+    logic [COUNT_W-1:0]   curr_base;
+    logic [PEND-1:0]      curr_pend;
+    logic                 event_base;
+    logic                 prev_pend;
+  } hz_pipe_t;
+
+  typedef struct packed {
+    logic                     active;
+    logic                     fits;
+    logic                     record;
+    logic [COUNT_W-1:0]       curr_sel;
+    logic [COUNT_W-1:0]       curr_new;
+    logic [COUNT_W-1:0]       prev_sel;
+    logic                     event_sel;
+    logic signed [HEAD_W-1:0] head;
+  } done_t;
+
+  logic        [   STAGES-1:0]              valid_q;
+  tier_pipe_t  [   STAGES-1:0]              tier_q;
+  tier_pipe_t                               tier_in;
+  tier_pipe_t                               tier_next;
+  logic        [  COUNT_W-1:0]              limit_q;
+  logic        [ WINDOW_W-1:0]              elapsed_q;
+  hz_pipe_t    [HZ_STAGES-1:0]              hz_q;
+  hz_pipe_t                                 hz_in;
+
+  logic        [  COUNT_W-1:0]              curr_early_q;
+  logic                                     event_early_q;
+  logic                                     forward_q;
+
+  logic        [DONE_CURR-1:0][COUNT_W-1:0] done_curr_q;
+  logic        [DONE_CURR-2:0]              done_event_q;
+  logic        [ DONE_WAY-1:0][COUNT_W-1:0] done_prev_q;
+  logic                                     done_inc_q;
+
+  logic                                     active;
+  logic        [  COUNT_W-1:0]              curr_sel;
+  logic                                     event_sel;
+  logic                                     use_b;
+  logic signed [   HEAD_W-1:0]              head;
+  logic        [  COUNT_W-1:0]              prev_sel;
+  logic                                     fits;
+  logic                                     inc;
+  logic        [    SUM_W-1:0]              sum;
+  logic        [  COUNT_W-1:0]              curr_new;
+  logic                                     own_deny;
+  logic                                     event_new;
+  done_t                                    done;
+  done_t       [     POST-1:0]              post_q;
+
+  logic                                     wr_valid_q;
+  logic                                     wr_en_q;
+  ctr_write_t                               wr_q;
+
+  logic signed [   WIDE_W-1:0]              head_cost_q;
+  logic signed [   WIDE_W-1:0]              head_mark_q;
+  logic signed [   WIDE_W-1:0]              left;
+  logic                                     ranked_in;
+  logic                                     ranked_q;
+  logic                                     denied_q;
+  logic                                     marked_q;
+  logic                                     full_q;
+  logic        [  COUNT_W-1:0]              remaining_q;
+  logic                                     record_valid_q;
+  record_t                                  record_q;
+  logic                                     update_en_q;
+  ctr_result_t                              ctr_q;
+
+  // Take the tier fields from the front end
+  always_comb begin
+    tier_in.request = (fe.slot.op == OP_REQUEST);
+    tier_in.en = fe.tier[TIER].en;
+    tier_in.cost = fe.slot.cost;
+    tier_in.policy = fe.tier[TIER].policy;
+    tier_in.key_tag = fe.tier[TIER].key_tag;
+    tier_in.label = fe.tier[TIER].label;
+    tier_in.win_start = fe.tier[TIER].win_start;
+    tier_in.expiry = fe.tier[TIER].expiry;
+    tier_in.action = fe.tier[TIER].pol.cfg.action;
+    tier_in.count_denied = fe.tier[TIER].pol.cfg.count_denied;
+    tier_in.soft_margin = MARGIN_W'(fe.tier[TIER].pol.cfg.soft_mark);
+    tier_in.reset_left = fe.tier[TIER].pol.cfg.window;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[STAGES-2:0], fe.valid};
+    end
+  end
+
+  // Take the limit and elapsed time off one stage in
+  always_ff @(posedge clk) begin
+    limit_q   <= fe.tier[TIER].pol.cfg.limit;
+    elapsed_q <= fe.tier[TIER].elapsed;
+  end
+
+  always_comb begin
+    tier_next = tier_q[0];
+    tier_next.soft_margin = tier_q[0].soft_margin - MARGIN_W'(limit_q);
+    tier_next.reset_left = tier_q[0].reset_left - elapsed_q;
+  end
+
+  always_ff @(posedge clk) begin
+    tier_q <= {tier_q[STAGES-2:1], tier_next, tier_in};
+  end
+
+  // Carry the way, write and count expression of the hazard unit
+  always_comb begin
+    hz_in.has_way = hz.has_way;
+    hz_in.hit = hz.hit;
+    hz_in.fresh = hz.fresh;
+    hz_in.way = hz.way;
+    hz_in.bank = hz.bank;
+    hz_in.row = hz.row;
+    hz_in.wr_en = hz.wr_en;
+    hz_in.wr_clear = hz.wr_clear;
+    hz_in.epoch = hz.epoch;
+    hz_in.curr_base = hz.curr_base;
+    hz_in.curr_pend = hz.curr_pend;
+    hz_in.event_base = hz.event_base;
+    hz_in.prev_pend = hz.prev_pend[0];
+  end
+
+  always_ff @(posedge clk) begin
+    hz_q <= {hz_q[HZ_STAGES-2:0], hz_in};
+  end
+
+  // Select the committed count of a slot two to four ahead
+  always_ff @(posedge clk) begin
+    forward_q <= hz_q[HZ_EARLY].curr_pend[0];
+    curr_early_q <= hz_q[HZ_EARLY].curr_base;
+    event_early_q <= hz_q[HZ_EARLY].event_base;
+    for (int d = PEND; d >= 2; d--) begin
+      if (hz_q[HZ_EARLY].curr_pend[d-1]) begin
+        curr_early_q  <= done_curr_q[d-2];
+        event_early_q <= done_event_q[d-2];
+      end
+    end
+  end
+
+  // Close the loop on the slot just ahead
+  assign active = valid_q[AT_COMMIT] && tier_q[AT_COMMIT].request && tier_q[AT_COMMIT].en;
+  assign curr_sel = forward_q ? done_curr_q[0] : curr_early_q;
+  assign event_sel = forward_q ? done_event_q[0] : event_early_q;
+  assign use_b = hz_q[HZ_COMMIT].prev_pend && done_inc_q;
+  assign head = use_b ? ip.head_b : ip.head_a;
+  assign prev_sel = use_b ? ip.prev_b : ip.prev_a;
+  assign fits = $signed({(HEAD_W - COUNT_W)'(0), curr_sel}) <= head;
+
+  always_comb begin
+    if (!active) begin
+      tier_ok = 1'b1;
+    end else if (hz_q[HZ_COMMIT].has_way) begin
+      tier_ok = fits;
+    end else begin
+      tier_ok = (tier_q[AT_COMMIT].action inside {ACTION_ALLOW, ACTION_MARK});
+    end
+  end
+
+  assign inc = active && hz_q[HZ_COMMIT].has_way && (allow || tier_q[AT_COMMIT].count_denied);
+  assign sum = SUM_W'(curr_sel) + SUM_W'(tier_q[AT_COMMIT].cost);
+  assign curr_new = !inc ? curr_sel : (sum[COUNT_W] ? COUNT_MAX : sum[COUNT_W-1:0]);
+  assign own_deny = active && hz_q[HZ_COMMIT].has_way && !fits;
+  assign event_new = event_sel || own_deny;
+
+  always_comb begin
+    done.active = active;
+    done.fits = fits;
+    done.record = own_deny && !event_sel;
+    done.curr_sel = curr_sel;
+    done.curr_new = curr_new;
+    done.prev_sel = prev_sel;
+    done.event_sel = event_sel;
+    done.head = head;
+  end
+
+  // Keep committed results for the slots behind
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_inc_q <= 1'b0;
+    end else begin
+      done_inc_q <= inc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    done_curr_q <= {done_curr_q[DONE_CURR-2:0], curr_new};
+    done_event_q <= {done_event_q[DONE_CURR-3:0], event_new};
+    done_prev_q <= {done_prev_q[DONE_WAY-2:0], prev_sel};
+    post_q <= {post_q[POST-2:0], done};
+  end
+
+  assign hz.done_curr  = done_curr_q;
+  assign hz.done_event = done_event_q[DONE_WAY-1:0];
+  assign hz.done_prev  = done_prev_q;
+  assign ip.done_inc   = done_inc_q;
+
+  // Write the way one stage after commit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_valid_q <= 1'b0;
+      wr_en_q <= 1'b0;
+    end else begin
+      wr_valid_q <= valid_q[AT_COMMIT];
+      wr_en_q <= valid_q[AT_COMMIT] && hz_q[HZ_COMMIT].wr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wr_q.bank <= hz_q[HZ_COMMIT].bank;
+    wr_q.row  <= hz_q[HZ_COMMIT].row;
+    wr_q.way  <= hz_q[HZ_COMMIT].way;
+    wr_q.data <= '0;
+    if (!hz_q[HZ_COMMIT].wr_clear) begin
+      wr_q.data.expiry <= tier_q[AT_COMMIT].expiry;
+      wr_q.data.event_sent <= event_new;
+      wr_q.data.valid <= 1'b1;
+      wr_q.data.entry.prev <= prev_sel;
+      wr_q.data.entry.curr <= curr_new;
+      wr_q.data.entry.epoch <= tier_q[AT_COMMIT].label;
+      wr_q.data.entry.policy <= tier_q[AT_COMMIT].policy;
+      wr_q.data.entry.key_tag <= tier_q[AT_COMMIT].key_tag;
+    end
+  end
+
+  assign wr.wr_valid = wr_valid_q;
+  assign wr.wr_en = wr_en_q;
+  assign wr.wr = wr_q;
+
+  // Add cost and soft margin to the headroom
+  always_ff @(posedge clk) begin
+    head_cost_q <= WIDE_W'(post_q[0].head) + WIDE_W'(tier_q[AT_COMMIT+1].cost);
+    head_mark_q <= WIDE_W'(post_q[0].head) + WIDE_W'(tier_q[AT_COMMIT+1].soft_margin);
+  end
+
+  // Compare for remaining quota and soft mark
+  assign left = head_cost_q - WIDE_W'(post_q[1].curr_new);
+  assign ranked_in = valid_q[AT_COMMIT+2] && post_q[1].active;
+
+  always_ff @(posedge clk) begin
+    remaining_q <= left[WIDE_W-1] ? '0 : left[COUNT_W-1:0];
+    marked_q <= ranked_in && (hz_q[HZ_COMMIT+2].has_way ? ($signed(
+        {(WIDE_W - COUNT_W)'(0), post_q[1].curr_sel}
+    ) > head_mark_q) : (tier_q[AT_COMMIT+2].action == ACTION_MARK));
+    denied_q <= ranked_in && (hz_q[HZ_COMMIT+2].has_way ? !post_q[1].fits :
+        !(tier_q[AT_COMMIT+2].action inside {ACTION_ALLOW, ACTION_MARK}));
+    ranked_q <= ranked_in && hz_q[HZ_COMMIT+2].has_way;
+    full_q <= ranked_in && !hz_q[HZ_COMMIT+2].has_way;
+  end
+
+  assign ranked = ranked_q;
+  assign denied = denied_q;
+  assign marked = marked_q;
+  assign full = full_q;
+  assign remaining = remaining_q;
+
+  // Form the record, statistics update and counter result
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_valid_q <= 1'b0;
+      update_en_q <= 1'b0;
+    end else begin
+      record_valid_q <= valid_q[AT_LAST-1] && tier_q[AT_LAST-1].request && post_q[POST-2].record;
+      update_en_q <= valid_q[AT_LAST-1] && tier_q[AT_LAST-1].request && post_q[POST-2].active;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    record_q.key_tag <= tier_q[AT_LAST-1].key_tag;
+    record_q.reserved <= '0;
+    record_q.tier <= TIER_IDX_W'(TIER);
+    record_q.policy <= tier_q[AT_LAST-1].policy;
+    record_q.label <= tier_q[AT_LAST-1].label;
+    record_q.req_tag <= '0;
+    record_q.win_start <= tier_q[AT_LAST-1].win_start;
+    record_q.ts <= '0;
+    ctr_q <= '0;
+    if (tier_q[AT_LAST-1].en) begin
+      ctr_q.en <= 1'b1;
+      ctr_q.hit <= hz_q[HZ_LAST-1].hit;
+      ctr_q.way <= hz_q[HZ_LAST-1].hit ? hz_q[HZ_LAST-1].way : '0;
+      ctr_q.bank <= hz_q[HZ_LAST-1].bank;
+      ctr_q.row <= hz_q[HZ_LAST-1].row;
+      ctr_q.policy <= tier_q[AT_LAST-1].policy;
+      ctr_q.label <= tier_q[AT_LAST-1].label;
+      ctr_q.event_sent <= post_q[POST-2].event_sel;
+      ctr_q.curr <= post_q[POST-2].curr_sel;
+      ctr_q.prev <= post_q[POST-2].prev_sel;
+      ctr_q.epoch <= hz_q[HZ_LAST-1].epoch;
+    end
+  end
+
+  assign record_valid = record_valid_q;
+  assign record = record_q;
+  assign update_en = update_en_q;
+  assign policy = tier_q[AT_LAST].policy;
+  assign reset_left = tier_q[AT_LAST].reset_left;
+  assign ctr = ctr_q;
+
+endmodule

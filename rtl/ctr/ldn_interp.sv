@@ -1,0 +1,233 @@
+// Weight and headroom of one tier
+
+module ldn_interp
+  import ldn_pkg::*;
+#(
+    parameter int unsigned TIER = 0
+) (
+    input logic            clk,
+    input logic            rst_n,
+          ldn_fe_if.sink   fe,
+          ldn_hz_if.interp hz,
+          ldn_ip_if.interp ip
+);
+
+  localparam int unsigned PEND = 4;
+  localparam int unsigned HEAD_W = 28;
+  localparam int unsigned ACC_W = HEAD_W + FRAC_W;
+  localparam int unsigned Q_SHIFT = WINDOW_W - 1;
+  localparam int unsigned HALF = 16;
+  localparam int unsigned TOP_W = WINDOW_W - 2 * HALF;
+  localparam int unsigned SUM_W = 2 * HALF + 1;
+  localparam int unsigned LOW_W = Q_SHIFT + 2;
+  localparam int unsigned PREV_SUM_W = COUNT_W + 3;
+  localparam int unsigned LEFT_W = COUNT_W + 3;
+  localparam int unsigned TERM_W = COST_W + FRAC_W + 2;
+  localparam int unsigned COST_STAGES = 2 * PEND + 1;
+
+  typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic [PREV_SUM_W-1:0] prev_sum_t;
+
+  // Products of elapsed and the reciprocal
+  logic        [            WINDOW_W-1:0]             scaled_q;
+  logic        [             RECIP_W-1:0]             recip_q;
+  logic        [              2*HALF-1:0]             part00_q;
+  logic        [              2*HALF-1:0]             part01_q;
+  logic        [              2*HALF-1:0]             part10_q;
+  logic        [              2*HALF-1:0]             part11_q;
+  logic        [          HALF+TOP_W-1:0]             part20_q;
+  logic        [          HALF+TOP_W-1:0]             part21_q;
+  logic        [              2*HALF-1:0]             sum0_q;
+  logic        [               SUM_W-1:0]             sum16_q;
+  logic        [               SUM_W-1:0]             sum32_q;
+  logic        [          HALF+TOP_W-1:0]             sum48_q;
+  logic        [                     1:0]             low_carry;
+  logic        [             Q_SHIFT-1:0]             low_unused;
+  logic        [                     1:0]             low_carry_q;
+  logic        [  SUM_W+HALF-Q_SHIFT-1:0]             high16_q;
+  logic        [SUM_W+2*HALF-Q_SHIFT-1:0]             high32_q;
+  logic        [          HALF+TOP_W-1:0]             high48_q;
+  logic        [              FRAC_W-1:0]             frac_q;
+
+  // Limit less cost, carried to the products
+  logic        [             COUNT_W-1:0]             limit_q;
+  logic signed [              LEFT_W-1:0]             left_q        [          4];
+  logic        [              COST_W-1:0]             cost_q        [COST_STAGES];
+
+  // Products of prev and of each pending cost with the fraction
+  logic        [                PEND-1:0]             pend_q;
+  logic        [             COUNT_W-1:0]             base_q;
+  logic signed [              LEFT_W-1:0]             left_base_q;
+  logic signed [              LEFT_W-1:0]             left_max_q;
+  logic        [              2*HALF-1:0]             base00_q;
+  logic        [              2*HALF-1:0]             base01_q;
+  logic        [             COUNT_W-1:0]             base10_q;
+  logic        [             COUNT_W-1:0]             base11_q;
+  logic        [      COUNT_W+FRAC_W-1:0]             max_frac_q;
+  logic        [                  PEND:1][COST_W-1:0] ahead_cost_q;
+  logic        [                  PEND:1][2*HALF-1:0] cost_lo_q;
+  logic        [                  PEND:1][2*HALF-1:0] cost_hi_q;
+
+  // Sums as increments of the slots ahead become known
+  term_t       [                  PEND:1]             term;
+  logic                                               fold4_q;
+  logic                                               fold3;
+  logic                                               fold2;
+  acc_t                                               acc_base;
+  prev_sum_t                                          prev_base_sum;
+  acc_t                                               acc_q;
+  term_t                                              term2_q;
+  term_t                                              term1_q;
+  logic signed [              HEAD_W-1:0]             head_max_q;
+  prev_sum_t                                          prev_sum_q;
+  logic        [              COST_W-1:0]             cost2_q;
+  logic        [              COST_W-1:0]             cost1_q;
+  logic                                               pend2_q;
+
+  logic signed [              HEAD_W-1:0]             head_cand     [          4];
+  logic        [             COUNT_W-1:0]             prev_cand     [          4];
+  logic signed [              HEAD_W-1:0]             head_a_q;
+  logic signed [              HEAD_W-1:0]             head_b_q;
+  logic        [             COUNT_W-1:0]             prev_a_q;
+  logic        [             COUNT_W-1:0]             prev_b_q;
+
+  logic                                               unused;
+
+  // Normalise elapsed so that the product keeps 32 fraction bits
+  always_ff @(posedge clk) begin
+    scaled_q <= fe.tier[TIER].elapsed << fe.tier[TIER].pol.norm_shift;
+    recip_q  <= fe.tier[TIER].pol.recip;
+  end
+
+  // Split the 42 x 32 product into 16-bit partial products
+  always_ff @(posedge clk) begin
+    part00_q <= scaled_q[HALF-1:0] * recip_q[HALF-1:0];
+    part01_q <= scaled_q[HALF-1:0] * recip_q[2*HALF-1:HALF];
+    part10_q <= scaled_q[2*HALF-1:HALF] * recip_q[HALF-1:0];
+    part11_q <= scaled_q[2*HALF-1:HALF] * recip_q[2*HALF-1:HALF];
+    part20_q <= scaled_q[WINDOW_W-1:2*HALF] * recip_q[HALF-1:0];
+    part21_q <= scaled_q[WINDOW_W-1:2*HALF] * recip_q[2*HALF-1:HALF];
+  end
+
+  // Add partial products of equal weight
+  always_ff @(posedge clk) begin
+    sum0_q  <= part00_q;
+    sum16_q <= SUM_W'(part01_q) + SUM_W'(part10_q);
+    sum32_q <= SUM_W'(part11_q) + SUM_W'(part20_q);
+    sum48_q <= part21_q;
+  end
+
+  // Add the bits below the fraction and keep their carry
+  assign {low_carry, low_unused} = LOW_W'(sum0_q) + (LOW_W'(sum16_q[Q_SHIFT-HALF-1:0]) << HALF) +
+      (LOW_W'(sum32_q[Q_SHIFT-2*HALF-1:0]) << (2 * HALF));
+
+  always_ff @(posedge clk) begin
+    low_carry_q <= low_carry;
+    high16_q <= sum16_q[SUM_W-1:Q_SHIFT-HALF];
+    high32_q <= sum32_q[SUM_W-1:Q_SHIFT-2*HALF];
+    high48_q <= sum48_q;
+  end
+
+  // Add the fraction bits with the carry from below
+  always_ff @(posedge clk) begin
+    frac_q <= FRAC_W'(high16_q) + FRAC_W'(high32_q) +
+        (FRAC_W'(high48_q) << (3 * HALF - Q_SHIFT)) + FRAC_W'(low_carry_q);
+  end
+
+  // Carry limit less cost and the costs of the slots ahead
+  always_ff @(posedge clk) begin
+    limit_q   <= fe.tier[TIER].pol.cfg.limit;
+    left_q[0] <= LEFT_W'(limit_q) - LEFT_W'(cost_q[0]);
+    for (int i = 1; i < 4; i++) begin
+      left_q[i] <= left_q[i-1];
+    end
+    cost_q[0] <= fe.slot.cost;
+    for (int i = 1; i < COST_STAGES; i++) begin
+      cost_q[i] <= cost_q[i-1];
+    end
+  end
+
+  // Multiply prev and the pending costs by the fraction
+  always_ff @(posedge clk) begin
+    pend_q <= hz.prev_pend;
+    base_q <= hz.prev_base;
+    left_base_q <= left_q[3] - LEFT_W'(hz.prev_base);
+    left_max_q <= left_q[3] - LEFT_W'(COUNT_MAX);
+    base00_q <= hz.prev_base[HALF-1:0] * frac_q[HALF-1:0];
+    base01_q <= hz.prev_base[HALF-1:0] * frac_q[2*HALF-1:HALF];
+    base10_q <= hz.prev_base[COUNT_W-1:HALF] * frac_q[HALF-1:0];
+    base11_q <= hz.prev_base[COUNT_W-1:HALF] * frac_q[2*HALF-1:HALF];
+    max_frac_q <= {frac_q, COUNT_W'(0)} - (COUNT_W + FRAC_W)'(frac_q);
+    fold4_q <= hz.prev_pend[PEND-1] && ip.done_inc;
+    for (int k = 1; k <= PEND; k++) begin
+      ahead_cost_q[k] <= cost_q[PEND+k];
+      cost_lo_q[k] <= cost_q[PEND+k] * frac_q[HALF-1:0];
+      cost_hi_q[k] <= cost_q[PEND+k] * frac_q[2*HALF-1:HALF];
+    end
+  end
+
+  // Form minus cost times weight for each pending slot
+  always_comb begin
+    for (int k = 1; k <= PEND; k++) begin
+      term[k] = TERM_W'(cost_lo_q[k]) + (TERM_W'(cost_hi_q[k]) <<< HALF) -
+          (TERM_W'(ahead_cost_q[k]) <<< FRAC_W);
+    end
+  end
+
+  // Fold the slot four ahead, whose increment came a stage early
+  assign acc_base = (ACC_W'(left_base_q) <<< FRAC_W) + ACC_W'(base00_q) +
+      (ACC_W'(base01_q) <<< HALF) + (ACC_W'(base10_q) <<< HALF) +
+      (ACC_W'(base11_q) <<< (2 * HALF)) + (fold4_q ? ACC_W'(term[4]) : '0);
+  assign prev_base_sum = PREV_SUM_W'(base_q) + (fold4_q ? PREV_SUM_W'(ahead_cost_q[4]) : '0);
+
+  // Select the slot three ahead late, because its increment arrives with the stage
+  assign fold3 = pend_q[2] && ip.done_inc;
+
+  always_ff @(posedge clk) begin
+    acc_q <= fold3 ? acc_base + ACC_W'(term[3]) : acc_base;
+    prev_sum_q <= fold3 ? prev_base_sum + PREV_SUM_W'(ahead_cost_q[3]) : prev_base_sum;
+    term2_q <= term[2];
+    term1_q <= term[1];
+    head_max_q <= HEAD_W'(left_max_q) + HEAD_W'(max_frac_q[COUNT_W+FRAC_W-1:FRAC_W]);
+    cost2_q <= ahead_cost_q[2];
+    cost1_q <= ahead_cost_q[1];
+    pend2_q <= pend_q[1];
+  end
+
+  // Round once for each candidate, with and without the slots two and one ahead
+  always_comb begin
+    acc_t      acc_sum [4];
+    prev_sum_t prev_sum[4];
+    for (int i = 0; i < 4; i++) begin
+      acc_sum[i] = acc_q + (i[0] ? ACC_W'(term2_q) : '0) + (i[1] ? ACC_W'(term1_q) : '0);
+      prev_sum[i] = prev_sum_q + (i[0] ? PREV_SUM_W'(cost2_q) : '0) +
+          (i[1] ? PREV_SUM_W'(cost1_q) : '0);
+      if (prev_sum[i] > PREV_SUM_W'(COUNT_MAX)) begin
+        head_cand[i] = head_max_q;
+        prev_cand[i] = COUNT_MAX;
+      end else begin
+        head_cand[i] = acc_sum[i][ACC_W-1:FRAC_W];
+        prev_cand[i] = prev_sum[i][COUNT_W-1:0];
+      end
+    end
+  end
+
+  // Select the slot two ahead late as well
+  assign fold2 = pend2_q && ip.done_inc;
+
+  always_ff @(posedge clk) begin
+    head_a_q <= fold2 ? head_cand[1] : head_cand[0];
+    prev_a_q <= fold2 ? prev_cand[1] : prev_cand[0];
+    head_b_q <= fold2 ? head_cand[3] : head_cand[2];
+    prev_b_q <= fold2 ? prev_cand[3] : prev_cand[2];
+  end
+
+  assign ip.head_a = head_a_q;
+  assign ip.head_b = head_b_q;
+  assign ip.prev_a = prev_a_q;
+  assign ip.prev_b = prev_b_q;
+
+  assign unused = ^{rst_n, pend_q[0], pend_q[3], max_frac_q[FRAC_W-1:0]};
+
+endmodule
