@@ -410,6 +410,40 @@ task automatic scenario_set_full();
   run_plan();
 endtask
 
+// Ways of another policy become free once expired, whatever the scrubber did
+task automatic scenario_other_policy_expired();
+  key_t keys[MAX_TIERS];
+  logic [TS_W-1:0] ts;
+  begin_scenario("expired ways of another policy are free");
+  add_policy(0, 30, make_policy(50, 50, MS, ACTION_DENY, 1'b0), now_ts, 20'd5);
+  add_policy(0, 31, make_policy(50, 50, MS, ACTION_DENY, 1'b0), now_ts, 20'd9);
+  quiet_tiers(now_ts);
+  keys[1] = make_key(48'hA001, 0, 5, 7);
+  keys[2] = make_key(48'hA002, 0, 5, 7);
+  ts = now_ts + 1000;
+
+  // Fill one row with keys of one policy
+  for (int w = 0; w < NUM_WAYS; w++) begin
+    keys[0] = make_key(48'h7100 + 48'(w), 30, 4, 60);
+    push_request(keys, '1, 1, ts + TS_W'(w));
+  end
+
+  // Before expiry the row is full for the other policy
+  for (int i = 0; i < 3; i++) begin
+    keys[0] = make_key(48'h7200 + 48'(i), 31, 4, 60);
+    push_request(keys, '1, 1, ts + TS_W'(MS + MS / 2) + TS_W'(i));
+  end
+
+  // After expiry every way is free, with and without gaps
+  for (int i = 0; i < 6; i++) begin
+    keys[0] = make_key(48'h7300 + 48'(i), 31, 4, 60);
+    push_request(keys, '1, 1, ts + TS_W'(5 * MS) + TS_W'(i));
+    if (i == 2) push_gap(3);
+  end
+  now_ts = ts + TS_W'(5 * MS) + 10;
+  run_plan();
+endtask
+
 // Costs above the limit and counts at saturation
 task automatic scenario_limits();
   key_t keys[MAX_TIERS];
@@ -785,6 +819,7 @@ initial begin
   scenario_one_row();
   scenario_stale_taken();
   scenario_set_full();
+  scenario_other_policy_expired();
   scenario_count_denied();
   scenario_records();
   scenario_counter();
