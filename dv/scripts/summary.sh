@@ -2,7 +2,8 @@
 # Summarize recorded verdicts
 #
 # Usage: dv/scripts/summary.sh KIND...
-# Failed tests named in dv/known_issues.txt are reported as known issues and do not fail.
+# Failed tests and surviving mutants named in dv/known_issues.txt are reported as known issues
+# and do not fail.
 set -uo pipefail
 
 files=()
@@ -21,8 +22,8 @@ cat "${files[@]}" /dev/null | sort | awk -v known_file=dv/known_issues.txt '
       reason[word[1]] = substr(line, length(word[1]) + 2)
     }
   }
-  $1 == "PASS" { passed++; if ($2 == "test" && $3 in reason) now_passing[$3] = 1 }
-  $1 == "FAIL" && $2 == "test" && $3 in reason { known++; print "known issue: " $3 " " $4 " (" reason[$3] ")"; next }
+  $1 == "PASS" { passed++; if (($2 == "test" || $2 == "mutants") && $3 in reason) now_passing[$3] = 1 }
+  $1 == "FAIL" && ($2 == "test" || $2 == "mutants") && $3 in reason { known++; print "known issue: " $3 " " $4 " (" reason[$3] ")"; next }
   $1 == "FAIL" { failed++; print "failed: " $2 " " $3 ($4 == "" ? "" : " " $4) }
   END {
     for (name in now_passing) print "note: known issue " name " passed at least one run"
