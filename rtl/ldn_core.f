@@ -44,7 +44,9 @@ policy/ldn_policy_divider.sv
 policy/ldn_policy_lookup.sv
 policy/ldn_policy_regs.sv
 policy/ldn_policy_sweeper.sv
+ctr/ldn_ctr_bank.sv
 ctr/ldn_ctr_path.sv
+ctr/ldn_ctr_wb_pool.sv
 ctr/ldn_hazard.sv
 ctr/ldn_interp.sv
 commit/ldn_commit.sv
