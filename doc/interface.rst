@@ -174,10 +174,11 @@ flight and queued would not fit.
 
 ``s_req_tready`` is the AND of a registered term, ``rst_n`` and the time
 gate. The time gate is combinational from ``s_req_tdata`` (the timestamp) to
-``s_req_tready``. Apart from ``rst_n``, which also gates the AXI4-Lite
-ready and response valid outputs so that nothing is taken or offered during
-reset, it is the only combinational path from an input port to an output
-port.
+``s_req_tready``. Apart from ``rst_n``, which also gates ``m_dec_tvalid``,
+the AXI4-Lite ready and response valid outputs and the AXI4 manager's
+``awvalid``, ``wvalid`` and ``bready`` so that nothing is taken or offered
+during reset, it is the only combinational path from an input port to an
+output port.
 
 .. list-table::
    :header-rows: 1
@@ -250,7 +251,7 @@ left rotation of a 64-bit word:
 
 .. code-block:: text
 
-   f(x)      = (rotl(x, 1) & rotl(x, 8)) ^ rotl(x, 2)
+   f(x)      = (rotl(x, 1) & rotl(x, 8)) ^ rotl(x, 2) ^ rotl(x, 19) ^ rotl(x, 41)
    C[0..3]   = 9E3779B97F4A7C15, BF58476D1CE4E5B9,
                94D049BB133111EB, D6E8FEB86659FD93   (hexadecimal)
 

@@ -43,7 +43,6 @@ module ldn_sram #(
     logic [ COLS*MACRO_WIDTH-1:0] rdata_row   [ROWS];
     logic [MACRO_ADDR_W-1:0] macro_addr;
     logic [   ROW_SEL_W-1:0] row_sel;
-    logic [   ROW_SEL_W-1:0] row_sel_q;
 
     assign wdata_padded = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, wdata};
     assign macro_addr   = MACRO_ADDR_W'(addr);
@@ -52,13 +51,6 @@ module ldn_sram #(
       assign row_sel = addr[ADDR_W-1:MACRO_ADDR_W];
     end else begin : g_one_row
       assign row_sel = '0;
-    end
-
-    // Remember which depth tile answers the read
-    always_ff @(posedge clk) begin
-      if (ce && !we) begin
-        row_sel_q <= row_sel;
-      end
     end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
@@ -80,7 +72,20 @@ module ldn_sram #(
       end
     end
 
-    assign rdata = rdata_row[row_sel_q][WIDTH-1:0];
+    if (ROWS > 1) begin : g_row_mux
+      logic [ROW_SEL_W-1:0] row_sel_q;
+
+      // Remember which depth tile answers the read
+      always_ff @(posedge clk) begin
+        if (ce && !we) begin
+          row_sel_q <= row_sel;
+        end
+      end
+
+      assign rdata = rdata_row[row_sel_q][WIDTH-1:0];
+    end else begin : g_row_single
+      assign rdata = rdata_row[0][WIDTH-1:0];
+    end
   end
 
 endmodule
