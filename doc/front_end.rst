@@ -263,7 +263,7 @@ interface specification (section Keys and hashing):
 
 .. code-block:: text
 
-   f(x)      = (rotl(x, 1) & rotl(x, 8)) ^ rotl(x, 2)
+   f(x)      = (rotl(x, 1) & rotl(x, 8)) ^ rotl(x, 2) ^ rotl(x, 19) ^ rotl(x, 41)
    C[0..3]   = 9E3779B97F4A7C15, BF58476D1CE4E5B9,
                94D049BB133111EB, D6E8FEB86659FD93   (hexadecimal)
 

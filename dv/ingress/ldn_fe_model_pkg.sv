@@ -58,10 +58,11 @@ package ldn_fe_model_pkg;
     for (int i = 0; i < n; i++) begin
       left = left ^ words[i];
       for (int j = 0; j < 4; j++) begin
-        mixed = (rotate_left(left, 1) & rotate_left(left, 8)) ^ rotate_left(left, 2);
+        mixed = (rotate_left(left, 1) & rotate_left(left, 8)) ^ rotate_left(left, 2) ^
+            rotate_left(left, 19) ^ rotate_left(left, 41);
         mixed = right ^ mixed ^ ROUND_CONST[j];
         right = left;
-        left  = mixed;
+        left = mixed;
       end
     end
     return left ^ right;

@@ -20,7 +20,7 @@ package ldn_hash_pkg;
   endfunction
 
   function automatic logic [HASH_W-1:0] hash_mix(input logic [HASH_W-1:0] x);
-    return (rotl(x, 1) & rotl(x, 8)) ^ rotl(x, 2);
+    return (rotl(x, 1) & rotl(x, 8)) ^ rotl(x, 2) ^ rotl(x, 19) ^ rotl(x, 41);
   endfunction
 
   // Start a hash from its seed
