@@ -17,3 +17,5 @@ TEST.ldn_csr_decoder := dv/csr/ldn_csr_decoder_test.f ldn_csr_decoder_tb 1 2 3
 TEST.ldn_csr := dv/csr/ldn_csr_test.f ldn_csr_tb 1 2 3
 TEST.ldn_csr_reduced := dv/csr/ldn_csr_reduced_test.f ldn_csr_reduced_tb 1 2
 TEST.ldn_ctr_path_bank := dv/ctr_path/ldn_ctr_path_bank_test.f ldn_ctr_path_bank_tb 1 2
+TEST.ldn_ctr_bank := dv/ctr_bank/ldn_ctr_bank_test.f ldn_ctr_bank_tb 1 2 3
+TEST.ldn_ctr_bank_8k := dv/ctr_bank/ldn_ctr_bank_8k_test.f ldn_ctr_bank_tb 1 2

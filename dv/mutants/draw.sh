@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
 # Draw mutant lines from one unit
 #
-# Usage: dv/mutants/draw.sh UNIT COUNT
-# Draws COUNT lines of rtl/UNIT/*.sv that no row holds yet, picks one fault on each from
+# Usage: dv/mutants/draw.sh UNIT COUNT [PATTERN]
+# Draws COUNT lines of rtl/UNIT/PATTERN.sv (PATTERN defaults to *, for a folder shared by units)
+# that no row holds yet, picks one fault on each from
 # the operator list below, and appends the rows to dv/mutants/mutants.tsv with no test named.
 # Operators: == and != swapped, && and || swapped, & and | swapped, + and - swapped, < to <=,
 # > to >=, >= to >, 1'b0 and 1'b1 swapped, ! or ~ dropped, and the arms of a ternary swapped.
@@ -11,7 +12,8 @@ set -euo pipefail
 unit=$1
 count=$2
 table=dv/mutants/mutants.tsv
-files=$(ls rtl/"$unit"/*.sv)
+pattern=${3:-*}
+files=$(ls rtl/"$unit"/$pattern.sv)
 
 # Stream of bytes fixed by a seed, so that draws repeat
 random_source() {
