@@ -38,8 +38,22 @@ $(SLANG_LINT): lint-slang-%: | fresh-lint
 		-F rtl/ldn_sim.f -F rtl/$*.f --top $(TOP)
 
 # Run every registered test in the simulator and under Verilator
-test: $(SIM_RUNS) $(VERILATOR_RUNS)
+test: $(SIM_RUNS) $(VERILATOR_RUNS) test-top-sim test-top-verilator
 	@$(SUMMARY) test
+
+# Top-level tests of dv/tests/tests.list, each build compiled once per simulator
+TOP_JOBS ?= $(shell nproc)
+TOP_RUNNER := python3 dv/tests/run_tests.py --jobs $(TOP_JOBS)
+.PHONY: test-top-sim test-top-verilator
+
+test-top-sim: | fresh-test
+	@$(TOP_RUNNER) --out build/dv/sim $(TOP_SIM_ARGS) --results build/results/test/top.sim.res || \
+		test -s build/results/test/top.sim.res || echo "FAIL test top-runner sim" >build/results/test/top.sim.res
+
+test-top-verilator: | fresh-test
+	@$(TOP_RUNNER) --out build/dv/verilator --build-jobs $(TOP_JOBS) \
+		--results build/results/test/top.verilator.res || test -s build/results/test/top.verilator.res || \
+		echo "FAIL test top-runner verilator" >build/results/test/top.verilator.res
 
 $(SIM_RUNS): test-sim-%: | fresh-test
 	@dv/scripts/run_test.sh sim $* $(TEST.$*)
@@ -68,12 +82,68 @@ $(MODEL_RUNS): model-%: | fresh-model
 mutants:
 	@dv/mutants/run.sh
 
+# Measure line and branch coverage of every registered test under Verilator
+COVERAGE_RUNS := $(TESTS:%=coverage-%)
+COVERAGE_SHAPES := $(BUILDS:%=coverage-shape-%)
+COVERAGE_CTR_ENTRIES := 8192
+.PHONY: coverage fresh-coverage $(COVERAGE_RUNS) $(COVERAGE_SHAPES)
+
+coverage: $(COVERAGE_RUNS) $(COVERAGE_SHAPES)
+	@$(CHECK) coverage report -- python3 dv/scripts/coverage.py build/coverage
+	@cat build/coverage/report.txt; $(SUMMARY) coverage
+
+$(COVERAGE_RUNS): coverage-%: | fresh-coverage
+	@dv/scripts/run_test.sh coverage $* $(TEST.$*)
+
+# Each shipped build runs to time zero without a testbench, so that code no test reaches still
+# counts. The report discards its counts, which lets the build skip optimization and full tables.
+$(COVERAGE_SHAPES): coverage-shape-%: | fresh-coverage
+	@$(CHECK) coverage shape-$* -- sh -c 'mkdir -p build/coverage/shape && OBJCACHE=$$(command -v ccache) \
+		CCACHE_DIR=$${CCACHE_DIR:-$$PWD/build/ccache} verilator --binary --timing --assert -Wno-fatal \
+		--timescale 1ns/1ps --build-jobs 0 --coverage-line --coverage-user dv/coverage_waivers.vlt \
+		-GCTR_ENTRIES=$(COVERAGE_CTR_ENTRIES) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+		-F rtl/ldn_sim.f -F rtl/$*.f --top-module $(TOP) -Mdir build/coverage/shape/$* -o $(TOP) && \
+		build/coverage/shape/$*/$(TOP) +verilator+coverage+file+build/coverage/shape/$*.dat'
+
+fresh-coverage:
+	@rm -rf build/results/coverage build/coverage/*/seed*.dat build/coverage/shape/*.dat
+
 $(FRESH): fresh-%:
 	@rm -rf build/results/$*
 
 check-tools:
 	@missing=0; for tool in verilator slang $(TOOL_COMMANDS); do \
 		command -v $$tool >/dev/null || { echo "missing: $$tool"; missing=1; }; done; exit $$missing
+
+# Synthesis and layout, outside CI
+SDC := syn/ldn_top.sdc
+SYNTH_DIR ?= build/synth
+PNR_DIR ?= build/pnr
+SYNTH_CTR_ENTRIES := 65536
+PNR_CTR_ENTRIES := 8192
+UNIT_FILES ?= rtl/ldn_core.f
+UNIT_PARAMS ?=
+
+.PHONY: synth synth-unit pnr
+
+# Synthesize the default build at full size, slow corner
+synth:
+	@$(call synth_run,$(TOP),rtl/ldn.f,$(SYNTH_DIR)/$(TOP),CTR_ENTRIES=$(SYNTH_CTR_ENTRIES))
+
+# Synthesize one module alone: make synth-unit UNIT=ldn_commit
+synth-unit:
+	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=MODULE [UNIT_PARAMS='NAME=VALUE ...']"; exit 2; }
+	@$(call synth_run,$(UNIT),$(UNIT_FILES),$(SYNTH_DIR)/$(UNIT),$(UNIT_PARAMS))
+
+# Lay out the design at layout size, or one module with UNIT=name
+PNR_TOP = $(if $(UNIT),$(UNIT),$(TOP))
+PNR_FILES = $(if $(UNIT),$(UNIT_FILES),rtl/ldn.f)
+PNR_PARAMS = $(if $(UNIT),$(UNIT_PARAMS),CTR_ENTRIES=$(PNR_CTR_ENTRIES))
+
+pnr:
+	@rm -rf $(PNR_DIR)/$(PNR_TOP)
+	@$(call synth_run,$(PNR_TOP),$(PNR_FILES),$(PNR_DIR)/$(PNR_TOP)/synth,$(PNR_PARAMS))
+	@$(call pnr_run,$(PNR_TOP),$(PNR_DIR)/$(PNR_TOP)/synth/$(PNR_TOP).v,$(PNR_DIR)/$(PNR_TOP))
 
 # Print a test's registration: file list, top and seeds
 print-test:

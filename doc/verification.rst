@@ -1,0 +1,448 @@
+Loden-RL verification
+=====================
+
+The top-level testbench ``ldn_tb`` drives ``ldn_top`` through its own ports
+only and checks every port against a transaction-level reference model. The
+model is written from the interface specification, and where the two differ
+the specification decides. One testbench serves every test. The test is chosen
+with ``+test=NAME`` and the random seed with the simulator's seed option, and
+the same sources build and run in the simulator and under Verilator 5
+(``--binary --timing --assert``).
+
+Testbench
+---------
+
+Every component is a plain class with a virtual interface. Drivers change
+inputs on the falling clock edge, and the scoreboard samples every port on the
+rising edge, so the two never race.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - File
+     - Behaviour
+   * - Register constants
+     - ``dv/tb/ldn_regs_pkg.sv``
+     - Windows, offsets and fields of the register map.
+   * - Reference model
+     - ``dv/model/ldn_ref_pkg.sv``
+     - Hashes, classification, policies and windows, counter tables,
+       decisions, records, statistics and counter requests.
+   * - Request driver
+     - ``dv/tb/ldn_req_driver.svh``
+     - Presents beats after random gaps and holds TDATA stable until taken.
+   * - Decision sink
+     - ``dv/tb/ldn_req_driver.svh``
+     - Random ``m_dec_tready`` back-pressure.
+   * - Register driver
+     - ``dv/tb/ldn_axil_driver.svh``
+     - AW and W presented independently with random delays, random
+       ``bready`` and ``rready``, up to any number of accesses in flight.
+       A reset abandons every access in flight.
+   * - Host memory
+     - ``dv/tb/ldn_host_mem.svh``
+     - AXI4 write subordinate with random ready, random B latency and an
+       error response on a chosen burst.
+   * - Register model
+     - ``dv/tb/ldn_csr_model.svh``
+     - Predicts the response and data of every register access.
+   * - Scoreboard
+     - ``dv/tb/ldn_scoreboard.svh``
+     - Monitors every port and holds the checks below.
+   * - Environment
+     - ``dv/tb/ldn_env.svh``
+     - Software helpers: bring-up, policies, profiles, ring set-up, counter
+       and statistics requests, drain and the closing report.
+   * - Tests
+     - ``dv/tests/``
+     - Test programs, the test list and the runner.
+
+Checks on every run
+~~~~~~~~~~~~~~~~~~~
+
+The scoreboard applies these checks in every test, whatever the test does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Decision value
+     - Every decision beat equals the model's beat, all 128 bits, reserved
+       bits included.
+   * - Decision order
+     - Decisions leave in acceptance order. A decision with no request
+       outstanding, or a request never decided, fails.
+   * - Latency
+     - No decision is presented before 26 cycles. When every earlier decision
+       was taken within 25 cycles of the request's acceptance, the decision
+       must be presented exactly 26 cycles after acceptance.
+   * - Stream stability
+     - ``m_dec_tdata`` and ``m_dec_tvalid`` hold until the handshake.
+   * - Register responses
+     - Every B and R response is compared in order with the register model,
+       so a DECERR or SLVERR must keep its place. Registers whose value
+       depends on timing (``STATUS.1``, ``NOW``, ``TDONE``, ``IRQ_STATUS``,
+       ``EVT_STATUS``, ``PROD_INDEX``, ``DROP_COUNT``, ``POL_LABEL``,
+       ``POL_START``, the counter and statistics results) are masked here and
+       checked by the test helpers when the block is quiet.
+   * - Register port depth
+     - At most four writes and four reads are outstanding.
+   * - Reset
+     - In every cycle with ``rst_n`` low, the ready outputs of the request
+       stream and the register port, and every valid output, are low.
+   * - Table writes
+     - Every policy or classification write lands at one place among the
+       requests accepted between its W beat and its response, and the
+       decisions agree with that place.
+   * - Records
+     - Every burst on ``m_axi`` has ``awlen`` 1, ``awsize`` 4, INCR,
+       ``awcache`` 0011, ``awprot`` 0, ``awid`` 0, full strobes and
+       ``wlast`` on its second beat, and its address and 32 bytes equal the
+       model's next record. No new burst starts more than one cycle after an
+       error response.
+   * - Event port
+     - In a build without events, ``awvalid`` and ``wvalid`` stay low and
+       ``bready`` stays high.
+   * - Estimate bound
+     - The fixed-point estimate of every request with a way is at least the
+       real-valued formula and less than 1/64 above it, checked exactly in
+       integers.
+   * - Watchdog
+     - A run that passes ``+max_cycles`` (2,000,000 by default) ends with
+       ``$fatal``.
+
+A run ends with ``N passed, M failed``, counting individual checks, and exits
+through ``$fatal`` when any check failed.
+
+Reference model
+---------------
+
+The model decides each request in the order of acceptance, at the cycle of
+its handshake, and updates every table as the interface specification
+describes it: ``now`` and ``ts_eff``, the restart rule, the window label and
+elapsed time, the classification lookup (way 0, way 1, stash, default), the
+tier hash and its bank, row and key tag, the roll-forward of a matching way,
+allocation of the lowest free way, full sets, the fixed-point estimate and
+decision rules, saturation, marking, remaining quota, reset time, the reported
+tier, the flags, exhaustion records with their ring placement and drops, and
+the statistics summed over tiers.
+
+Register writes take effect in the cycle in which their B response is first
+presented, in order with the accepted requests. A policy or classification
+write may land anywhere among the requests accepted between its W beat and
+its response, so the scoreboard holds those requests and every later event
+until their decisions have left the block. It then tries the write at each
+place, latest first, and keeps the first place at which every held decision
+equals the model's. When no place fits, the write is placed after the held
+requests and the mismatches are reported. Everything that queued up behind
+the write is then replayed in order.
+
+A counter or statistics request is placed in its stolen slot, which lies
+between the cycle in which its write is accepted and the cycle of its
+response. The model computes the result for every slot position that traffic
+allows in that interval, and the test helper accepts the read-back result
+when it equals one of them. A beat that is held by the time gate when a table
+command or control request arrives must be accepted before it, and a command
+that completes first fails the run. A clear changes the tables, so tests
+issue clears only while the request stream is paused, and the scoreboard
+fails a run in which a request overtakes a clear.
+
+Beside the fixed-point estimate the model computes
+``curr + prev * (1 - elapsed / W)`` in real arithmetic, and every test
+reports the largest excess it saw.
+
+Tolerances
+~~~~~~~~~~
+
+The scrubber can clear an expired way at any time. A counter read of a way
+that the model holds as valid but expired therefore passes when the block
+reports it as absent. Once a row has held an expired way that a request saw,
+the way number of a key in that row is not compared, because the key can
+return to a different way. Counts, epochs and flags are still compared.
+
+After an error response the engine drops the records that it had not issued.
+Records written after the error must still be the model's next records in
+order, and ``DROP_COUNT`` must equal the model's drops plus the records that
+were never written.
+
+Running the tests
+-----------------
+
+``dv/tests/tests.list`` lists every run as a test name, a build and a seed,
+and an option where needed. The builds are ``default`` (three tiers, events
+and statistics), ``1tier``, ``no_event`` and ``no_stats``. The option
+``random_state`` starts the design from a random register state.
+
+You run the list under Verilator with::
+
+   python3 dv/tests/run_tests.py --jobs 2
+
+The runner builds each build once into ``build/dv``, runs every entry, prints
+one line per run and closes with ``N passed, M failed``. A run passes only
+when it exits 0 and its log closes with ``N passed, 0 failed``. Use
+``--only REGEX`` to select runs and ``--coverage`` to collect line coverage.
+For the team simulator the runner takes a run template
+(``--simulator command --run-cmd ...``), which ``tools/`` supplies.
+
+.. list-table:: Plusargs
+   :header-rows: 1
+
+   * - Plusarg
+     - Effect
+   * - ``+test=NAME``
+     - Test to run, ``smoke`` by default.
+   * - ``+max_cycles=N``
+     - Watchdog limit in cycles.
+   * - ``+requests=N``
+     - Requests of the random and throughput tests.
+
+Tests
+-----
+
+Each directed test also checks that its scenario happened, through the model's
+cover points listed in the last column. A test whose scenario did not occur
+fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 60 22
+
+   * - Test
+     - What it checks
+     - Cover points
+   * - ``smoke``
+     - Bring-up, one profile and policy, eight calls of one key through
+       allow, mark and deny, one call on the default entry, counter and
+       statistics reads, one record.
+     - MARK, DENY, NO_TIER, RECORD
+   * - ``window_boundary``
+     - Timestamps one below, on and one above the boundaries of three
+       policies of different W (one not a power of two), back to back, with
+       two keys.
+     - BOUNDARY, ROLL_ONE, STRADDLE
+   * - ``window_gap``
+     - Gaps of 0.5, 2, 2+, 3, 4 and 5 windows, and two hours on a one-hour
+       policy. Policy reads check that labels and starts stay on the
+       window grid.
+     - ROLL_STALE, RESTART
+   * - ``time_gate``
+     - A 1 ms step holds the beat for 1 to 4,200 cycles and ``TDONE`` then
+       reaches the gated timestamp. After an idle pass a beat at
+       ``T_done + 1 ms - 1`` waits at most one cycle and one at
+       ``T_done + 1 ms`` is held.
+     -
+   * - ``restart_label``
+     - A step into the next window followed at once by a jump of five
+       windows, then a counter read and a policy read issued while a beat that
+       restarts the policy waits at the time gate. The read must see the
+       windows as they were before that beat.
+     - RESTART
+   * - ``late_timestamp``
+     - Timestamps below ``now``, by less and by more than a window, and a
+       timestamp of zero.
+     - LATE
+   * - ``policy_rewrite``
+     - Limit, W, ``count_denied`` and action rewritten, and a profile gaining
+       a tier, while 4,000 requests stream with gaps. At least one table
+       write must land with decisions in flight.
+     -
+   * - ``set_full``
+     - Four live keys fill a set and a fifth overflows under allow, mark,
+       deny and action 3, back to back and with gaps. A second policy in the
+       same set, and a stale way retaken by another key while its old key
+       follows at once.
+     - FULL_ALLOW, FULL_MARK, FULL_DENY, ALLOCATE_STALE
+   * - ``cost_above_limit``
+     - Cost 101 against limit 100 alternating with a second key of the row
+       (one record only), cost equal to the limit, cost 0 and cost 65,535.
+     - COST_ABOVE_LIMIT, SHARED_ROW
+   * - ``hot_key_straddle``
+     - One key at full rate over many boundaries of three policies, counting
+       cost, back to back and with gaps.
+     - STRADDLE, KEY_HAZARD
+   * - ``shared_row``
+     - Three keys of one row interleaved over window boundaries.
+     - ROW_HAZARD, SHARED_ROW
+   * - ``count_denied``
+     - Denied calls counted by one tier and not by another, over three
+       windows, with counter reads.
+     - COUNT_DENIED
+   * - ``saturation``
+     - Cost 65,535 drives counts to 16,777,215 with and without
+       ``count_denied``, and the saturated count becomes ``prev``.
+     - SATURATE
+   * - ``soft_mark``
+     - Marking below the limit in one or two tiers, soft mark 0 with cost 0.
+     - SOFT_MARK
+   * - ``exhaustion_records``
+     - A hot key crossing its limit sends exactly one record, and records of
+       several keys and tiers leave in order.
+     - RECORD
+   * - ``ring_full``
+     - Seven records into a ring of four, consumption, ring wrap,
+       ``DROP_COUNT`` clear, the drop interrupt, and a disabled engine.
+     - RECORD_DROP
+   * - ``event_error``
+     - SLVERR on the third record: sticky error, interrupt, drops, then a
+       soft reset and records again from the ring base.
+     -
+   * - ``reset_dma``
+     - Reset with record bursts outstanding, then a full bring-up.
+     -
+   * - ``reset_traffic``
+     - Reset in mid-traffic with register reads outstanding, a read and a
+       write accepted in the first cycle after reset, and a policy write
+       issued before initialization that completes after it.
+     -
+   * - ``counter_access``
+     - Counter read by key in every tier, absent keys, a key on the default
+       entry, clear and read again, and reads ordered with traffic.
+     -
+   * - ``statistics``
+     - Statistics of one policy used by two tiers, read, read-and-clear, and
+       reads ordered with traffic.
+     -
+   * - ``disabled_control``
+     - Beats wait while disabled, counter and statistics requests still
+       complete, seeds and templates refuse writes while enabled, and a
+       disable lands in mid-traffic.
+     -
+   * - ``csr_map``
+     - ID, version and configuration, DECERR at unmapped addresses of every
+       window, write-only registers, every SLVERR case, W at both ends of
+       its range, and twelve accesses in flight with errors among them.
+     -
+   * - ``classification``
+     - Entries in way 0, way 1, the stash and the default, invalid entries,
+       read-back with ``CLS_BUCKETS``, and an out-of-range stash slot.
+     - WAY1_HIT, STASH_HIT, DEFAULT_ENTRY
+   * - ``random``
+     - Sixteen random policies, twelve random profiles and a random default,
+       8,000 requests with random gaps, costs, steps, late timestamps and
+       1 to 5 ms jumps, back-pressure on every port, and policy rewrites and
+       control requests alongside.
+     - DENY, MARK, ROLL_ONE
+   * - ``throughput_random``, ``throughput_hot``, ``one_bank``
+     - Measured targets, below.
+     -
+
+Measured targets
+----------------
+
+Each target is printed by its test as a ``measured`` line and repeated in the
+closing report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Test
+     - Measurement
+     - Pass rule
+   * - One decision per cycle, random keys
+     - ``throughput_random``
+     - 100,000 requests over 20,000 keys, 64 profiles, three tiers, TVALID
+       always high, ``m_dec_tready`` always high. Cycles with TVALID high and
+       TREADY low are counted after the first 2,000 acceptances.
+     - Zero holds
+   * - One decision per cycle, single hot key
+     - ``throughput_hot``
+     - The same with one key.
+     - Zero holds
+   * - Distinct keys in one bank
+     - ``one_bank``
+     - 20,000 keys whose tier-0 hash gives bank 0 (found with the model's
+       hash), acceptances per cycle after the warm-up.
+     - At least 0.5
+   * - Fixed latency of at most 40 cycles
+     - Every test
+     - Latency of every decision, exact when the queue is empty.
+     - 26 cycles
+   * - Decisions equal the model
+     - Every test
+     - Every decision beat compared.
+     - No mismatch
+   * - Accuracy bound
+     - Every test
+     - Exact integer comparison of each estimate with the real formula, and
+       the largest excess in real arithmetic.
+     - Never below, always under 1/64
+
+The throughput tests start from ``ts`` 100 ms and advance about 20 ns a
+request, so the time gate closes once at the start and never after the
+warm-up.
+
+Cover points
+------------
+
+The model counts these events, and every test prints the counts that are not
+zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+   * - ``ALLOW``, ``MARK``, ``DENY``
+     - Verdict of a request.
+   * - ``LATE``
+     - Timestamp below ``now``.
+   * - ``TABLE_FULL``, ``FULL_ALLOW``, ``FULL_MARK``, ``FULL_DENY``
+     - A tier found its set full, and the overflow action it took.
+   * - ``NO_TIER``, ``DEFAULT_ENTRY``, ``STASH_HIT``, ``WAY1_HIT``
+     - Classification outcome.
+   * - ``BOUNDARY``
+     - ``elapsed`` of zero.
+   * - ``ROLL_ONE``, ``ROLL_STALE``, ``EXPIRED_MATCH``
+     - Roll-forward of a matching way by one window, by two or more, or
+       because it expired.
+   * - ``ALLOCATE``, ``ALLOCATE_EXPIRED``, ``ALLOCATE_STALE``
+     - Allocation of a free way, of an expired way, of a stale way of the
+       same policy.
+   * - ``RESTART``
+     - A policy restarted by the restart rule.
+   * - ``SATURATE``, ``COUNT_DENIED``, ``COST_ABOVE_LIMIT``, ``SOFT_MARK``
+     - Decision rules exercised.
+   * - ``RECORD``, ``RECORD_DROP``
+     - Record placed in the ring, or dropped.
+   * - ``STRADDLE``
+     - Roll by one window of a way written by a request still in flight.
+   * - ``KEY_HAZARD``, ``ROW_HAZARD``
+     - A request whose way, or another way of whose row, was written by a
+       request still in flight.
+   * - ``SHARED_ROW``
+     - A miss in a row that holds another live key.
+   * - ``PREV_NONZERO``
+     - An estimate with a non-zero previous count.
+
+Accuracy against a sliding log
+------------------------------
+
+``dv/accuracy/sliding_accuracy.py`` applies the fixed-point admission rule of
+one key to Poisson, on-off and ramp traffic and compares it with an exact
+sliding log of admitted calls. For each case it prints the calls admitted by
+each rule, the largest admitted count in any true sliding window, the
+over-admission above the limit and the largest excess of the estimate over
+the real formula. It reports and does not gate. You run it with::
+
+   python3 dv/accuracy/sliding_accuracy.py --seed 1
+
+Interpretations
+---------------
+
+The testbench reads the specification as follows where the text leaves room.
+
+- The statistics count a request once in every enabled tier under exactly
+  one of allowed, marked and denied, so a marked request is not also counted
+  as allowed.
+- The default entry is used whatever its valid bit.
+- Counter results of a tier that missed are compared for bank, row and label
+  only.
+- A seed write to a tier that the build leaves out is answered OKAY while
+  the block is disabled, and its response is not compared while the block is
+  enabled.
+- The reset check covers every valid and ready output in every cycle with
+  ``rst_n`` low, the first one included, as the reset section of the
+  interface specification lists them.

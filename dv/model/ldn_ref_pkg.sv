@@ -1,0 +1,1091 @@
+// Loden-RL reference model
+
+package ldn_ref_pkg;
+
+  localparam int MAX_TIERS = 3;
+  localparam int NUM_POLICIES = 4096;
+  localparam int NUM_TEMPLATES = 16;
+  localparam int CLS_WAY_ENTRIES = 4096;
+  localparam int STASH_SLOTS = 8;
+  localparam int NUM_BANKS = 8;
+  localparam int NUM_WAYS = 4;
+  localparam int DECISION_LATENCY = 26;
+  localparam int DECISION_QUEUE_DEPTH = 64;
+  localparam int unsigned COUNT_MAX = 24'hFF_FFFF;
+  localparam int unsigned REMAINING_NONE = 24'hFF_FFFF;
+  localparam longint unsigned WINDOW_MIN = 64'd1_000_000;
+  localparam longint unsigned WINDOW_MAX = 64'd3_600_000_000_000;
+  localparam longint unsigned GATE_NS = 64'd1_000_000;
+  localparam int unsigned LABEL_MASK = 32'hF_FFFF;
+  localparam int unsigned COARSE_MASK = 32'h3FF_FFFF;
+  localparam int unsigned COARSE_HALF = 32'h200_0000;
+  localparam int unsigned REPORTED_NONE = 3;
+
+  typedef enum logic [1:0] {
+    VERDICT_ALLOW = 2'd0,
+    VERDICT_MARK  = 2'd1,
+    VERDICT_DENY  = 2'd2
+  } verdict_e;
+
+  typedef enum logic [1:0] {
+    ACTION_ALLOW = 2'd0,
+    ACTION_MARK  = 2'd1,
+    ACTION_DENY  = 2'd2
+  } action_e;
+
+  // Request beat fields
+  typedef struct packed {
+    logic [39:0]  reserved;
+    logic [31:0]  tag;
+    logic [63:0]  ts;
+    logic [15:0]  cost;
+    logic [3:0]   method;
+    logic [15:0]  route;
+    logic [19:0]  tenant;
+    logic [127:0] digest;
+  } request_t;
+
+  // Decision beat fields
+  typedef struct packed {
+    logic [15:0] reserved_high;
+    logic [47:0] reset_ns;
+    logic [23:0] remaining;
+    logic [1:0]  reserved_low;
+    logic        late;
+    logic        table_full;
+    logic [1:0]  tier;
+    logic [1:0]  verdict;
+    logic [31:0] tag;
+  } decision_t;
+
+  // Exhaustion record, 32 bytes
+  typedef struct packed {
+    logic [47:0] key_tag;
+    logic [13:0] zero;
+    logic [1:0]  tier;
+    logic [11:0] policy;
+    logic [19:0] label;
+    logic [31:0] tag;
+    logic [63:0] start;
+    logic [63:0] ts_eff;
+  } record_t;
+
+  typedef struct packed {
+    logic [2:0]  tier_enable;
+    logic [11:0] policy0;
+    logic [11:0] policy1;
+    logic [11:0] policy2;
+    logic [3:0]  template0;
+    logic [3:0]  template1;
+    logic [3:0]  template2;
+    logic        cost_per_call;
+  } profile_t;
+
+  typedef struct packed {
+    logic        valid;
+    logic [19:0] tenant;
+    logic [15:0] route;
+    logic [3:0]  method;
+    profile_t    profile;
+  } cls_entry_t;
+
+  typedef struct packed {
+    logic [23:0] limit;
+    logic [23:0] soft_mark;
+    logic [41:0] window;
+    logic [1:0]  action;
+    logic        count_denied;
+  } policy_fields_t;
+
+  typedef struct packed {
+    logic        valid;
+    logic [47:0] key_tag;
+    logic [11:0] policy;
+    logic [19:0] epoch;
+    logic [23:0] curr;
+    logic [23:0] prev;
+    logic        event_sent;
+    logic [25:0] expiry;
+  } way_t;
+
+  typedef struct packed {
+    logic [63:0] allowed;
+    logic [63:0] marked;
+    logic [63:0] denied;
+    logic [63:0] table_full;
+  } stats_t;
+
+  // One tier of a counter read or clear
+  typedef struct packed {
+    logic        enabled;
+    logic        hit;
+    logic        expired;
+    logic [1:0]  way;
+    logic [2:0]  bank;
+    logic [12:0] row;
+    way_t        stored;
+    logic [19:0] label;
+  } ctr_result_t;
+
+  typedef ctr_result_t [MAX_TIERS-1:0] ctr_results_t;
+
+  // Record as the model predicts it
+  typedef struct {
+    record_t     record;
+    logic [31:0] index;
+    logic [47:0] address;
+  } expected_record_t;
+
+  // Cover points
+  typedef enum int {
+    COVER_REQUEST,
+    COVER_ALLOW,
+    COVER_MARK,
+    COVER_DENY,
+    COVER_LATE,
+    COVER_TABLE_FULL,
+    COVER_FULL_ALLOW,
+    COVER_FULL_MARK,
+    COVER_FULL_DENY,
+    COVER_NO_TIER,
+    COVER_DEFAULT_ENTRY,
+    COVER_STASH_HIT,
+    COVER_WAY1_HIT,
+    COVER_BOUNDARY,
+    COVER_ROLL_ONE,
+    COVER_ROLL_STALE,
+    COVER_EXPIRED_MATCH,
+    COVER_ALLOCATE,
+    COVER_ALLOCATE_EXPIRED,
+    COVER_ALLOCATE_STALE,
+    COVER_RESTART,
+    COVER_SATURATE,
+    COVER_COUNT_DENIED,
+    COVER_COST_ABOVE_LIMIT,
+    COVER_SOFT_MARK,
+    COVER_RECORD,
+    COVER_RECORD_DROP,
+    COVER_STRADDLE,
+    COVER_KEY_HAZARD,
+    COVER_ROW_HAZARD,
+    COVER_SHARED_ROW,
+    COVER_PREV_NONZERO,
+    COVER_COUNT
+  } cover_e;
+
+  // Hash constants
+  localparam logic [63:0] HASH_C[4] = '{
+      64'h9E37_79B9_7F4A_7C15,
+      64'hBF58_476D_1CE4_E5B9,
+      64'h94D0_49BB_1331_11EB,
+      64'hD6E8_FEB8_6659_FD93
+  };
+
+  function automatic logic [63:0] rotl(input logic [63:0] x, input int amount);
+    return (x << amount) | (x >> (64 - amount));
+  endfunction
+
+  function automatic logic [63:0] hash_round(input logic [63:0] x);
+    return (rotl(x, 1) & rotl(x, 8)) ^ rotl(x, 2) ^ rotl(x, 19) ^ rotl(x, 41);
+  endfunction
+
+  function automatic logic [63:0] hash_words(input logic [127:0] seed, input logic [63:0] words[],
+                                             input int count);
+    logic [63:0] left;
+    logic [63:0] right;
+    logic [63:0] next_left;
+    left  = seed[63:0];
+    right = seed[127:64];
+    for (int i = 0; i < count; i++) begin
+      left = left ^ words[i];
+      for (int j = 0; j < 4; j++) begin
+        next_left = right ^ hash_round(left) ^ HASH_C[j];
+        right = left;
+        left = next_left;
+      end
+    end
+    return left ^ right;
+  endfunction
+
+  function automatic logic [63:0] cls_hash(input logic [127:0] seed, input logic [19:0] tenant,
+                                           input logic [15:0] route, input logic [3:0] method);
+    logic [63:0] words[];
+    words = new[1];
+    words[0] = {24'd0, method, route, tenant};
+    return hash_words(seed, words, 1);
+  endfunction
+
+  function automatic logic [63:0] tier_hash(input logic [127:0] seed, input logic [167:0] mask,
+                                            input request_t request);
+    logic [167:0] key;
+    logic [ 63:0] words[];
+    key = {request.method, request.route, request.tenant, request.digest} & mask;
+    words = new[3];
+    words[0] = key[63:0];
+    words[1] = key[127:64];
+    words[2] = {24'd0, key[167:128]};
+    return hash_words(seed, words, 3);
+  endfunction
+
+  function automatic int floor_log2(input logic [63:0] value);
+    for (int i = 63; i >= 0; i--) begin
+      if (value[i]) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [31:0] reciprocal(input logic [41:0] window);
+    int p;
+    logic [127:0] numerator;
+    p = floor_log2(64'(window));
+    numerator = (128'd1 << (p + 32)) - 128'd1;
+    return 32'(numerator / 128'(window));
+  endfunction
+
+  // Fixed-point weight product: pw_int = ceil(prev*w / 2^32), fraction = ceil(prev*w / 2^24)
+  function automatic void weighted_prev(input logic [41:0] window, input logic [41:0] elapsed,
+                                        input logic [23:0] prev, output logic [31:0] pw_int,
+                                        output logic [39:0] pw_eighths);
+    int p;
+    int shift;
+    logic [127:0] recip;
+    logic [127:0] q;
+    logic [127:0] weight;
+    logic [127:0] product;
+    p = floor_log2(64'(window));
+    shift = 41 - p;
+    recip = 128'(reciprocal(window));
+    q = ((128'(elapsed) << shift) * recip) >> 41;
+    weight = (128'd1 << 32) - q;
+    product = 128'(prev) * weight;
+    pw_int = 32'((product + 128'hFFFF_FFFF) >> 32);
+    pw_eighths = 40'((product + 128'hFF_FFFF) >> 24);
+  endfunction
+
+  function automatic logic [25:0] coarse(input logic [63:0] t);
+    return t[45:20];
+  endfunction
+
+  function automatic bit is_expired(input logic [25:0] expiry, input logic [63:0] t);
+    logic [25:0] difference;
+    difference = coarse(t) - expiry;
+    return difference < 26'(COARSE_HALF);
+  endfunction
+
+  function automatic logic [25:0] expiry_of(input logic [63:0] start, input logic [41:0] window);
+    logic [63:0] end_time;
+    end_time = start + 64'(window) * 2;
+    return 26'((end_time + 64'hF_FFFF) >> 20);
+  endfunction
+
+  function automatic logic [11:0] profile_policy(input profile_t profile, input int tier);
+    case (tier)
+      0: return profile.policy0;
+      1: return profile.policy1;
+      default: return profile.policy2;
+    endcase
+  endfunction
+
+  function automatic logic [3:0] profile_template(input profile_t profile, input int tier);
+    case (tier)
+      0: return profile.template0;
+      1: return profile.template1;
+      default: return profile.template2;
+    endcase
+  endfunction
+
+  // Undo records of the journal
+  typedef struct {
+    int   tier;
+    int   index;
+    way_t value;
+  } way_undo_t;
+
+  typedef struct {
+    int     policy;
+    stats_t value;
+  } stats_undo_t;
+
+  typedef struct {
+    int             policy;
+    logic [19:0]    label;
+    logic [63:0]    start;
+    policy_fields_t fields;
+  } policy_undo_t;
+
+  typedef struct {
+    int         target;
+    int         index;
+    cls_entry_t value;
+  } cls_undo_t;
+
+  class ldn_ref_model;
+    int num_tiers;
+    int ctr_entries;
+    int row_bits;
+    bit events_present;
+    bit stats_present;
+
+    // Ingress
+    logic [127:0] cls_seed;
+    logic [127:0] tier_seed[MAX_TIERS];
+    logic [167:0] templates[NUM_TEMPLATES];
+    logic [63:0] now;
+
+    // Classification
+    cls_entry_t cls_way0[CLS_WAY_ENTRIES];
+    cls_entry_t cls_way1[CLS_WAY_ENTRIES];
+    cls_entry_t cls_stash[STASH_SLOTS];
+    cls_entry_t cls_default;
+
+    // Policies and their anchors
+    policy_fields_t policies[NUM_POLICIES];
+    logic [19:0] anchor_label[NUM_POLICIES];
+    logic [63:0] anchor_start[NUM_POLICIES];
+
+    // Counter tables, one per tier
+    way_t ways[MAX_TIERS][];
+    bit row_scrub_sensitive[MAX_TIERS][];
+    longint way_written[MAX_TIERS][];
+    longint row_written[MAX_TIERS][];
+    longint cycle;
+
+    // Statistics summed over tiers
+    stats_t stats[NUM_POLICIES];
+
+    // Event engine
+    bit evt_enable;
+    bit evt_error;
+    bit evt_draining;
+    logic [47:0] ring_base;
+    logic [31:0] ring_size;
+    logic [31:0] cons_index;
+    logic [31:0] issued;
+    logic [31:0] drop_count;
+    logic [1:0] irq_status;
+    expected_record_t records[$];
+
+    // Accuracy bookkeeping
+    real max_error;
+    longint unsigned estimates;
+    longint unsigned below_real;
+    longint unsigned beyond_bound;
+
+    longint unsigned hits[COVER_COUNT];
+
+    // Journal for trying a table write at several places in the stream
+    bit journaling;
+    way_undo_t way_undo[$];
+    stats_undo_t stats_undo[$];
+    policy_undo_t policy_undo[$];
+    cls_undo_t cls_undo[$];
+    logic [63:0] saved_now;
+    logic [31:0] saved_issued;
+    logic [31:0] saved_drop_count;
+    logic [1:0] saved_irq_status;
+    int saved_records;
+    longint unsigned saved_hits[COVER_COUNT];
+    real saved_max_error;
+    longint unsigned saved_estimates;
+    longint unsigned saved_below_real;
+    longint unsigned saved_beyond_bound;
+
+    function new(input int num_tiers, input int ctr_entries, input bit events_present,
+                 input bit stats_present);
+      this.num_tiers = num_tiers;
+      this.ctr_entries = ctr_entries;
+      this.events_present = events_present;
+      this.stats_present = stats_present;
+      row_bits = floor_log2(64'(ctr_entries / 32));
+      for (int t = 0; t < MAX_TIERS; t++) begin
+        ways[t] = new[ctr_entries];
+        row_scrub_sensitive[t] = new[ctr_entries / 4];
+        way_written[t] = new[ctr_entries];
+        row_written[t] = new[ctr_entries / 4];
+      end
+      max_error = 0.0;
+      estimates = 0;
+      below_real = 0;
+      beyond_bound = 0;
+      foreach (hits[i]) hits[i] = 0;
+      journaling = 1'b0;
+      reset();
+    endfunction
+
+    // Return every table to its state after reset and initialization
+    function void reset();
+      cls_seed = '0;
+      foreach (tier_seed[t]) tier_seed[t] = '0;
+      foreach (templates[i]) templates[i] = '0;
+      now = '0;
+      foreach (cls_way0[i]) cls_way0[i] = '0;
+      foreach (cls_way1[i]) cls_way1[i] = '0;
+      foreach (cls_stash[i]) cls_stash[i] = '0;
+      cls_default = '0;
+      foreach (policies[i]) begin
+        policies[i] = '0;
+        policies[i].window = 42'(WINDOW_MIN);
+        anchor_label[i] = '0;
+        anchor_start[i] = '0;
+        stats[i] = '0;
+      end
+      for (int t = 0; t < MAX_TIERS; t++) begin
+        for (int i = 0; i < ctr_entries; i++) begin
+          ways[t][i] = '0;
+          way_written[t][i] = -1000;
+        end
+        for (int i = 0; i < ctr_entries / NUM_WAYS; i++) begin
+          row_scrub_sensitive[t][i] = 1'b0;
+          row_written[t][i] = -1000;
+        end
+      end
+      evt_enable = 1'b0;
+      evt_error = 1'b0;
+      evt_draining = 1'b0;
+      ring_base = '0;
+      ring_size = 32'd1;
+      cons_index = '0;
+      issued = '0;
+      drop_count = '0;
+      irq_status = '0;
+      records.delete();
+    endfunction
+
+    // Start recording every change so that it can be taken back
+    function void journal_begin();
+      journaling = 1'b1;
+      way_undo.delete();
+      stats_undo.delete();
+      policy_undo.delete();
+      cls_undo.delete();
+      saved_now = now;
+      saved_issued = issued;
+      saved_drop_count = drop_count;
+      saved_irq_status = irq_status;
+      saved_records = records.size();
+      saved_hits = hits;
+      saved_max_error = max_error;
+      saved_estimates = estimates;
+      saved_below_real = below_real;
+      saved_beyond_bound = beyond_bound;
+    endfunction
+
+    function void journal_commit();
+      journaling = 1'b0;
+      way_undo.delete();
+      stats_undo.delete();
+      policy_undo.delete();
+      cls_undo.delete();
+    endfunction
+
+    // Take back every change since journal_begin
+    function void journal_undo();
+      while (way_undo.size() != 0) begin
+        way_undo_t entry;
+        entry = way_undo.pop_back();
+        ways[entry.tier][entry.index] = entry.value;
+      end
+      while (stats_undo.size() != 0) begin
+        stats_undo_t entry;
+        entry = stats_undo.pop_back();
+        stats[entry.policy] = entry.value;
+      end
+      while (policy_undo.size() != 0) begin
+        policy_undo_t entry;
+        entry = policy_undo.pop_back();
+        anchor_label[entry.policy] = entry.label;
+        anchor_start[entry.policy] = entry.start;
+        policies[entry.policy] = entry.fields;
+      end
+      while (cls_undo.size() != 0) begin
+        cls_undo_t entry;
+        entry = cls_undo.pop_back();
+        case (entry.target)
+          0: cls_way0[entry.index] = entry.value;
+          1: cls_way1[entry.index] = entry.value;
+          2: cls_stash[entry.index] = entry.value;
+          default: cls_default = entry.value;
+        endcase
+      end
+      now = saved_now;
+      issued = saved_issued;
+      drop_count = saved_drop_count;
+      irq_status = saved_irq_status;
+      while (records.size() > saved_records) void'(records.pop_back());
+      hits = saved_hits;
+      max_error = saved_max_error;
+      estimates = saved_estimates;
+      below_real = saved_below_real;
+      beyond_bound = saved_beyond_bound;
+      journaling = 1'b0;
+    endfunction
+
+    function void set_way(input int tier, input int index, input way_t value);
+      if (journaling) begin
+        way_undo_t entry;
+        entry.tier  = tier;
+        entry.index = index;
+        entry.value = ways[tier][index];
+        way_undo.push_back(entry);
+      end
+      ways[tier][index] = value;
+    endfunction
+
+    function void keep_stats(input int policy);
+      if (journaling) begin
+        stats_undo_t entry;
+        entry.policy = policy;
+        entry.value  = stats[policy];
+        stats_undo.push_back(entry);
+      end
+    endfunction
+
+    function void keep_policy(input int policy);
+      if (journaling) begin
+        policy_undo_t entry;
+        entry.policy = policy;
+        entry.label  = anchor_label[policy];
+        entry.start  = anchor_start[policy];
+        entry.fields = policies[policy];
+        policy_undo.push_back(entry);
+      end
+    endfunction
+
+    function void keep_cls(input int target, input int index);
+      if (journaling) begin
+        cls_undo_t entry;
+        entry.target = target;
+        entry.index  = index;
+        case (target)
+          0: entry.value = cls_way0[index];
+          1: entry.value = cls_way1[index];
+          2: entry.value = cls_stash[index];
+          default: entry.value = cls_default;
+        endcase
+        cls_undo.push_back(entry);
+      end
+    endfunction
+
+    // Classification
+    function profile_t classify(input logic [19:0] tenant, input logic [15:0] route,
+                                input logic [3:0] method, output int source);
+      logic [63:0] h;
+      logic [11:0] bucket0;
+      logic [11:0] bucket1;
+      h = cls_hash(cls_seed, tenant, route, method);
+      bucket0 = h[11:0];
+      bucket1 = h[43:32];
+      if (entry_matches(cls_way0[bucket0], tenant, route, method)) begin
+        source = 0;
+        return cls_way0[bucket0].profile;
+      end
+      if (entry_matches(cls_way1[bucket1], tenant, route, method)) begin
+        source = 1;
+        return cls_way1[bucket1].profile;
+      end
+      for (int slot = 0; slot < STASH_SLOTS; slot++) begin
+        if (entry_matches(cls_stash[slot], tenant, route, method)) begin
+          source = 2;
+          return cls_stash[slot].profile;
+        end
+      end
+      source = 3;
+      return cls_default.profile;
+    endfunction
+
+    function bit entry_matches(input cls_entry_t entry, input logic [19:0] tenant,
+                               input logic [15:0] route, input logic [3:0] method);
+      return entry.valid && entry.tenant == tenant && entry.route == route
+          && entry.method == method;
+    endfunction
+
+    function void cls_buckets(input logic [19:0] tenant, input logic [15:0] route,
+                              input logic [3:0] method, output logic [11:0] bucket0,
+                              output logic [11:0] bucket1);
+      logic [63:0] h;
+      h = cls_hash(cls_seed, tenant, route, method);
+      bucket0 = h[11:0];
+      bucket1 = h[43:32];
+    endfunction
+
+    // Clear the fields of absent tiers, which read as zero
+    function profile_t trim_profile(input profile_t profile);
+      profile_t trimmed;
+      trimmed = profile;
+      if (num_tiers < 3) begin
+        trimmed.policy2 = '0;
+        trimmed.template2 = '0;
+        trimmed.tier_enable[2] = 1'b0;
+      end
+      if (num_tiers < 2) begin
+        trimmed.policy1 = '0;
+        trimmed.template1 = '0;
+        trimmed.tier_enable[1] = 1'b0;
+      end
+      return trimmed;
+    endfunction
+
+    // Returns 0 when the command answers SLVERR
+    function bit cls_write(input logic [1:0] target, input logic [11:0] index,
+                           input cls_entry_t entry);
+      entry.profile = trim_profile(entry.profile);
+      if (target != 2 || index < STASH_SLOTS) keep_cls(int'(target), int'(index));
+      case (target)
+        2'd0: cls_way0[index] = entry;
+        2'd1: cls_way1[index] = entry;
+        2'd2: begin
+          if (index >= STASH_SLOTS) return 1'b0;
+          cls_stash[index] = entry;
+        end
+        default: cls_default = entry;
+      endcase
+      return 1'b1;
+    endfunction
+
+    function bit cls_read(input logic [1:0] target, input logic [11:0] index,
+                          output cls_entry_t entry);
+      case (target)
+        2'd0: entry = cls_way0[index];
+        2'd1: entry = cls_way1[index];
+        2'd2: begin
+          if (index >= STASH_SLOTS) return 1'b0;
+          entry = cls_stash[index];
+        end
+        default: entry = cls_default;
+      endcase
+      return 1'b1;
+    endfunction
+
+    // Window of a policy that contains time t
+    function void window_at(input int policy, input logic [63:0] t, output logic [19:0] label,
+                            output logic [63:0] start);
+      logic [63:0] window;
+      logic [63:0] count;
+      window = 64'(policies[policy].window);
+      count  = (t - anchor_start[policy]) / window;
+      label  = 20'(anchor_label[policy] + 20'(count));
+      start  = anchor_start[policy] + count * window;
+    endfunction
+
+    // Returns 0 when W is out of range and nothing is written
+    function bit policy_write(input int policy, input policy_fields_t fields);
+      logic [19:0] label;
+      logic [63:0] start;
+      if (64'(fields.window) < WINDOW_MIN || 64'(fields.window) > WINDOW_MAX) return 1'b0;
+      keep_policy(policy);
+      if (fields.window != policies[policy].window) begin
+        window_at(policy, now, label, start);
+        anchor_label[policy] = 20'(label + 20'd3);
+        anchor_start[policy] = now;
+      end
+      policies[policy] = fields;
+      return 1'b1;
+    endfunction
+
+    // Restart every policy that the new time has left four windows behind
+    function void apply_restarts(input logic [63:0] t);
+      logic [19:0] label;
+      logic [63:0] start;
+      if (t - now <= 3 * WINDOW_MIN) return;
+      for (int policy = 0; policy < NUM_POLICIES; policy++) begin
+        window_at(policy, now, label, start);
+        if (t >= start + 4 * 64'(policies[policy].window)) begin
+          keep_policy(policy);
+          anchor_label[policy] = 20'(label + 20'd3);
+          anchor_start[policy] = t;
+          hits[COVER_RESTART]++;
+        end
+      end
+    endfunction
+
+    function void tier_address(input int tier, input logic [63:0] h, output logic [2:0] bank,
+                               output logic [12:0] row, output logic [47:0] key_tag);
+      bank = h[2:0];
+      row = 13'((h >> 3) & ((64'd1 << row_bits) - 1));
+      key_tag = h[63:16];
+    endfunction
+
+    function int way_index(input logic [2:0] bank, input logic [12:0] row, input int way);
+      return ((int'(bank) << row_bits) + int'(row)) * NUM_WAYS + way;
+    endfunction
+
+    // Check the fixed-point estimate against the real-valued formula
+    function void check_accuracy(input logic [41:0] window, input logic [41:0] elapsed,
+                                 input logic [23:0] prev, input logic [39:0] pw_eighths);
+      logic [127:0] scaled_estimate;
+      logic [127:0] scaled_real;
+      real error;
+      scaled_estimate = 128'(pw_eighths) * 128'(window);
+      scaled_real = 128'd256 * 128'(prev) * 128'(window - elapsed);
+      estimates++;
+      if (scaled_estimate < scaled_real) below_real++;
+      else if (scaled_estimate - scaled_real >= 128'd4 * 128'(window)) beyond_bound++;
+      error = real'(pw_eighths) / 256.0 - real'(prev) * (1.0 - real'(elapsed) / real'(window));
+      if (error > max_error) max_error = error;
+    endfunction
+
+    // Decide one request accepted in the given cycle and update every table
+    function logic [127:0] decide(input logic [319:0] beat, input longint accept_cycle);
+      request_t request;
+      decision_t decision;
+      profile_t profile;
+      int source;
+      logic [63:0] t;
+      logic [31:0] cost;
+      bit tier_on[MAX_TIERS];
+      bit tier_full[MAX_TIERS];
+      bit tier_has_way[MAX_TIERS];
+      bit tier_denies[MAX_TIERS];
+      bit tier_own_deny[MAX_TIERS];
+      int tier_way[MAX_TIERS];
+      int tier_policy[MAX_TIERS];
+      logic [19:0] tier_label[MAX_TIERS];
+      logic [63:0] tier_start[MAX_TIERS];
+      logic [41:0] tier_elapsed[MAX_TIERS];
+      logic [47:0] tier_key_tag[MAX_TIERS];
+      logic [2:0] tier_bank[MAX_TIERS];
+      logic [12:0] tier_row[MAX_TIERS];
+      logic [31:0] tier_curr[MAX_TIERS];
+      logic [23:0] tier_prev[MAX_TIERS];
+      bit tier_event_sent[MAX_TIERS];
+      logic [31:0] tier_pw_int[MAX_TIERS];
+      logic [31:0] tier_remaining[MAX_TIERS];
+      bit allowed;
+      bit marked;
+      bit any_on;
+      int reported;
+      logic [31:0] remaining;
+
+      request = request_t'(beat);
+      cycle   = accept_cycle;
+      hits[COVER_REQUEST]++;
+
+      // Time and restarts
+      decision = '0;
+      decision.tag = request.tag;
+      decision.late = request.ts < now;
+      t = decision.late ? now : request.ts;
+      if (decision.late) hits[COVER_LATE]++;
+      apply_restarts(t);
+      now = t;
+
+      // Classification
+      profile = classify(request.tenant, request.route, request.method, source);
+      if (source == 3) hits[COVER_DEFAULT_ENTRY]++;
+      if (source == 2) hits[COVER_STASH_HIT]++;
+      if (source == 1) hits[COVER_WAY1_HIT]++;
+      cost   = profile.cost_per_call ? 32'd1 : 32'(request.cost);
+
+      // Look up every tier
+      any_on = 1'b0;
+      for (int tier = 0; tier < MAX_TIERS; tier++) begin
+        logic [63:0] h;
+        tier_on[tier] = tier < num_tiers && profile.tier_enable[tier];
+        tier_full[tier] = 1'b0;
+        tier_has_way[tier] = 1'b0;
+        tier_denies[tier] = 1'b0;
+        tier_own_deny[tier] = 1'b0;
+        tier_remaining[tier] = REMAINING_NONE;
+        if (!tier_on[tier]) continue;
+        any_on = 1'b1;
+        tier_policy[tier] = int'(profile_policy(profile, tier));
+        h = tier_hash(tier_seed[tier], templates[profile_template(profile, tier)], request);
+        tier_address(tier, h, tier_bank[tier], tier_row[tier], tier_key_tag[tier]);
+        window_at(tier_policy[tier], t, tier_label[tier], tier_start[tier]);
+        tier_elapsed[tier] = 42'(t - tier_start[tier]);
+        if (tier_elapsed[tier] == 0) hits[COVER_BOUNDARY]++;
+        lookup_row(tier, t, tier_policy[tier], tier_label[tier], tier_bank[tier], tier_row[tier],
+                   tier_key_tag[tier], tier_way[tier], tier_curr[tier], tier_prev[tier],
+                   tier_event_sent[tier]);
+        tier_has_way[tier] = tier_way[tier] >= 0;
+        tier_full[tier] = !tier_has_way[tier];
+      end
+      if (!any_on) hits[COVER_NO_TIER]++;
+
+      // Compare each tier against its limit
+      allowed = 1'b1;
+      marked  = 1'b0;
+      for (int tier = 0; tier < MAX_TIERS; tier++) begin
+        policy_fields_t fields;
+        logic [39:0] pw_eighths;
+        if (!tier_on[tier]) continue;
+        fields = policies[tier_policy[tier]];
+        if (tier_full[tier]) begin
+          hits[COVER_TABLE_FULL]++;
+          case (fields.action)
+            ACTION_ALLOW: hits[COVER_FULL_ALLOW]++;
+            ACTION_MARK: begin
+              hits[COVER_FULL_MARK]++;
+              marked = 1'b1;
+            end
+            default: begin
+              hits[COVER_FULL_DENY]++;
+              tier_denies[tier] = 1'b1;
+            end
+          endcase
+        end else begin
+          weighted_prev(fields.window, tier_elapsed[tier], tier_prev[tier], tier_pw_int[tier],
+                        pw_eighths);
+          check_accuracy(fields.window, tier_elapsed[tier], tier_prev[tier], pw_eighths);
+          if (tier_prev[tier] != 0) hits[COVER_PREV_NONZERO]++;
+          if (cost > 32'(fields.limit)) hits[COVER_COST_ABOVE_LIMIT]++;
+          if (tier_curr[tier] + cost + tier_pw_int[tier] > 32'(fields.limit)) begin
+            tier_denies[tier]   = 1'b1;
+            tier_own_deny[tier] = 1'b1;
+          end
+          if (tier_curr[tier] + cost + tier_pw_int[tier] > 32'(fields.soft_mark)) begin
+            marked = 1'b1;
+          end
+        end
+        if (tier_denies[tier]) allowed = 1'b0;
+      end
+      if (allowed && marked) hits[COVER_SOFT_MARK]++;
+
+      // Count, mark and emit records
+      for (int tier = 0; tier < MAX_TIERS; tier++) begin
+        policy_fields_t fields;
+        way_t way;
+        if (!tier_on[tier] || !tier_has_way[tier]) continue;
+        fields = policies[tier_policy[tier]];
+        if (allowed || fields.count_denied) begin
+          if (!allowed) hits[COVER_COUNT_DENIED]++;
+          if (tier_curr[tier] + cost > COUNT_MAX) begin
+            tier_curr[tier] = COUNT_MAX;
+            hits[COVER_SATURATE]++;
+          end else begin
+            tier_curr[tier] = tier_curr[tier] + cost;
+          end
+        end
+        if (tier_curr[tier] + tier_pw_int[tier] < 32'(fields.limit)) begin
+          tier_remaining[tier] = 32'(fields.limit) - (tier_curr[tier] + tier_pw_int[tier]);
+        end else begin
+          tier_remaining[tier] = 0;
+        end
+        if (tier_own_deny[tier] && !tier_event_sent[tier]) begin
+          tier_event_sent[tier] = 1'b1;
+          emit_record(t, tier_start[tier], request.tag, tier_label[tier], tier_policy[tier], tier,
+                      tier_key_tag[tier]);
+        end
+        way.valid = 1'b1;
+        way.key_tag = tier_key_tag[tier];
+        way.policy = 12'(tier_policy[tier]);
+        way.epoch = tier_label[tier];
+        way.curr = 24'(tier_curr[tier]);
+        way.prev = tier_prev[tier];
+        way.event_sent = tier_event_sent[tier];
+        way.expiry = expiry_of(tier_start[tier], fields.window);
+        set_way(tier, way_index(tier_bank[tier], tier_row[tier], tier_way[tier]), way);
+        way_written[tier][way_index(tier_bank[tier], tier_row[tier], tier_way[tier])] = cycle;
+        row_written[tier][way_index(tier_bank[tier], tier_row[tier], 0)/NUM_WAYS] = cycle;
+      end
+
+      // Report the denying tier or the tightest one
+      reported  = REPORTED_NONE;
+      remaining = REMAINING_NONE;
+      for (int tier = 0; tier < MAX_TIERS; tier++) begin
+        if (!tier_on[tier] || !tier_has_way[tier]) continue;
+        if (tier_remaining[tier] < remaining) remaining = tier_remaining[tier];
+      end
+      if (!allowed) begin
+        for (int tier = MAX_TIERS - 1; tier >= 0; tier--) begin
+          if (tier_on[tier] && tier_denies[tier]) reported = tier;
+        end
+      end else begin
+        for (int tier = MAX_TIERS - 1; tier >= 0; tier--) begin
+          if (tier_on[tier] && tier_has_way[tier] && tier_remaining[tier] == remaining) begin
+            reported = tier;
+          end
+        end
+      end
+      decision.remaining = 24'(remaining);
+      decision.tier = 2'(reported);
+      if (reported != REPORTED_NONE) begin
+        decision.reset_ns = 48'(policies[tier_policy[reported]].window - tier_elapsed[reported]);
+      end
+      decision.table_full = tier_full[0] || tier_full[1] || tier_full[2];
+      decision.verdict = !allowed ? VERDICT_DENY : marked ? VERDICT_MARK : VERDICT_ALLOW;
+      case (decision.verdict)
+        VERDICT_DENY: hits[COVER_DENY]++;
+        VERDICT_MARK: hits[COVER_MARK]++;
+        default: hits[COVER_ALLOW]++;
+      endcase
+
+      // Statistics of every enabled tier
+      for (int tier = 0; tier < MAX_TIERS; tier++) begin
+        if (!tier_on[tier]) continue;
+        keep_stats(tier_policy[tier]);
+        case (decision.verdict)
+          VERDICT_DENY: stats[tier_policy[tier]].denied++;
+          VERDICT_MARK: stats[tier_policy[tier]].marked++;
+          default: stats[tier_policy[tier]].allowed++;
+        endcase
+        if (tier_full[tier]) stats[tier_policy[tier]].table_full++;
+      end
+
+      return 128'(decision);
+    endfunction
+
+    // Find the matching way or allocate the lowest free one, -1 for a full set
+    function void lookup_row(
+        input int tier, input logic [63:0] t, input int policy, input logic [19:0] label,
+        input logic [2:0] bank, input logic [12:0] row, input logic [47:0] key_tag, output int way,
+        output logic [31:0] curr, output logic [23:0] prev, output bit event_sent);
+      int base;
+      int live;
+      bit row_busy;
+      base = way_index(bank, row, 0);
+      row_busy = cycle - row_written[tier][base/NUM_WAYS] < DECISION_LATENCY;
+      way = -1;
+      curr = 0;
+      prev = 0;
+      event_sent = 1'b0;
+      live = 0;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        way_t entry;
+        entry = ways[tier][base+w];
+        if (entry.valid) live++;
+        if (entry.valid && entry.key_tag == key_tag && entry.policy == 12'(policy)) begin
+          logic [19:0] difference;
+          bit expired;
+          difference = label - entry.epoch;
+          expired = is_expired(entry.expiry, t);
+          way = w;
+          if (cycle - way_written[tier][base+w] < DECISION_LATENCY) begin
+            hits[COVER_KEY_HAZARD]++;
+          end else if (row_busy) begin
+            hits[COVER_ROW_HAZARD]++;
+          end
+          if (expired) begin
+            hits[COVER_EXPIRED_MATCH]++;
+            row_scrub_sensitive[tier][base/NUM_WAYS] = 1'b1;
+          end
+          if (difference == 0 && !expired) begin
+            curr = 32'(entry.curr);
+            prev = entry.prev;
+            event_sent = entry.event_sent;
+          end else if (difference == 1 && !expired) begin
+            prev = entry.curr;
+            hits[COVER_ROLL_ONE]++;
+            if (cycle - way_written[tier][base+w] < DECISION_LATENCY) hits[COVER_STRADDLE]++;
+          end else begin
+            hits[COVER_ROLL_STALE]++;
+          end
+          return;
+        end
+      end
+      if (live > 0) hits[COVER_SHARED_ROW]++;
+      if (row_busy) hits[COVER_ROW_HAZARD]++;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        way_t entry;
+        logic [19:0] difference;
+        entry = ways[tier][base+w];
+        difference = label - entry.epoch;
+        if (!entry.valid) begin
+          way = w;
+        end else if (is_expired(entry.expiry, t)) begin
+          way = w;
+          hits[COVER_ALLOCATE_EXPIRED]++;
+          row_scrub_sensitive[tier][base/NUM_WAYS] = 1'b1;
+        end else if (entry.policy == 12'(policy) && difference >= 2) begin
+          way = w;
+          hits[COVER_ALLOCATE_STALE]++;
+        end
+        if (way >= 0) begin
+          hits[COVER_ALLOCATE]++;
+          return;
+        end
+      end
+    endfunction
+
+    // Place a record in the ring or drop it
+    function void emit_record(input logic [63:0] t, input logic [63:0] start,
+                              input logic [31:0] tag, input logic [19:0] label, input int policy,
+                              input int tier, input logic [47:0] key_tag);
+      expected_record_t expected;
+      if (!events_present) return;
+      hits[COVER_RECORD]++;
+      expected.record = '0;
+      expected.record.ts_eff = t;
+      expected.record.start = start;
+      expected.record.tag = tag;
+      expected.record.label = label;
+      expected.record.policy = 12'(policy);
+      expected.record.tier = 2'(tier);
+      expected.record.key_tag = key_tag;
+      if (!evt_enable || evt_error || evt_draining || issued - cons_index >= ring_size) begin
+        drop_count++;
+        irq_status[1] = 1'b1;
+        hits[COVER_RECORD_DROP]++;
+        return;
+      end
+      expected.index   = issued;
+      expected.address = ring_base + 48'(32 * (issued & (ring_size - 1)));
+      issued++;
+      records.push_back(expected);
+    endfunction
+
+    // Counter read or clear by key, at now
+    function void ctr_request(input request_t key, input bit clear, output ctr_results_t result);
+      profile_t profile;
+      int source;
+      logic [63:0] start;
+      profile = classify(key.tenant, key.route, key.method, source);
+      for (int tier = 0; tier < MAX_TIERS; tier++) begin
+        logic [63:0] h;
+        int base;
+        int policy;
+        result[tier] = '0;
+        if (tier >= num_tiers || !profile.tier_enable[tier]) continue;
+        result[tier].enabled = 1'b1;
+        policy = int'(profile_policy(profile, tier));
+        h = tier_hash(tier_seed[tier], templates[profile_template(profile, tier)], key);
+        tier_address(tier, h, result[tier].bank, result[tier].row, result[tier].stored.key_tag);
+        window_at(policy, now, result[tier].label, start);
+        base = way_index(result[tier].bank, result[tier].row, 0);
+        for (int w = 0; w < NUM_WAYS; w++) begin
+          way_t entry;
+          entry = ways[tier][base+w];
+          if (entry.valid && entry.key_tag == result[tier].stored.key_tag
+              && entry.policy == 12'(policy)) begin
+            result[tier].hit = 1'b1;
+            result[tier].way = 2'(w);
+            result[tier].stored = entry;
+            result[tier].expired = is_expired(entry.expiry, now);
+            if (clear) begin
+              entry.valid = 1'b0;
+              set_way(tier, base + w, entry);
+            end
+            break;
+          end
+        end
+        if (!result[tier].hit) result[tier].stored.policy = 12'(policy);
+      end
+    endfunction
+
+    function stats_t stat_request(input int policy, input bit clear);
+      stats_t result;
+      result = stats[policy];
+      if (clear) begin
+        keep_stats(policy);
+        stats[policy] = '0;
+      end
+      return result;
+    endfunction
+
+    // Event engine soft reset
+    function void evt_soft_reset();
+      evt_error = 1'b0;
+      issued = '0;
+      cons_index = '0;
+      records.delete();
+    endfunction
+
+    function string cover_name(input int index);
+      cover_e point;
+      point = cover_e'(index);
+      return point.name();
+    endfunction
+
+  endclass
+
+endpackage

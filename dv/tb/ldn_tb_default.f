@@ -1,0 +1,4 @@
+// Top-level testbench on the default build
+-F ldn_tb.f
+-F ../../rtl/ldn.f
+-F ../../rtl/ldn_sim.f

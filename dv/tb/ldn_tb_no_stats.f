@@ -1,0 +1,4 @@
+// Top-level testbench on the no_stats build
+-F ldn_tb.f
+-F ../../rtl/ldn_no_stats.f
+-F ../../rtl/ldn_sim.f

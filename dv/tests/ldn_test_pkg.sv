@@ -1,0 +1,13 @@
+// Loden-RL test programs
+
+package ldn_test_pkg;
+  import ldn_regs_pkg::*;
+  import ldn_ref_pkg::*;
+  import ldn_tb_pkg::*;
+
+  `include "ldn_test_base.svh"
+  `include "ldn_test_directed.svh"
+  `include "ldn_test_system.svh"
+  `include "ldn_test_traffic.svh"
+
+endpackage

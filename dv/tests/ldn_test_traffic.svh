@@ -1,0 +1,293 @@
+// Random traffic and measured targets
+
+class ldn_tests extends ldn_test_system;
+
+  localparam int THROUGHPUT_REQUESTS = 100000;
+  localparam int WARM_UP_REQUESTS = 2000;
+
+  function new(ldn_env env);
+    super.new(env);
+  endfunction
+
+  // Random policies and profiles, back-pressure everywhere
+  task test_random();
+    logic [127:0] keys[$];
+    logic [127:0] set_keys[$];
+    logic [19:0] tenants[6];
+    logic [15:0] routes[2];
+    logic [63:0] t;
+    longint unsigned windows[6];
+    int requests;
+    windows  = '{MS, 64'd1_500_000, 2 * MS, 64'd3_333_333, 10 * MS, 64'd1_000_000_000};
+    requests = 8000;
+    void'($value$plusargs("requests=%d", requests));
+    foreach (routes[i]) routes[i] = 16'($urandom);
+    env.bring_up(1'b0);
+    foreach (tenants[i]) begin
+      do tenants[i] = 20'($urandom); while (!env.cls_room(tenants[i], routes[0], METHOD_GET) ||
+                                            !env.cls_room(tenants[i], routes[1], METHOD_GET));
+    end
+    if (model.events_present) env.setup_ring(48'h0000_4000_0000, 1024, 1'b1);
+    find_set_keys(0, 6, tenants[0], routes[0], METHOD_GET, set_keys);
+    for (int i = 0; i < 300; i++) keys.push_back(env.random_digest());
+    foreach (set_keys[i]) keys.push_back(set_keys[i]);
+
+    env.note("sixteen random policies and twelve random profiles");
+    for (int policy = 1; policy <= 16; policy++) random_policy(policy, windows);
+    foreach (tenants[i]) begin
+      foreach (routes[j]) begin
+        env.place_profile(tenants[i], routes[j], METHOD_GET, random_profile(i == 0 && j == 0));
+      end
+    end
+    env.set_default_profile(random_profile(1'b0));
+    env.enable(1'b1);
+    env.req.gap_percent = 20;
+    env.dec.ready_percent = 60;
+    env.mem.aw_ready_percent = 70;
+    env.mem.w_ready_percent = 70;
+    env.mem.response_delay_max = 10;
+
+    t = START_TS;
+    for (int i = 0; i < requests; i++) begin
+      int choice;
+      logic [19:0] tenant;
+      logic [15:0] route;
+      choice = $urandom_range(399);
+      if (choice < 1) t = t + $urandom_range(5 * MS, MS);
+      else if (choice < 12) t = t - $urandom_range(100_000);
+      else t = t + $urandom_range(4000);
+      tenant = tenants[$urandom_range(5)];
+      route  = routes[$urandom_range(1)];
+      if ($urandom_range(9) == 0) tenant = 20'($urandom);
+      env.send(keys[$urandom_range(keys.size()-1)], tenant, route, METHOD_GET, 16'($urandom_range(8
+               )), t);
+    end
+
+    env.note($sformatf("%0d requests queued, software works alongside", requests));
+    while (!env.req.idle()) begin
+      int action;
+      env.wait_cycles($urandom_range(2000, 500));
+      action = $urandom_range(2);
+      if (action == 0) begin
+        random_policy($urandom_range(16, 1), windows);
+      end else if (action == 1) begin
+        env.counter_request(keys[$urandom_range(keys.size()-1)], tenants[0], routes[0], METHOD_GET,
+                            1'b0);
+      end else if (model.stats_present) begin
+        env.stats_request($urandom_range(16, 1), 1'b0);
+      end
+      env.note($sformatf("%0d beats left", env.req.beats.size()));
+    end
+    env.drain();
+    for (int i = 0; i < 20; i++) begin
+      env.counter_request(keys[$urandom_range(keys.size()-1)], tenants[0], routes[0], METHOD_GET,
+                          1'b0);
+    end
+    foreach (set_keys[i]) env.counter_request(set_keys[i], tenants[0], routes[0], METHOD_GET, 1'b0);
+    if (model.stats_present)
+      for (int policy = 0; policy <= 16; policy++) env.stats_request(policy, 1'b0);
+    env.check_events();
+    env.check_time();
+    expect_hits(COVER_DENY, "denial");
+    expect_hits(COVER_MARK, "mark");
+    expect_hits(COVER_ROLL_ONE, "roll into the next window");
+  endtask
+
+  task random_policy(input int index, input longint unsigned windows[6]);
+    int limit;
+    limit = $urandom_range(400, 1);
+    env.program_policy(index, limit, $urandom_range(limit), windows[$urandom_range(5)],
+                       $urandom_range(3), 1'($urandom));
+  endtask
+
+  function profile_t random_profile(input bit digest_first);
+    profile_t profile;
+    profile = env.make_profile(
+        tiers_mask(
+            3'($urandom_range(7, 1))
+        ),
+        $urandom_range(
+            16, 1
+        ),
+        digest_first ? TEMPLATE_DIGEST : $urandom_range(
+            5
+        ),
+        $urandom_range(
+            16, 1
+        ),
+        $urandom_range(
+            5
+        ),
+        $urandom_range(
+            16, 1
+        ),
+        $urandom_range(
+            5
+        ),
+        1'($urandom)
+    );
+    if (digest_first) profile.tier_enable[0] = 1'b1;
+    return profile;
+  endfunction
+
+  // Queue the requests, then measure from the end of the warm-up
+  task measure_rate(input string what, input int total, output real rate, output longint holds);
+    int warm_up;
+    warm_up = total > 10 * WARM_UP_REQUESTS ? WARM_UP_REQUESTS : total / 10;
+    while (env.sb.total_accepts < warm_up) env.wait_cycles(1);
+    env.sb.start_measure();
+    while (!env.req.idle()) env.wait_cycles(1);
+    env.sb.stop_measure();
+    rate  = real'(env.sb.measure_accepts) / real'(env.sb.measure_cycles);
+    holds = env.sb.measure_holds;
+    env.figure($sformatf(
+               "%s: %0d requests in %0d cycles, %.4f decisions per cycle, %0d holds",
+               what,
+               env.sb.measure_accepts,
+               env.sb.measure_cycles,
+               rate,
+               holds
+               ));
+  endtask
+
+  task setup_throughput();
+    env.bring_up();
+    env.program_policy(1, 60, 50, MS);
+    env.program_policy(2, 100000, 90000, MS);
+    env.program_policy(3, 200000, 200000, 2 * MS);
+  endtask
+
+  function int requests_wanted();
+    int total;
+    total = THROUGHPUT_REQUESTS;
+    void'($value$plusargs("requests=%d", total));
+    return total;
+  endfunction
+
+  // One decision per cycle with random keys
+  task test_throughput_random();
+    logic [127:0] keys[$];
+    logic [19:0] tenants[32];
+    logic [15:0] routes[2];
+    logic [63:0] t;
+    real rate;
+    longint holds;
+    int total;
+    total = requests_wanted();
+    setup_throughput();
+    foreach (routes[i]) routes[i] = 16'($urandom);
+    foreach (tenants[i]) begin
+      do
+      tenants[i] = 20'($urandom);
+      while (!env.cls_room(
+          tenants[i], routes[0], METHOD_GET
+      ) || !env.cls_room(
+          tenants[i], routes[1], METHOD_GET
+      ));
+      foreach (routes[j]) begin
+        env.place_profile(
+            tenants[i], routes[j], METHOD_GET, env.make_profile(
+            tiers_mask(3'b111), 1, TEMPLATE_DIGEST, 2, TEMPLATE_TENANT, 3, TEMPLATE_ROUTE));
+      end
+    end
+    for (int i = 0; i < 20000; i++) keys.push_back(env.random_digest());
+    env.enable(1'b1);
+    t = START_TS;
+    for (int i = 0; i < total; i++) begin
+      t = t + $urandom_range(40);
+      env.send(keys[$urandom_range(keys.size()-1)], tenants[$urandom_range(31)],
+               routes[$urandom_range(1)], METHOD_GET, 16'd1, t);
+    end
+    measure_rate("random keys", total, rate, holds);
+    env.drain();
+    env.sb.check(holds == 0, $sformatf("random keys: %0d TREADY holds after warm-up", holds));
+    env.check_events();
+  endtask
+
+  // One decision per cycle with a single hot key
+  task test_throughput_hot();
+    logic [127:0] key;
+    logic [63:0] t;
+    real rate;
+    longint holds;
+    int total;
+    total = requests_wanted();
+    key   = env.random_digest();
+    setup_throughput();
+    env.program_policy(1, 1000, 900, MS);
+    env.place_profile(TENANT_A, ROUTE_A, METHOD_GET, env.make_profile(
+                      tiers_mask(3'b111), 1, TEMPLATE_DIGEST, 2, TEMPLATE_TENANT, 3, TEMPLATE_ROUTE
+                      ));
+    env.enable(1'b1);
+    t = START_TS;
+    for (int i = 0; i < total; i++) begin
+      t = t + $urandom_range(40);
+      env.send(key, TENANT_A, ROUTE_A, METHOD_GET, 16'd1, t);
+    end
+    measure_rate("single hot key", total, rate, holds);
+    env.drain();
+    env.sb.check(holds == 0, $sformatf("hot key: %0d TREADY holds after warm-up", holds));
+    env.counter_request(key, TENANT_A, ROUTE_A, METHOD_GET, 1'b0);
+    env.check_events();
+  endtask
+
+  // Distinct keys aimed at one bank run at half rate or better
+  task test_one_bank();
+    logic [127:0] keys[$];
+    logic [63:0] t;
+    real rate;
+    longint holds;
+    int total;
+    total = 20000;
+    void'($value$plusargs("requests=%d", total));
+    setup_throughput();
+    env.place_profile(TENANT_A, ROUTE_A, METHOD_GET, env.make_profile(3'b001, 1, TEMPLATE_DIGEST));
+    find_bank_keys(0, 0, total, TENANT_A, ROUTE_A, METHOD_GET, keys);
+    env.note($sformatf("%0d distinct keys in bank 0 of tier 0", keys.size()));
+    env.enable(1'b1);
+    t = START_TS;
+    for (int i = 0; i < total; i++) begin
+      t = t + $urandom_range(40);
+      env.send(keys[i], TENANT_A, ROUTE_A, METHOD_GET, 16'd1, t);
+    end
+    measure_rate("distinct keys in one bank", total, rate, holds);
+    env.drain();
+    env.sb.check(rate >= 0.5, $sformatf("one bank: %.4f decisions per cycle, target 0.5", rate));
+    env.check_events();
+  endtask
+
+  task run(input string name);
+    case (name)
+      "smoke": test_smoke();
+      "window_boundary": test_window_boundary();
+      "window_gap": test_window_gap();
+      "time_gate": test_time_gate();
+      "restart_label": test_restart_label();
+      "late_timestamp": test_late_timestamp();
+      "policy_rewrite": test_policy_rewrite();
+      "set_full": test_set_full();
+      "cost_above_limit": test_cost_above_limit();
+      "hot_key_straddle": test_hot_key_straddle();
+      "shared_row": test_shared_row();
+      "count_denied": test_count_denied();
+      "saturation": test_saturation();
+      "soft_mark": test_soft_mark();
+      "exhaustion_records": test_exhaustion_records();
+      "ring_full": test_ring_full();
+      "event_error": test_event_error();
+      "reset_dma": test_reset_dma();
+      "reset_traffic": test_reset_traffic();
+      "counter_access": test_counter_access();
+      "statistics": test_statistics();
+      "disabled_control": test_disabled_control();
+      "csr_map": test_csr_map();
+      "classification": test_classification();
+      "random": test_random();
+      "throughput_random": test_throughput_random();
+      "throughput_hot": test_throughput_hot();
+      "one_bank": test_one_bank();
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+  endtask
+
+endclass

@@ -1,0 +1,182 @@
+#!/usr/bin/env python3
+"""Top-level test runner for Loden-RL."""
+
+import argparse
+import concurrent.futures
+import pathlib
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+
+BUILDS = ("default", "1tier", "no_event", "no_stats")
+
+CLOSING_LINE = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
+
+
+def read_list(path, only):
+    entries = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split()
+        if len(fields) < 3:
+            sys.exit(f"{path}:{number}: expected test, build and seed")
+        name, build, seed = fields[:3]
+        if build not in BUILDS:
+            sys.exit(f"{path}:{number}: unknown build {build}")
+        entry = {"test": name, "build": build, "seed": seed, "options": fields[3:]}
+        if only and not re.search(only, f"{name} {build} {seed}"):
+            continue
+        entries.append(entry)
+    return entries
+
+
+def file_list(args, build, out, write=False):
+    """One file list holding the testbench and the design of a build."""
+    if not args.design:
+        return str(ROOT / f"dv/tb/ldn_tb_{build}.f")
+    combined = out / f"ldn_tb_{build}.f"
+    if not write:
+        return str(combined)
+    lines = [f"-F {ROOT / 'dv/tb/ldn_tb.f'}", f"-F {pathlib.Path(args.design).resolve()}"]
+    if build == "1tier":
+        lines.insert(0, "-GNUM_TIERS=1")
+    combined.write_text("\n".join(lines) + "\n")
+    return str(combined)
+
+
+def fill(template, values):
+    return template.format(**values)
+
+
+def build_verilator(args, build, out):
+    # Build every variant with unique X so that a random start state can be asked for at run time
+    folder = out / f"verilator_{build}"
+    command = [
+        "verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
+        "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
+        "--top-module", "ldn_tb", "--Mdir", str(folder), "-j", str(args.build_jobs),
+        "-CFLAGS", "-O1", "-F", file_list(args, build, out),
+    ]
+    if args.coverage:
+        command += ["--coverage-line", "--coverage-user"]
+    return command, folder / "Vldn_tb"
+
+
+def run_one(args, entry, out, binaries):
+    name = f"{entry['test']}_{entry['build']}_{entry['seed']}"
+    log = out / "logs" / f"{name}.log"
+    values = {
+        "test": entry["test"],
+        "seed": entry["seed"],
+        "build": entry["build"],
+        "list": file_list(args, entry["build"], out),
+        "root": str(ROOT),
+        "out": str(out),
+        "options": " ".join(args.option_text.get(option, "") for option in entry["options"]),
+    }
+    if args.simulator == "verilator":
+        command = [str(binaries[entry["build"]]), f"+test={entry['test']}",
+                   f"+verilator+seed+{entry['seed']}", "+verilator+error+limit+1000"]
+        if "random_state" in entry["options"]:
+            command.append("+verilator+rand+reset+2")
+        if args.coverage:
+            command.append(f"+verilator+coverage+file+{out}/coverage/{name}.dat")
+        command += [text for option in entry["options"]
+                    for text in shlex.split(args.option_text.get(option, ""))]
+    else:
+        command = shlex.split(fill(args.run_cmd, values))
+    started = time.time()
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=args.timeout, cwd=out)
+        code = result.returncode
+    except subprocess.TimeoutExpired:
+        code = "timeout"
+    text = log.read_text(errors="replace")
+    closing = CLOSING_LINE.findall(text)
+    passed = code == 0 and bool(closing) and closing[-1][1] == "0"
+    return entry, name, passed, code, time.time() - started, log
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--list", default=str(ROOT / "dv/tests/tests.list"))
+    parser.add_argument("--out", default=str(ROOT / "build/dv"))
+    parser.add_argument("--simulator", default="verilator",
+                        help="verilator, or command to use --run-cmd")
+    parser.add_argument("--run-cmd", help="run template with {test} {seed} {build} {list} "
+                        "{root} {out} {options}")
+    parser.add_argument("--option", action="append", default=[],
+                        help="NAME=TEXT added to the run for tests that carry option NAME")
+    parser.add_argument("--design", help="file list used instead of the design's own")
+    parser.add_argument("--only", help="regular expression on 'test build seed'")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--build-jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--results", help="file that gets one verdict line a run")
+    parser.add_argument("--label", default="top", help="name prefix of the runs in --results")
+    args = parser.parse_args()
+    args.option_text = dict(option.split("=", 1) for option in args.option)
+    if args.simulator != "verilator" and not args.run_cmd:
+        sys.exit("--run-cmd is needed unless the simulator is verilator")
+
+    entries = read_list(pathlib.Path(args.list), args.only)
+    if not entries:
+        sys.exit("no test selected")
+    out = pathlib.Path(args.out).resolve()
+    (out / "logs").mkdir(parents=True, exist_ok=True)
+    (out / "coverage").mkdir(parents=True, exist_ok=True)
+
+    for build in {entry["build"] for entry in entries}:
+        file_list(args, build, out, write=True)
+
+    binaries = {}
+    failures = []
+    if args.simulator == "verilator":
+        for build in sorted({entry["build"] for entry in entries}):
+            command, binary = build_verilator(args, build, out)
+            print(f"building {build} with Verilator", flush=True)
+            log = out / "logs" / f"build_{build}.log"
+            with open(log, "w") as handle:
+                result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
+            if result.returncode != 0:
+                print(f"FAIL build {build}, see {log}", flush=True)
+                failures.append(f"build {build}")
+            binaries[build] = binary
+        entries = [entry for entry in entries if f"build {entry['build']}" not in failures]
+
+    passed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = [pool.submit(run_one, args, entry, out, binaries) for entry in entries]
+        for done, job in enumerate(concurrent.futures.as_completed(jobs), 1):
+            entry, name, ok, code, seconds, log = job.result()
+            status = "PASS" if ok else "FAIL"
+            print(f"[{done}/{len(jobs)}] {status} {name} ({seconds:.1f} s)"
+                  + ("" if ok else f" exit {code}, see {log}"), flush=True)
+            if ok:
+                passed += 1
+            else:
+                failures.append(name)
+
+    if args.results:
+        kind = "verilator" if args.simulator == "verilator" else "sim"
+        lines = [f"FAIL test {args.label}_{name.replace(' ', '_')} {kind}" for name in failures]
+        lines += [f"PASS test {args.label}_{entry['test']}_{entry['build']}_{entry['seed']} {kind}"
+                  for entry in entries
+                  if f"{entry['test']}_{entry['build']}_{entry['seed']}" not in failures]
+        pathlib.Path(args.results).parent.mkdir(parents=True, exist_ok=True)
+        pathlib.Path(args.results).write_text("\n".join(lines) + "\n")
+    print(f"{passed} passed, {len(failures)} failed")
+    sys.exit(1 if failures else 0)
+
+
+if __name__ == "__main__":
+    main()
