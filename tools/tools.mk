@@ -9,3 +9,46 @@ MACRO_MODELS := $(basename $(notdir $(wildcard rtl/sim/*.sv)))
 # Synthesis lint of one build: $(call syn_lint,TOP,FILE_LIST)
 syn_lint = gatesyn lint --top $(1) --rules chip --no-latches \
 	$(addprefix --blackbox ,$(MACRO_MODELS)) -F rtl/ldn_sim.f -F $(2)
+
+# Slow-corner cells of regular threshold, then the macros
+FLOW_HOME ?= /opt/orfs/flow
+SYNTH_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LEF_DIR := $(FLOW_HOME)/platforms/asap7/lef
+SYNTH_CELL_LIBS := $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+	SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_LIBS := $(SYNTH_CELL_LIBS) $(MACRO_MODELS:%=$(SYNTH_LIB_DIR)/%.lib)
+SYNTH_LEFS := $(SYNTH_LEF_DIR)/asap7_tech_1x_201209.lef $(SYNTH_LEF_DIR)/asap7sc7p5t_28_R_1x_220121a.lef \
+	$(MACRO_MODELS:%=$(SYNTH_LEF_DIR)/%.lef)
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_THREADS := $(shell nproc)
+
+# The egress FIFO keeps 64 decisions of 128 bits in registers, so register arrays
+# up to 8,192 bits are accepted. Anything larger must go through the RAM wrapper.
+SYNTH_MEMORY_MAX_BITS := 8192
+
+# Synthesis of one top: $(call synth_run,TOP,FILE_LIST,OUT_DIR,NAME=VALUE...)
+synth_run = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEFS='$(SYNTH_LEFS)' SYNTH_SDC=$(SDC) \
+	SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) \
+	SYNTH_THREADS=$(SYNTH_THREADS) \
+	tools/synth.sh $(1) $(2) $(3) $(4)
+
+# Stock layout flow on a synthesized netlist: $(call pnr_run,TOP,NETLIST,WORK_DIR)
+PNR_EXE := $(shell command -v laypnr)
+pnr_run = results=$(abspath $(3))/results/asap7/$(1)/base && mkdir -p $$results && \
+	cp $(2) $$results/1_2_yosys.v && cp $(SDC) $$results/1_2_yosys.sdc && \
+	$(MAKE) --no-print-directory -C $(3) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+		DESIGN_NAME=$(1) WORK_HOME=$(abspath $(3)) OPENROAD_EXE=$(PNR_EXE) \
+		SYNTH_NETLIST_FILES=$(abspath $(2)) NUM_CORES=$(SYNTH_THREADS) \
+		-o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish && \
+	$(call pnr_verdict,$(abspath $(3))/reports/asap7/$(1)/base/corners.txt)
+
+# Print the corner report and fail on negative slack, open nets or violations
+pnr_verdict = cat $(1) && awk '$$3 == "worst_slack_ps" && $$4 < 0 { bad = 1 } \
+	$$1 ~ /^(unrouted_nets|router_violations)$$/ && $$2 > 0 { bad = 1 } \
+	END { print (bad ? "layout: timing or routing fails" : "layout: clean at every corner"); exit bad }' $(1)
+
+# Top-level tests in the simulator: the run template of dv/tests/run_tests.py
+TOP_SIM_ARGS := --simulator command \
+	--run-cmd "{root}/tools/sim.sh run {list} ldn_tb {seed} +test={test} {options}" \
+	--option "random_state=--two-state=random:7 --two-state-module ldn_top"
