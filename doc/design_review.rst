@@ -1,0 +1,174 @@
+Design review
+=============
+
+The plan of Loden-RL was reviewed before design work by reviewers who had
+only the requirements and the plan, and again later from the plan alone. Each
+row below is a case that failed on the plan, with its severity, the fix that
+the design now has, and the test or run that covers it. Test names are those
+of ``dv/tests.mk`` and of the top-level list ``dv/tests/tests.list``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A write-back entry is freed before a read issued earlier has merged, so
+       a commit is lost. A commit that writes a whole row overwrites another
+       key's newer way.
+     - high
+     - Banks are four way-wide RAMs and a write updates one way. Pool entries
+       are per way, merge later commits, and stay visible until every earlier
+       read has returned.
+     - ``ldn_ctr_bank`` (two keys in one row around a write-back),
+       ``ldn_ctr_path`` (distinct keys in one row), top-level ``shared_row``,
+       and the counter pipeline model, where removing the drain time gives a
+       counterexample.
+   * - R2
+     - A stale way is reused by a new key while the old key, reading the
+       same row image a cycle later, still hits it.
+     - high
+     - The hazard unit overlays the youngest tag and policy of every way in
+       flight before the tag compare.
+     - ``ldn_ctr_path`` (stale way taken by another key) and the counter
+       pipeline model, where removing the overlay gives a counterexample.
+   * - R3
+     - The scrubber's read-modify-write races a commit and clears a live
+       way.
+     - high
+     - A scrub travels through the pipeline as a slot, so it sees the
+       youngest way and its clear is ordered with commits.
+     - ``ldn_ctr_path`` (scrub of an expired and a live way next to requests
+       in flight) and the counter pipeline model.
+   * - R4
+     - A denied key leaves zero counts, another key takes its way, and the
+       first key sends a second record in one window. A hot key crossing
+       its limit sends one record per request in flight.
+     - high
+     - A valid bit per way, allocation kept whatever the verdict, and the
+       event-sent bit forwarded in the commit loop like the count.
+     - ``ldn_ctr_path`` (exactly one record, two cases) and top-level
+       ``exhaustion_records``.
+   * - R5
+     - A control request while the block is disabled never gets a slot and
+       hangs the register port.
+     - high
+     - The disable hold applies to beats only.
+     - ``ldn_ingress`` (control requests while disabled) and top-level
+       ``disabled_control``.
+   * - R6
+     - Anchor writes queue behind lookups, a copy falls two windows behind,
+       and register policy writes land at an unpredictable request.
+     - high
+     - Two anchor copies per tier written alternately, a stolen slot for
+       every policy command, ``T_done`` only after the pass's writes land.
+     - ``ldn_policy`` (steady run across ten boundaries at full rate, and
+       rewrites under traffic) and top-level ``policy_rewrite``.
+   * - R7
+     - Holds after acceptance break the fixed latency.
+     - high
+     - Every hold is ``s_req_tready`` low, decided before acceptance, with
+       space reserved at acceptance.
+     - Every top-level test checks the latency of every decision;
+       ``ldn_ingress`` checks the stage of every output.
+   * - R8
+     - Prev-window terms rounded one at a time make a straddling request's
+       decision depend on spacing.
+     - high
+     - Terms kept at full width and rounded once, with two headroom
+       candidates selected at commit.
+     - ``ldn_ctr_path`` (straddle with one to six slots ahead and gaps of
+       zero to seven cycles, limit at the exact bound) and top-level
+       ``hot_key_straddle``.
+   * - R9
+     - The initialization pass wipes table writes made just after reset.
+     - medium
+     - Table commands wait until initialization is done.
+     - ``ldn_policy`` (command waiting for initialization), ``ldn_csr``
+       (command before ``init_done``) and top-level ``reset_traffic``.
+   * - R10
+     - A read-modify-write of statistics on one RAM caps random policies at
+       half rate.
+     - high
+     - Sixteen banks per tier with merge pools reserved at acceptance.
+     - ``ldn_stats`` (random and hot policies at one slot per cycle with no
+       hold).
+   * - R11
+     - Denials produce up to three records per cycle, more than the DMA
+       carries.
+     - medium
+     - A record queue reserved at acceptance slows intake.
+     - ``ldn_event`` (three records in every slot, none lost).
+   * - R12
+     - Write-back space per bank is too small for random keys.
+     - medium
+     - One pool per tier reserved at acceptance.
+     - ``ldn_ctr_bank`` (random traffic) and top-level ``throughput_random``.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Stale ways of another policy block a set, and whether the scrubber
+       has passed decides the verdict.
+     - high
+     - Each way holds a coarse expiry time, the start of its window plus two
+       windows. An expired way of any policy is free and rolls to zero, so the
+       scrubber's timing cannot change a decision.
+     - ``ldn_ctr_path`` (expired ways of another policy are free).
+   * - S2
+     - The scrubber skips a row that always has a request in flight, so its
+       idle ways are never cleared and epochs can wrap.
+     - high
+     - Scrubs are slots, never skipped, stolen when none was taken for
+       131,072 cycles. Expiry makes an idle way free even before it is
+       cleared.
+     - ``ldn_ingress`` (scrub cadence when idle and under full traffic) and
+       ``ldn_ctr_path`` (scrub).
+   * - S3
+     - The anchor RAMs cannot take 8,192 writes and 4,096 lookups in one
+       pass when every policy falls due at once.
+     - high
+     - Two policies per anchor row, a row written to one copy and then the
+       other.
+     - ``ldn_policy`` (all 4,096 policies due in one pass under full-rate
+       lookups).
+   * - S4
+     - A gate pass moves anchors under requests already in flight, and a
+       policy write during the pass restarts windows at a stale time.
+     - high
+     - The pass waits for lookups in flight, policy and table commands wait
+       for the pass, and the held beat is accepted before any stolen slot.
+     - ``ldn_policy`` (commands meeting a gate pass) and ``ldn_ingress``
+       (gate pass with stolen slots pending).
+   * - S5
+     - Whether a policy advances or restarts after a time jump depends on
+       the sweeper's position.
+     - high
+     - Windows behind are counted from the window that contains ``now``.
+     - ``ldn_policy`` (jumps of two to four windows, one nanosecond either
+       side of four, counted from ``now``'s window) and top-level
+       ``window_gap``.
+   * - S6
+     - The event queue reserves three records per request but takes one
+       write per cycle, so a burst of triple denials loses records.
+     - medium
+     - One record queue per tier with its own reservation, writes ahead of
+       the DMA's reads, merged in request order at the DMA.
+     - ``ldn_event`` (three records in every slot).
