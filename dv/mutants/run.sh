@@ -3,8 +3,9 @@
 #
 # Usage: dv/mutants/run.sh [ID...]
 # Each row is applied to its own copy of the tree under build/mutants, where its test runs in the
-# simulator. A row passes only when killed, or when it survives and dv/mutants/waivers.tsv gives
-# the reason it cannot be caught: any other survivor, a row that no longer applies or does not
+# simulator. A row passes only when killed, when it survives and its equivalence proof in
+# dv/mutants/equiv/ID.eqy passes, or when it survives and dv/mutants/waivers.tsv gives the reason
+# it cannot be caught: any other survivor, a row that no longer applies or does not
 # build, a row with no test, and a row whose test fails without the mutant all count as failed.
 set -uo pipefail
 
@@ -60,7 +61,13 @@ one_row() {
     { verdict FAIL no-build; return; }
 
   if run_in "$dir" "$test"; then
-    if waiver=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' dv/mutants/waivers.tsv) && [ -n "$waiver" ]; then
+    if [ -f dv/mutants/equiv/"$id".eqy ]; then
+      if (cd "$dir" && timeout 1800 eqy -f ../../../dv/mutants/equiv/"$id".eqy -d eqy) >"$dir/eqy.log" 2>&1; then
+        verdict PASS "survived, proved equivalent"
+      else
+        verdict FAIL "survived, equivalence not proved"
+      fi
+    elif waiver=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' dv/mutants/waivers.tsv) && [ -n "$waiver" ]; then
       verdict PASS "survived, waived: $waiver"
     else
       verdict FAIL survived

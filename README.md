@@ -1,0 +1,81 @@
+# Loden-RL
+
+Loden-RL is a three-tier sliding-window rate limiter for an API-gateway
+SmartNIC, written in SystemVerilog. It takes one API call per clock from the
+L7 engines, checks it against per-key, per-tenant and per-route quotas held in
+hashed SRAM, and returns an allow, mark or deny decision a fixed number of
+cycles later, in request order. Quota exhaustion is written to a ring in host
+memory.
+
+```
+             +-------------------------------------------------------------+
+ s_req  ---> | ldn_ingress -> ldn_classify -> key templates, tier hashes   |
+ (320 b)     |      |                 ldn_policy (labels, sweeper, gate)   |
+             |      v                                                      |
+             |  per tier: ldn_ctr_bank <-> ldn_hazard -> ldn_interp --+    |
+             |                                                        v    |
+             |                       ldn_commit (tiers joined, 1-cycle loop)|
+             |                          |            |            |        |
+             |                    egress queue   ldn_event    ldn_stats    |
+             +--------------------------|------------|------------|--------+
+                                        v            v            |
+                                  m_dec (128 b)   m_axi (AXI4)    |
+ s_axil (AXI4-Lite) ---> ldn_csr: ordered decoder, one child per window
+```
+
+## Features
+
+- One decision per clock, fixed latency of 26 cycles from acceptance to
+  decision, in request order. The only stall is `s_req_tready`.
+- Up to three tiers (key, tenant, route), each a four-way set-associative
+  counter table of 65,536 entries in eight single-port banks with a
+  write-back pool that forwards.
+- Sliding windows from 1 ms to 3,600 s estimated by two-bucket
+  interpolation, rounded up so that the estimate is never below the exact
+  formula and within 1/64 of a request.
+- Atomic admission across tiers, closed in one cycle at the commit stage, so
+  a single hot key runs at full rate.
+- 4,096 policies with limit, window, soft-mark threshold, overflow action and
+  an option to count denied calls; an 8K-entry cuckoo classification table
+  with a stash and a default entry; 16 key templates and keyed hashes.
+- Exhaustion records (one per key, tier and window) written to a host ring
+  by an AXI4 write DMA; per-policy 64-bit statistics with read-and-clear.
+- AXI4-Lite register port with ordered responses and indirect access to
+  every table. The C register header is `include/ldn_regs.h`.
+
+`doc/interface.rst` specifies the ports and registers. The other documents in
+`doc/` describe the units, the verification and the implementation.
+
+## Running
+
+| Command | What it does |
+|---|---|
+| `bash .ci/run` | The CI run: installs what it needs, then `make lint test elab mutants`. |
+| `make lint` | Verilator and slang on every shipped build. |
+| `make test` | Unit and top-level tests in the simulator and under Verilator. |
+| `make elab` | Synthesis lint of every shipped build. |
+| `make mutants` | The mutant table, each row against its test. |
+| `make model` | The Murphi models (outside CI). |
+
+The tool commands, their versions and which tool runs each step are in
+`tools/README.rst`.
+
+## Measured results
+
+Each figure below was measured by the make target named beside it, on the
+default build unless the row says otherwise. The customer's targets are
+given for comparison.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Decisions per cycle, 100,000 requests, random keys | 1 | 1.0000, no hold after warm-up | `make test` (`throughput_random`) |
+| Decisions per cycle, 100,000 requests, one hot key | 1 | 1.0000, no hold after warm-up | `make test` (`throughput_hot`) |
+| Decisions per cycle, distinct keys aimed at one bank | at least 0.5 | 0.744 | `make test` (`one_bank`) |
+| Latency from acceptance to decision | fixed, at most 40 cycles | 26 cycles on every decision with an empty decision queue | `make test` (every top-level test) |
+| Decisions equal to the reference model | every request | every request of every top-level test | `make test` |
+| Estimate above the exact formula | never below, under 1/64 | never below, at most 0.0039 (top level) and 0.0141 (counter path, 20,000 samples) | `make test` (`random`, `ldn_ctr_path`) |
+| Time gate hold after a 1 ms step | one sweeper pass | 4,134 cycles | `make test` (`time_gate`) |
+
+Synthesis and layout figures are in `doc/implementation.rst`, coverage in
+`doc/verification.rst` and the formal proofs in `doc/formal.rst`. The known
+issues are listed in `dv/known_issues.txt`.
