@@ -34,9 +34,18 @@ class ldn_tests extends ldn_test_system;
 
     env.note("sixteen random policies and twelve random profiles");
     for (int policy = 1; policy <= 16; policy++) random_policy(policy, windows);
+
+    // Keep one tight policy on the busiest profile, so that every build and seed sees denials
+    env.program_policy(17, 2, 1, 64'd1_000_000_000, ACTION_DENY);
     foreach (tenants[i]) begin
       foreach (routes[j]) begin
-        env.place_profile(tenants[i], routes[j], METHOD_GET, random_profile(i == 0 && j == 0));
+        profile_t profile;
+        profile = random_profile(i == 0 && j == 0);
+        if (i == 0 && j == 0) begin
+          profile.tier_enable[0] = 1'b1;
+          profile.policy0 = 12'd17;
+        end
+        env.place_profile(tenants[i], routes[j], METHOD_GET, profile);
       end
     end
     env.set_default_profile(random_profile(1'b0));
