@@ -78,41 +78,62 @@ $(MODEL_RUNS): model-%: | fresh-model
 		{ timeout $(MODEL_TIMEOUT) build/model/$*; status=$$?; \
 		[ $$status -ne 124 ] || echo "timed out after $(MODEL_TIMEOUT) s"; exit $$status; }'
 
+# Run every formal proof outside CI, failing on a proof that fails or stays undecided
+PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+.PHONY: formal fresh-formal $(PROOFS:%=formal-%)
+
+formal: $(PROOFS:%=formal-%)
+	@$(SUMMARY) formal
+
+$(PROOFS:%=formal-%): formal-%: | fresh-formal
+	@$(CHECK) formal $* -- sby -f --prefix build/formal/$* dv/formal/$*.sby
+
+fresh-formal:
+	@rm -rf build/results/formal
+
 # Apply every row of the mutant table
 mutants:
 	@dv/mutants/run.sh
 
 # Measure line and branch coverage of every registered test under Verilator
 COVERAGE_RUNS := $(TESTS:%=coverage-%)
-COVERAGE_SHAPES := $(BUILDS:%=coverage-shape-%)
+COVERAGE_INVENTORIES := $(BUILDS:%=coverage-inventory-%)
 COVERAGE_CTR_ENTRIES := 8192
-.PHONY: coverage fresh-coverage $(COVERAGE_RUNS) $(COVERAGE_SHAPES)
+.PHONY: coverage coverage-top fresh-coverage $(COVERAGE_RUNS) $(COVERAGE_INVENTORIES)
 
-coverage: $(COVERAGE_RUNS) $(COVERAGE_SHAPES)
+coverage: $(COVERAGE_RUNS) $(COVERAGE_INVENTORIES) coverage-top
 	@$(CHECK) coverage report -- python3 dv/scripts/coverage.py build/coverage
 	@cat build/coverage/report.txt; $(SUMMARY) coverage
 
 $(COVERAGE_RUNS): coverage-%: | fresh-coverage
 	@dv/scripts/run_test.sh coverage $* $(TEST.$*)
 
+# Run the top-level tests of dv/tests/tests.list with coverage
+coverage-top: | fresh-coverage
+	@$(TOP_RUNNER) --out build/coverage/top --build-jobs $(TOP_JOBS) --coverage \
+		--results build/results/coverage/top.res || test -s build/results/coverage/top.res || \
+		echo "FAIL test top-runner coverage" >build/results/coverage/top.res
+
 # Each shipped build runs to time zero without a testbench, so that code no test reaches still
 # counts. The report discards its counts, which lets the build skip optimization and full tables.
-$(COVERAGE_SHAPES): coverage-shape-%: | fresh-coverage
-	@$(CHECK) coverage shape-$* -- sh -c 'mkdir -p build/coverage/shape && OBJCACHE=$$(command -v ccache) \
-		CCACHE_DIR=$${CCACHE_DIR:-$$PWD/build/ccache} verilator --binary --timing --assert -Wno-fatal \
-		--timescale 1ns/1ps --build-jobs 0 --coverage-line --coverage-user dv/coverage_waivers.vlt \
+$(COVERAGE_INVENTORIES): coverage-inventory-%: | fresh-coverage
+	@$(CHECK) coverage inventory-$* -- sh -c 'mkdir -p build/coverage/inventory && \
+		OBJCACHE=$$(command -v ccache) CCACHE_DIR=$${CCACHE_DIR:-$$PWD/build/ccache} \
+		verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps --build-jobs 0 \
+		--coverage-line --coverage-user dv/coverage_waivers.vlt \
 		-GCTR_ENTRIES=$(COVERAGE_CTR_ENTRIES) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-		-F rtl/ldn_sim.f -F rtl/$*.f --top-module $(TOP) -Mdir build/coverage/shape/$* -o $(TOP) && \
-		build/coverage/shape/$*/$(TOP) +verilator+coverage+file+build/coverage/shape/$*.dat'
+		-F rtl/ldn_sim.f -F rtl/$*.f --top-module $(TOP) -Mdir build/coverage/inventory/$* -o $(TOP) && \
+		build/coverage/inventory/$*/$(TOP) +verilator+coverage+file+build/coverage/inventory/$*.dat'
 
 fresh-coverage:
-	@rm -rf build/results/coverage build/coverage/*/seed*.dat build/coverage/shape/*.dat
+	@rm -rf build/results/coverage build/coverage/*/seed*.dat build/coverage/inventory/*.dat \
+		build/coverage/top/coverage
 
 $(FRESH): fresh-%:
 	@rm -rf build/results/$*
 
 check-tools:
-	@missing=0; for tool in verilator slang $(TOOL_COMMANDS); do \
+	@missing=0; for tool in verilator slang eqy yosys python3 $(TOOL_COMMANDS); do \
 		command -v $$tool >/dev/null || { echo "missing: $$tool"; missing=1; }; done; exit $$missing
 
 # Synthesis and layout, outside CI

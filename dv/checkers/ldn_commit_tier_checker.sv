@@ -5,33 +5,37 @@ module ldn_commit_tier_checker
 #(
     parameter int unsigned HEAD_W = 28
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        fe_valid,
-    input logic                        wr_valid,
-    input logic                        wr_en,
-    input ctr_write_t                  wr,
-    input logic                        active,
-    input logic                        has_way,
-    input logic                        hit,
-    input logic                        fresh,
-    input logic                        prev_pend,
-    input logic        [   BANK_W-1:0] bank,
-    input logic        [ROW_W_MAX-1:0] row,
-    input logic        [WAY_IDX_W-1:0] way,
-    input logic        [  COUNT_W-1:0] curr_sel,
-    input logic                        event_sel,
-    input logic        [  COUNT_W-1:0] prev_sel,
-    input logic        [  COUNT_W-1:0] curr_new,
-    input logic                        inc,
-    input logic                        fits,
-    input logic                        tier_ok,
-    input logic                        forward,
-    input logic                        use_b,
-    input logic signed [   HEAD_W-1:0] head_a,
-    input logic signed [   HEAD_W-1:0] head_b,
-    input logic        [  COUNT_W-1:0] prev_a,
-    input logic        [  COUNT_W-1:0] prev_b
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           fe_valid,
+    input logic                           wr_valid,
+    input logic                           wr_en,
+    input ctr_write_t                     wr,
+    input logic                           active,
+    input logic                           has_way,
+    input logic                           hit,
+    input logic                           fresh,
+    input logic                           prev_pend,
+    input logic        [      BANK_W-1:0] bank,
+    input logic        [   ROW_W_MAX-1:0] row,
+    input logic        [   WAY_IDX_W-1:0] way,
+    input logic        [     COUNT_W-1:0] curr_sel,
+    input logic                           event_sel,
+    input logic        [     COUNT_W-1:0] prev_sel,
+    input logic        [     COUNT_W-1:0] curr_new,
+    input logic                           inc,
+    input logic                           fits,
+    input logic                           tier_ok,
+    input logic                           forward,
+    input logic                           use_b,
+    input logic signed [      HEAD_W-1:0] head_a,
+    input logic signed [      HEAD_W-1:0] head_b,
+    input logic        [     COUNT_W-1:0] prev_a,
+    input logic        [     COUNT_W-1:0] prev_b,
+    input logic        [      COST_W-1:0] cost,
+    input logic        [     EPOCH_W-1:0] label,
+    input logic        [   KEY_TAG_W-1:0] key_tag,
+    input logic        [POLICY_IDX_W-1:0] policy
 );
 
   localparam int unsigned WRITE_DELAY = STAGE_DECISION - 4 - STAGE_TIER;
@@ -78,6 +82,56 @@ module ldn_commit_tier_checker
 
   assign settled = (since_reset >= WRITE_DELAY);
 
+  // Sum the counted costs of every key in its newest window, and forget a key
+  // whose way is cleared. A key seen for the first time starts from the count
+  // the commit forwarded, because a testbench may plant ways in its bank.
+  localparam int unsigned KEY_W = BANK_W + ROW_W_MAX + KEY_TAG_W + POLICY_IDX_W;
+
+  typedef struct packed {
+    logic [EPOCH_W-1:0] label;
+    logic [COUNT_W-1:0] sum;
+  } window_sum_t;
+
+  window_sum_t               sums          [logic [ KEY_W-1:0]];
+  logic        [  KEY_W-1:0] key_at        [logic [ADDR_W-1:0]];
+  logic        [  KEY_W-1:0] commit_key;
+  logic        [  KEY_W-1:0] counted_key_q;
+  logic                      counted_q;
+  logic        [COUNT_W-1:0] counted_sum_q;
+
+  assign commit_key = {bank, row, key_tag, policy};
+
+  always @(posedge clk) begin
+    logic [COUNT_W-1:0] base;
+    logic [  COUNT_W:0] total;
+    if (!rst_n) begin
+      sums.delete();
+      key_at.delete();
+      counted_q <= 1'b0;
+    end else begin
+      if (wr_valid && wr_en && !wr.data.valid && key_at.exists(write_addr)) begin
+        sums.delete(key_at[write_addr]);
+        key_at.delete(write_addr);
+      end
+      if (counted_q && wr_valid && wr_en) begin
+        key_at[write_addr] = counted_key_q;
+      end
+      counted_q <= 1'b0;
+      if (active && has_way) begin
+        if (!sums.exists(commit_key)) begin
+          base = curr_sel;
+        end else begin
+          base = (sums[commit_key].label == label) ? sums[commit_key].sum : '0;
+        end
+        total = (COUNT_W + 1)'(base) + (COUNT_W + 1)'(inc ? cost : '0);
+        sums[commit_key] = '{label: label, sum: total[COUNT_W] ? COUNT_MAX : total[COUNT_W-1:0]};
+        counted_q <= 1'b1;
+        counted_key_q <= commit_key;
+        counted_sum_q <= sums[commit_key].sum;
+      end
+    end
+  end
+
   // Exactly one write strobe per slot, at a fixed stage
   a_one_write_per_slot :
   assert property (@(posedge clk) disable iff (!rst_n || !settled) wr_valid == $past(
@@ -91,6 +145,12 @@ module ldn_commit_tier_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       check_q |-> curr_sel_q == youngest_q.entry.curr && event_sel_q == youngest_q.event_sent &&
           prev_sel_q == youngest_q.entry.prev);
+
+  // A key's current count equals the counted costs of its window, so no update is
+  // lost or counted twice
+  a_count_sums_costs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      counted_q |-> wr_valid && wr_en && wr.data.entry.curr == counted_sum_q);
 
   // Commit decisions
   a_tier_compare :
@@ -143,5 +203,9 @@ bind ldn_commit_tier ldn_commit_tier_checker #(
     .head_a   (ip.head_a),
     .head_b   (ip.head_b),
     .prev_a   (ip.prev_a),
-    .prev_b   (ip.prev_b)
+    .prev_b   (ip.prev_b),
+    .cost     (tier_q[AT_COMMIT].cost),
+    .label    (tier_q[AT_COMMIT].label),
+    .key_tag  (tier_q[AT_COMMIT].key_tag),
+    .policy   (tier_q[AT_COMMIT].policy)
 );

@@ -4,13 +4,16 @@ module ldn_csr_checker
   import ldn_pkg::*;
   import ldn_csr_pkg::*;
 #(
-    parameter int unsigned DEPTH = ORDER_DEPTH
+    parameter int unsigned DEPTH = ORDER_DEPTH,
+    parameter bit HAS_EVENT = 1'b1,
+    parameter bit HAS_STATS = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic                  s_awvalid,
     input logic                  s_awready,
+    input logic [CSR_ADDR_W-1:0] s_awaddr,
     input logic                  s_wvalid,
     input logic                  s_wready,
     input logic                  s_bvalid,
@@ -18,6 +21,7 @@ module ldn_csr_checker
     input logic [           1:0] s_bresp,
     input logic                  s_arvalid,
     input logic                  s_arready,
+    input logic [CSR_ADDR_W-1:0] s_araddr,
     input logic                  s_rvalid,
     input logic                  s_rready,
     input logic [CSR_DATA_W-1:0] s_rdata,
@@ -42,21 +46,67 @@ module ldn_csr_checker
     input logic [  NUM_WINDOWS-1:0][           1:0] child_rresp
 );
 
-  int unsigned aw_count;
-  int unsigned w_count;
-  int unsigned b_count;
-  int unsigned ar_count;
-  int unsigned r_count;
-  int unsigned write_order       [$];
-  int unsigned read_order        [$];
-  logic        write_order_known;
-  int unsigned write_oldest;
-  logic        read_order_known;
-  int unsigned read_oldest;
-  logic        b_child_in_order;
-  logic        r_child_in_order;
-  logic        b_child_taken;
-  logic        r_child_taken;
+  int unsigned                    aw_count;
+  int unsigned                    w_count;
+  int unsigned                    b_count;
+  int unsigned                    ar_count;
+  int unsigned                    r_count;
+  int unsigned                    write_order        [$];
+  int unsigned                    read_order         [$];
+  logic                           write_order_known;
+  int unsigned                    write_oldest;
+  logic                           read_order_known;
+  int unsigned                    read_oldest;
+  logic                           b_child_in_order;
+  logic                           r_child_in_order;
+  logic                           b_child_taken;
+  logic                           r_child_taken;
+
+  // Window of every accepted access in acceptance order, NUM_WINDOWS when unmapped
+  logic                           aw_mapped;
+  logic                           ar_mapped;
+  logic        [WINDOW_IDX_W-1:0] aw_window;
+  logic        [WINDOW_IDX_W-1:0] ar_window;
+  int unsigned                    write_expect       [$];
+  int unsigned                    read_expect        [$];
+  logic                           write_expect_known;
+  int unsigned                    write_expect_front;
+  logic                           read_expect_known;
+  int unsigned                    read_expect_front;
+
+  ldn_csr_map #(
+      .HAS_EVENT(HAS_EVENT),
+      .HAS_STATS(HAS_STATS)
+  ) u_aw_map (
+      .addr  (s_awaddr),
+      .mapped(aw_mapped),
+      .window(aw_window)
+  );
+
+  ldn_csr_map #(
+      .HAS_EVENT(HAS_EVENT),
+      .HAS_STATS(HAS_STATS)
+  ) u_ar_map (
+      .addr  (s_araddr),
+      .mapped(ar_mapped),
+      .window(ar_window)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_expect.delete();
+      read_expect.delete();
+    end else begin
+      if (s_bvalid && s_bready && write_expect.size() != 0) void'(write_expect.pop_front());
+      if (s_rvalid && s_rready && read_expect.size() != 0) void'(read_expect.pop_front());
+      if (s_awvalid && s_awready) write_expect.push_back(aw_mapped ? aw_window : NUM_WINDOWS);
+      if (s_arvalid && s_arready) read_expect.push_back(ar_mapped ? ar_window : NUM_WINDOWS);
+    end
+    write_expect_known <= write_expect.size() != 0;
+    write_expect_front <= (write_expect.size() != 0) ? write_expect[0] : NUM_WINDOWS;
+    read_expect_known  <= read_expect.size() != 0;
+    read_expect_front  <= (read_expect.size() != 0) ? read_expect[0] : NUM_WINDOWS;
+  end
 
   // Index of the one set bit, or NUM_WINDOWS when none
   function automatic int unsigned first_set(input logic [NUM_WINDOWS-1:0] bits);
@@ -207,6 +257,23 @@ module ldn_csr_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     s_rvalid && s_rready && s_rresp == RESP_DECERR |-> !r_child_taken);
 
+  // Each response answers the oldest access of its direction, from that access's
+  // own child, or DECERR with zero data in its place when it is unmapped
+  a_b_in_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_bvalid && s_bready |-> write_expect_known && (write_expect_front == NUM_WINDOWS ?
+      s_bresp == RESP_DECERR && !b_child_taken :
+      b_child_taken && first_set(
+      child_bvalid & child_bready
+  ) == write_expect_front));
+  a_r_in_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_rvalid && s_rready |-> read_expect_known && (read_expect_front == NUM_WINDOWS ?
+      s_rresp == RESP_DECERR && s_rdata == '0 && !r_child_taken :
+      r_child_taken && first_set(
+      child_rvalid & child_rready
+  ) == read_expect_front));
+
   // Corner cases the tests must reach
   c_write_full :
   cover property (@(posedge clk) disable iff (!rst_n) aw_count - b_count == DEPTH && s_awvalid);
@@ -226,12 +293,15 @@ module ldn_csr_checker
 endmodule
 
 bind ldn_csr_decoder ldn_csr_checker #(
-    .DEPTH(DEPTH)
+    .DEPTH    (DEPTH),
+    .HAS_EVENT(HAS_EVENT),
+    .HAS_STATS(HAS_STATS)
 ) u_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .s_awvalid    (s_awvalid),
     .s_awready    (s_awready),
+    .s_awaddr     (s_awaddr),
     .s_wvalid     (s_wvalid),
     .s_wready     (s_wready),
     .s_bvalid     (s_bvalid),
@@ -239,6 +309,7 @@ bind ldn_csr_decoder ldn_csr_checker #(
     .s_bresp      (s_bresp),
     .s_arvalid    (s_arvalid),
     .s_arready    (s_arready),
+    .s_araddr     (s_araddr),
     .s_rvalid     (s_rvalid),
     .s_rready     (s_rready),
     .s_rdata      (s_rdata),

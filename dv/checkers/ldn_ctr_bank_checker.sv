@@ -34,7 +34,7 @@ module ldn_ctr_bank_checker
   logic     [CTR_RD_LATENCY-1:0][BANK_W+ROW_W-1:0] read_addr_q;
   ctr_row_t                                        youngest;
 
-  // Shadow every way write presented; the initialization pass leaves zeros
+  // Shadow every way write presented, over the zeros of the initialization pass
   always @(posedge clk) begin
     if (!rst_n) begin
       written.delete();

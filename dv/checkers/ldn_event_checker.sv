@@ -33,6 +33,7 @@ module ldn_event_checker
     input logic                  issue,
     input logic                  drop_now,
     input logic                  draining,
+    input logic                  finish_drain,
     input logic                  dma_idle,
     input logic                  resv_hold,
     input logic                  error
@@ -51,6 +52,9 @@ module ldn_event_checker
   logic        [SEQ_W-1:0] last_seq;
   logic                    seq_seen;
   logic        [SEQ_W-1:0] seq_step;
+  logic        [     31:0] aw_since_clear;
+  logic        [     31:0] w_since_clear;
+  logic        [     31:0] b_since_clear;
 
   assign aw_fire  = awvalid && awready;
   assign w_fire   = wvalid && wready;
@@ -113,6 +117,27 @@ module ldn_event_checker
   a_bid :
   assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> bid == '0);
 
+  // Count bursts and responses since reset or the end of a soft reset
+  always_ff @(posedge clk) begin
+    if (!rst_n || finish_drain) begin
+      aw_since_clear <= '0;
+      w_since_clear  <= '0;
+      b_since_clear  <= '0;
+    end else begin
+      aw_since_clear <= aw_since_clear + 32'(aw_fire);
+      w_since_clear  <= w_since_clear + 32'(w_fire && wlast);
+      b_since_clear  <= b_since_clear + 32'(b_fire);
+    end
+  end
+
+  // Each B response completes exactly one record, and only a written one
+  a_prod_counts_b :
+  assert property (@(posedge clk) disable iff (!rst_n) prod_index == b_since_clear);
+  a_prod_behind_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_since_clear - prod_index <= MAX_OUTSTANDING &&
+      w_since_clear - prod_index <= MAX_OUTSTANDING);
+
   // The producer index never passes the records issued
   a_prod_behind_issued :
   assert property (@(posedge clk) disable iff (!rst_n) issued - prod_index <= MAX_OUTSTANDING);
@@ -147,34 +172,35 @@ endmodule
 bind ldn_event ldn_event_checker #(
     .SEQ_W(SEQ_W)
 ) u_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .awvalid   (axi.awvalid),
-    .awready   (axi.awready),
-    .awaddr    (axi.awaddr),
-    .awlen     (axi.awlen),
-    .awsize    (axi.awsize),
-    .awburst   (axi.awburst),
-    .awcache   (axi.awcache),
-    .awprot    (axi.awprot),
-    .awid      (axi.awid),
-    .wvalid    (axi.wvalid),
-    .wready    (axi.wready),
-    .wdata     (axi.wdata),
-    .wstrb     (axi.wstrb),
-    .wlast     (axi.wlast),
-    .bvalid    (axi.bvalid),
-    .bready    (axi.bready),
-    .bresp     (axi.bresp),
-    .bid       (axi.bid),
-    .issued    (u_regs.issued),
-    .prod_index(u_regs.prod_index),
-    .load      (load),
-    .load_seq  (chosen.reserved[SEQ_W-1:0]),
-    .issue     (issue),
-    .drop_now  (drop_now),
-    .draining  (u_regs.draining),
-    .dma_idle  (dma_idle),
-    .resv_hold (resv.hold),
-    .error     (error)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .awvalid     (axi.awvalid),
+    .awready     (axi.awready),
+    .awaddr      (axi.awaddr),
+    .awlen       (axi.awlen),
+    .awsize      (axi.awsize),
+    .awburst     (axi.awburst),
+    .awcache     (axi.awcache),
+    .awprot      (axi.awprot),
+    .awid        (axi.awid),
+    .wvalid      (axi.wvalid),
+    .wready      (axi.wready),
+    .wdata       (axi.wdata),
+    .wstrb       (axi.wstrb),
+    .wlast       (axi.wlast),
+    .bvalid      (axi.bvalid),
+    .bready      (axi.bready),
+    .bresp       (axi.bresp),
+    .bid         (axi.bid),
+    .issued      (u_regs.issued),
+    .prod_index  (u_regs.prod_index),
+    .load        (load),
+    .load_seq    (chosen.reserved[SEQ_W-1:0]),
+    .issue       (issue),
+    .drop_now    (drop_now),
+    .draining    (u_regs.draining),
+    .finish_drain(u_regs.finish_drain),
+    .dma_idle    (dma_idle),
+    .resv_hold   (resv.hold),
+    .error       (error)
 );

@@ -1,0 +1,295 @@
+Formal proofs
+=============
+
+SymbiYosys proves the ordering, ownership and progress rules of Loden-RL that
+random simulation reaches least easily. Each proof has a small harness in
+``dv/formal/`` that drives one unit from free inputs, constrains those inputs
+with ``assume`` to what the neighbouring units can do, and states each
+property as a clocked ``assert property`` of one expression, which is the form
+that Yosys accepts. Every property proved here, apart from the helper
+invariants, is also written as concurrent SVA in the unit's bound checker in
+``dv/checkers/``, so the unit tests check it in both simulators.
+
+You run every proof with::
+
+   make formal
+
+The target runs each ``.sby`` file in ``dv/formal/`` with all its tasks,
+keeps the work folders in ``build/formal/``, and ends with ``N passed, M
+failed``. A proof that fails, times out or stays undecided counts as failed.
+The proofs are not part of CI.
+
+Method
+------
+
+Most harnesses follow one symbolic object instead of all of them. An input
+held constant after reset (a way of the counter banks, a key), or a free
+choice when an access is accepted (a register access), names the object, and
+the harness keeps a small model of what that object must see. Because the
+proof holds for every value of that input, it holds for every object.
+
+Unbounded proofs use k-induction (``smtbmc`` with yices) or property-directed
+reachability (``abc pdr``). Where k-induction needs them, the harness states
+helper invariants over the unit's internal state. They are proved with the
+property and are listed with it below. A bounded proof gives its depth in
+cycles after reset, and says nothing about longer runs.
+
+Each proof also has a ``cover`` task that reaches the interesting cases (a
+completion after an error response, a read forwarded from the write-back pool,
+a DECERR behind a mapped access), which shows that the assumptions leave them
+reachable.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 18 14 7 7
+
+   * - Proof and task
+     - Property
+     - Engine
+     - Depth
+     - Status
+     - Time
+   * - ``ldn_event`` prove
+     - An exhaustion record completes only after its B response
+     - smtbmc yices, k-induction
+     - unbounded (k = 20)
+     - pass
+     - 8 s
+   * - ``ldn_ctr_bank`` prove
+     - Forwarding returns the youngest value
+     - smtbmc yices, k-induction
+     - unbounded (k = 8)
+     - pass
+     - 272 s
+   * - ``ldn_ctr_path_order`` prove
+     - Decisions leave in acceptance order, and every slot commits within a
+       fixed bound
+     - smtbmc yices, k-induction
+     - unbounded (k = 16)
+     - pass
+     - 8 s
+   * - ``ldn_ctr_path_count`` bmc
+     - No update is lost or duplicated
+     - smtbmc bitwuzla, BMC
+     - 24 cycles
+     - pass
+     - 249 s
+   * - ``ldn_csr_decoder`` reads
+     - The decoder's ordering contract holds for reads
+     - abc pdr
+     - unbounded
+     - pass
+     - 75 s
+   * - ``ldn_csr_decoder`` writes
+     - The decoder's ordering contract holds for writes
+     - abc pdr
+     - unbounded
+     - pass
+     - 333 s
+
+Every cover task passes as well (``ldn_event`` 9 s to 40 cycles,
+``ldn_ctr_bank`` 77 s to 20, ``ldn_ctr_path_order`` 9 s to 20,
+``ldn_ctr_path_count`` 169 s to 24, ``ldn_csr_decoder`` 80 s to 24). The
+times are the wall-clock times of each task in one run of ``make -j5
+formal`` on an eight-core machine, where the whole run took 5 minutes 35
+seconds.
+
+A depth of 24 cycles decides every slot that enters the counter path in the
+first 11 cycles after reset, more than the six slots ahead that the hazard
+window compares.
+
+Event completion
+----------------
+
+The harness drives ``ldn_event`` with one tier, a free register window (soft
+reset and error responses included), free AWREADY and WREADY, and a host that
+answers a burst only after its AW and last W beat and holds each B response
+until it is taken. ``rst_n`` is free after the first cycle, and the host is
+reset with the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Meaning
+   * - ``a_prod_counts_b``
+     - ``PROD_INDEX`` equals the B responses taken since reset or the end of
+       the last soft reset, so it never passes them and never moves without
+       one.
+   * - ``a_prod_behind_issued``
+     - ``PROD_INDEX`` trails the records issued by at most 32.
+   * - ``a_prod_behind_written``
+     - ``PROD_INDEX`` trails the bursts whose AW, and whose last W beat, were
+       taken, by at most 32.
+   * - ``a_outstanding_counts``, ``a_aw_owed``, ``a_w_owed``
+     - Helpers. The DMA's outstanding count equals the records issued less
+       ``PROD_INDEX``, and the AW and W bursts still owed match the burst
+       buffer.
+
+A record is one burst, so its B response is its last. The record queues are
+in the harness, but no assertion depends on their contents, so the proof
+covers them only as a source of records.
+
+Counter bank forwarding
+-----------------------
+
+The harness drives one ``ldn_ctr_bank`` through its read, commit and
+reservation ports and follows one symbolic way. A read issued in cycle ``r``
+must return, for that way, the data of the last write presented on the commit
+port in any cycle up to ``r + 2``, or zero when the way has not been written
+since reset. The pipeline side is constrained as the ingress and the commit
+stage behave: nothing during the initialization pass, an accepted slot only
+after a cycle without ``hold``, and one commit per reservation. Reads, writes
+and their spacing are otherwise free, so every pool and write-back timing is
+covered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Meaning
+   * - ``a_youngest``
+     - The tracked way of every tracked read is the youngest write.
+   * - ``a_one_entry``
+     - Helper. At most one live pool entry holds the tracked way.
+   * - ``a_commit_youngest``, ``a_commit_match``
+     - Helpers. A tracked commit holds the youngest data, and its registered
+       match equals the live entries of that way.
+   * - ``a_settled_value``
+     - Helper. Outside the initialization pass, the pool entry of the tracked
+       way, or else its RAM word, holds the youngest data, or the one before
+       it while a tracked commit is still in the commit register.
+   * - ``a_pool_accounts``, ``a_pool_room``
+     - Helpers. Reservations, entries in use and free entries add up to the
+       pool size, and ``hold`` leaves room for the slots it lets in.
+   * - ``a_init_clears``
+     - Helper. The initialization pass leaves the pool empty and the rows it
+       has passed at zero.
+
+The RAM words are read through a bind (``ldn_sram_words``) and the pool
+entries through another (``ldn_ctr_wb_pool_entries``), because the Yosys
+front end refuses hierarchical references to memories.
+
+Counter path order and latency
+------------------------------
+
+The harness drives ``ldn_ctr_path`` with three tiers, free front-end slots of
+every kind and free bank data. A request that reaches the counter path
+(stage 12) leaves as a decision exactly 13 cycles later (stage 25) with its
+own tag, so decisions leave in acceptance order. Every slot presents one
+commit on every tier's write port exactly 9 cycles after it arrives
+(stage 21), and one slot to the records, the statistics and, for counter
+requests, the control results at stage 25.
+
+Counter path update count
+-------------------------
+
+This proof uses a reduced configuration. The harness drives ``ldn_ctr_path``
+with one tier and closes the loop through a bank model that behaves as the
+bank forwarding proof shows ``ldn_ctr_bank`` does. Each slot is a request, a
+counter read, a counter clear, a statistics slot or a scrub. It names one of
+eight keys of one policy, six of them sharing a row (so the set can fill) and
+two sharing another, with a cost of 0 to 3 and a window label that stays or
+moves by up to three. The policy's ``count_denied`` and overflow action are
+free constants. From the decisions alone, the harness sums the counted costs
+of one symbolic key in its newest window. A request counts when its decision
+reports no full set and it is allowed, or denied while ``count_denied`` is
+set, and a clear that finds the key starts the sum again. ``a_count`` checks
+that the count written by each of the key's requests equals that sum, and
+``a_full_without_write`` that a request writes a way exactly when its
+decision reports no full set.
+
+The headroom candidates of ``ldn_interp`` are cut and left free, so admission
+is arbitrary but consistent between the commit and the decision. The count
+does not depend on how admission is decided, and leaving out the multipliers
+keeps the problem small.
+
+Register decoder ordering
+-------------------------
+
+The harness drives ``ldn_csr_decoder`` with queues of two entries, a free
+AXI4-Lite manager and seven children modelled as in-order AXI4-Lite targets
+with free ready and latency that hold a response until it is taken. One read
+and one write are tracked, picked at acceptance by a free input. The tracked
+access carries a marked address (and, for a write, marked data) that no other
+access carries while it is outstanding. A child answers the marked access with
+SLVERR and read data 1, and every other access with OKAY or EXOKAY and read
+data 0. Reads and writes are proved as separate tasks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Meaning
+   * - ``a_read_ahead_unmarked``, ``a_write_ahead_unmarked``
+     - No response ahead of the tracked one carries its mark.
+   * - ``a_read_in_place``, ``a_write_in_place``
+     - The response in the tracked access's place carries its mark when it is
+       mapped, and is DECERR (with zero read data) when it is not. A write's
+       response never comes before both its AW and its W are taken.
+   * - ``a_read_owed``, ``a_write_owed``
+     - A response is presented only while an access is owed one.
+   * - ``a_read_stable``, ``a_write_stable``
+     - A presented response holds until its handshake.
+   * - ``a_read_depth``, ``a_write_depth``
+     - The accesses accepted and not answered never exceed the queue depth.
+
+Because the tracked access and the cycle of its pick are free, the rules hold
+for every access, so responses of one direction leave in acceptance order
+with each DECERR in its place, and AW and W pair in order.
+
+Simulation forms
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Checker and assertion
+   * - ``ldn_event``
+     - ``ldn_event_checker``: ``a_prod_counts_b``, ``a_prod_behind_written``,
+       ``a_prod_behind_issued``
+   * - ``ldn_ctr_bank``
+     - ``ldn_ctr_bank_checker``: ``a_youngest``, against a shadow of every
+       way written
+   * - ``ldn_ctr_path_order``
+     - ``ldn_commit_checker``: ``a_decision_latency``, ``a_decision_order``,
+       ``a_slot_latency``, ``a_counter_latency``, and
+       ``ldn_commit_tier_checker``: ``a_one_write_per_slot``
+   * - ``ldn_ctr_path_count``
+     - ``ldn_commit_tier_checker``: ``a_count_sums_costs``, which takes the
+       increment from the commit stage and starts a key's sum from the count
+       the commit forwards when it first sees the key, because a testbench may
+       plant ways
+   * - ``ldn_csr_decoder``
+     - ``ldn_csr_checker``: ``a_b_in_place``, ``a_r_in_place``,
+       ``a_b_stable``, ``a_r_stable``, ``a_b_outstanding``,
+       ``a_r_outstanding``, ``a_write_depth``, ``a_read_depth``
+
+What is not proved
+------------------
+
+- The counter bank has eight banks by the shared package, so the proof drives
+  four of them, two on each write-back port, and leaves four idle. The
+  write-back pool accepts no fewer than 16 entries, so the proof runs with 16.
+  The rows are four (``CTR_ENTRIES`` = 128). The proof follows one bit of each
+  way, since every bit moves through the same multiplexers and OR trees.
+- The update count is proved to a bound only, with one tier, one policy,
+  costs up to 3 and window labels that do not wrap. Ways never expire, so a
+  scrub never clears one. It leaves out the real bank (it relies on the
+  forwarding proof instead) and the interpolation arithmetic, whose accuracy
+  the simulation tests check.
+- The front end (stages 0 to 12) and the egress queue are not in any proof,
+  so the fixed latency from acceptance to ``m_dec`` rests on the order proof
+  for stages 12 to 25 and on simulation for the rest.
+- The decoder proof uses queues of two entries, three low word bits and the
+  window select of the address, and one bit of write data. The decoder looks
+  at an address only through its window and map, and moves data without
+  looking at it. At the shipped depth of four, PDR had not finished after
+  50 minutes and BMC reached only 11 cycles in two minutes, so that depth is
+  checked in simulation only.
+- The event proof uses one tier. The merge of several tiers' queues into
+  request order is checked in simulation only.
