@@ -446,3 +446,127 @@ The testbench reads the specification as follows where the text leaves room.
 - The reset check covers every valid and ready output in every cycle with
   ``rst_n`` low, the first one included, as the reset section of the
   interface specification lists them.
+
+Coverage
+--------
+
+Line and branch coverage is measured under Verilator on every unit test
+registered in ``dv/tests.mk`` and every top-level run of
+``dv/tests/tests.list``. You run it with::
+
+   make -j8 coverage
+
+Each unit test is built with ``--coverage-line --coverage-user`` and run on
+its seeds, and the top-level runner builds each build once with the same
+options. Every run writes its own database under ``build/coverage/``. A
+failing run fails the target, as it fails ``make test``, and its database is
+left out. Each shipped build (``ldn``, ``ldn_1tier``,
+``ldn_no_event``, ``ldn_no_stats``) is also built without a testbench and
+stopped at time zero. Its counts are discarded, so it adds every line and
+branch of the design to the total, and code that no test elaborates counts as
+missed.
+
+``dv/scripts/coverage.py`` merges the databases with ``verilator_coverage`` and
+counts the files under ``rtl/`` only. The instances and parameter sets of one
+source point are folded together, so a point is covered when any instance hit
+it in any run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Counted as
+   * - Line
+     - A source line within the span of a Verilator line or branch point,
+       covered when one of those points was hit. Verilator counts ``case``
+       items and ``else if`` arms as lines.
+   * - Branch
+     - A Verilator branch point: one arm of an ``if``, implicit ``else``
+       included, or of a conditional operator.
+   * - Cover point
+     - A ``cover property`` of a checker or testbench. Cover points are read
+       from the database, because ``get_coverage()`` returns 0 under
+       Verilator.
+
+The target fails when the total of lines or of branches is below 90%, when a
+cover point was never hit, or when a run fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Contents
+   * - ``build/coverage/report.txt``
+     - Lines and branches per file, per unit and in total, the lines and
+       branch arms not covered, and the cover points never hit.
+   * - ``build/coverage/merged.dat``
+     - The merged database.
+   * - ``build/coverage/annotated/``
+     - Every source annotated with its counts.
+
+Waivers
+~~~~~~~
+
+Every exclusion is in ``dv/coverage_waivers.vlt``, a Verilator configuration
+file, and each carries its reason in the comment above it. The unit and inventory builds read it, and the
+report applies it again to every database, because the top-level runner
+builds without it. The only
+waiver removes the simulation models of the PDK RAM macros (``rtl/sim/``),
+which synthesis keeps as black boxes. The ``default`` items of fully decoded
+state machines cannot be reached and are not waived, so they count as missed
+lines.
+
+Measured coverage
+~~~~~~~~~~~~~~~~~
+
+These figures were measured by ``make coverage`` on the 16 unit tests
+(42 runs), the 45 top-level runs and the four build inventories. Every run
+passed and all 49 cover points were hit. The top-level runs reached no line or
+branch that the unit tests had missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``rtl/classify``
+     - 198/199 (99.5%)
+     - 54/54 (100%)
+   * - ``rtl/commit``
+     - 228/228 (100%)
+     - 46/46 (100%)
+   * - ``rtl/common``
+     - 29/29 (100%)
+     - 18/18 (100%)
+   * - ``rtl/csr``
+     - 302/308 (98.1%)
+     - 146/146 (100%)
+   * - ``rtl/ctr``
+     - 449/449 (100%)
+     - 108/108 (100%)
+   * - ``rtl/event``
+     - 219/219 (100%)
+     - 80/80 (100%)
+   * - ``rtl/ingress``
+     - 195/197 (99.0%)
+     - 50/50 (100%)
+   * - ``rtl/policy``
+     - 515/519 (99.2%)
+     - 126/132 (95.5%)
+   * - ``rtl/stats``
+     - 213/213 (100%)
+     - 72/72 (100%)
+   * - Total
+     - 2348/2361 (99.4%)
+     - 700/706 (99.2%)
+
+``ldn_top`` holds only instances and connections, which carry no line or
+branch points, so the report has no row for it. The simulator counts no
+coverage, so its runs are not part of the figures. Toggle, expression and FSM
+coverage are not collected.
+
+From an empty build folder and compiler cache the target took 18 minutes on
+eight cores shared with other jobs, most of it compiling the counter bank
+testbenches. With the cache warm and the sources unchanged it takes about two
+minutes.

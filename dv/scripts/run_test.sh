@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Run one registered test in one simulator, once per seed
 #
-# Usage: dv/scripts/run_test.sh sim|verilator NAME FILE_LIST TOP SEED...
+# Usage: dv/scripts/run_test.sh sim|verilator|coverage NAME FILE_LIST TOP SEED...
+# Coverage mode is a Verilator run that also writes a coverage database for every seed.
 # A run passes when it exits 0 and its last summary line reads "N passed, 0 failed" with N above 0.
 # STOP_ON_FAIL=1 skips the seeds after a failure, TEST_TIMEOUT limits each run (seconds).
 set -uo pipefail
@@ -13,6 +14,12 @@ top=$4
 shift 4
 dir=build/test/$name/$mode
 results=build/results/test/$name.$mode.res
+coverage=()
+if [ "$mode" = coverage ]; then
+  dir=build/coverage/$name
+  results=build/results/coverage/$name.$mode.res
+  coverage=(--coverage-line --coverage-user dv/coverage_waivers.vlt)
+fi
 timeout_s=${TEST_TIMEOUT:-600}
 mkdir -p "$dir" "$(dirname "$results")"
 : >"$results"
@@ -34,15 +41,15 @@ record() {
 
 # Build once for Verilator, through ccache where it is installed
 built=1
-if [ "$mode" = verilator ]; then
+if [ "$mode" != sim ]; then
   if command -v ccache >/dev/null; then
     export OBJCACHE=${OBJCACHE:-ccache} CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
   fi
   start=$SECONDS
   verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
-    --x-assign unique --x-initial unique --build-jobs 0 -F "$file_list" --top-module "$top" \
+    --x-assign unique --x-initial unique --build-jobs 0 "${coverage[@]}" -F "$file_list" --top-module "$top" \
     -Mdir "$dir/obj_dir" -o "$top" >"$dir/build.log" 2>&1 || built=0
-  echo "$([ "$built" = 1 ] && echo built || echo "failed to build") test $name for verilator ($((SECONDS - start)) s)"
+  echo "$([ "$built" = 1 ] && echo built || echo "failed to build") test $name for $mode ($((SECONDS - start)) s)"
 fi
 
 for seed in "$@"; do
@@ -57,6 +64,9 @@ for seed in "$@"; do
   if [ "$mode" = verilator ]; then
     timeout "$timeout_s" "$dir/obj_dir/$top" "+verilator+seed+$seed" +verilator+rand+reset+2 \
       >"$log" 2>&1
+  elif [ "$mode" = coverage ]; then
+    timeout "$timeout_s" "$dir/obj_dir/$top" "+verilator+seed+$seed" +verilator+rand+reset+2 \
+      "+verilator+coverage+file+$dir/seed$seed.dat" >"$log" 2>&1
   else
     timeout "$timeout_s" tools/sim.sh run "$file_list" "$top" "$seed" >"$log" 2>&1
   fi
@@ -65,6 +75,7 @@ for seed in "$@"; do
     record PASS "$seed" "($((SECONDS - start)) s)"
   else
     record FAIL "$seed" "($((SECONDS - start)) s, exit $status, see $log)"
+    rm -f "$dir/seed$seed.dat"
     [ "${STOP_ON_FAIL:-0}" = 1 ] && break
   fi
 done

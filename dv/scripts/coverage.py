@@ -1,0 +1,163 @@
+#!/usr/bin/env python3
+# Coverage report of the RTL
+
+import fnmatch
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+TARGET = 90.0
+ROOT = Path(__file__).resolve().parents[2]
+WAIVERS = ROOT / "dv/coverage_waivers.vlt"
+
+
+def read_points(path):
+    for text in path.read_text(errors="replace").splitlines():
+        match = re.fullmatch(r"C '(.*)' (\d+)", text)
+        if match:
+            fields = match.group(1).split("\x01")[1:]
+            yield dict(field.split("\x02", 1) for field in fields), int(match.group(2))
+
+
+def read_waivers():
+    waivers = []
+    for text in WAIVERS.read_text().splitlines():
+        match = re.match(r'\s*coverage_off\s+-file\s+"([^"]+)"(?:\s+-lines\s+(\d+)(?:\s*-\s*(\d+))?)?', text)
+        if match:
+            first = int(match.group(2) or 0)
+            last = int(match.group(3) or match.group(2) or 1 << 30)
+            waivers.append((match.group(1), first, last))
+    return waivers
+
+
+def source_lines(keys):
+    lines = []
+    for span in (keys.get("S") or keys["l"]).split(","):
+        first, _, last = span.partition("-")
+        lines += range(int(first), int(last or first) + 1)
+    return lines
+
+
+def ranges(numbers):
+    numbers = sorted(numbers)
+    spans = []
+    for number in numbers:
+        if spans and number == spans[-1][1] + 1:
+            spans[-1][1] = number
+        else:
+            spans.append([number, number])
+    return ", ".join(str(a) if a == b else f"{a}-{b}" for a, b in spans)
+
+
+def percent(hit, total):
+    return f"{100.0 * hit / total:5.1f}%" if total else "    -"
+
+
+def main():
+    out = Path(sys.argv[1] if len(sys.argv) > 1 else "build/coverage").resolve()
+    runs = sorted(out.glob("*/seed*.dat")) + sorted(out.glob("top/coverage/*.dat"))
+    inventories = sorted(out.glob("inventory/*.dat"))
+    if not runs:
+        print("FAIL no coverage database from any test")
+        return 1
+
+    # Leave out failed top-level runs, because their runner keeps every database
+    verdicts = out.parent / "results/coverage/top.res"
+    failed_top = set(re.findall(r"^FAIL test top_(\S+)", verdicts.read_text(), re.M)
+                     if verdicts.exists() else [])
+    runs = [path for path in runs if not (path.parent.parent.name == "top" and path.stem in failed_top)]
+    print(f"merging {len(runs)} test databases and {len(inventories)} build inventories")
+
+    # Zero the counts of the inventories, which only list the points of each shipped build
+    zero = out / "zero"
+    zero.mkdir(exist_ok=True)
+    for inventory in inventories:
+        text = re.sub(r"' \d+$", "' 0", inventory.read_text(errors="replace"), flags=re.M)
+        (zero / inventory.name).write_text(text)
+
+    # Merge and annotate
+    merged = out / "merged.dat"
+    inputs = [str(path) for path in runs] + [str(zero / path.name) for path in inventories]
+    subprocess.run(["verilator_coverage", "--write", str(merged)] + inputs, check=True)
+    subprocess.run(["verilator_coverage", "--annotate", str(out / "annotated"), str(merged)],
+                   check=True, stdout=subprocess.DEVNULL)
+
+    # Fold instances and parameter sets of one source point together, skipping waived points
+    waivers = read_waivers()
+    line_hit = defaultdict(dict)
+    branch_hit = defaultdict(dict)
+    cover_count = defaultdict(int)
+    for keys, count in read_points(merged):
+        path = Path(keys["f"])
+        path = (ROOT / path if not path.is_absolute() else path).resolve()
+        name = str(path.relative_to(ROOT)) if path.is_relative_to(ROOT) else str(path)
+        if any(fnmatch.fnmatch(name, pattern) and first <= int(keys["l"]) <= last
+               for pattern, first, last in waivers):
+            continue
+        if keys["t"] not in ("line", "branch"):
+            cover_count[(name, int(keys["l"]), keys.get("o", ""))] += count
+            continue
+        if not name.startswith("rtl/"):
+            continue
+        for line in source_lines(keys):
+            line_hit[name][line] = line_hit[name].get(line, False) or count > 0
+        if keys["t"] == "branch":
+            arm = (int(keys["l"]), int(keys["n"]), keys.get("o", ""))
+            branch_hit[name][arm] = branch_hit[name].get(arm, False) or count > 0
+
+    # Sum by file, by unit and in total
+    rows = []
+    totals = defaultdict(lambda: [0, 0, 0, 0])
+    for name in sorted(set(line_hit) | set(branch_hit)):
+        figures = [sum(line_hit[name].values()), len(line_hit[name]),
+                   sum(branch_hit[name].values()), len(branch_hit[name])]
+        rows.append((name, figures))
+        for group in (str(Path(name).parent), "total"):
+            totals[group] = [a + b for a, b in zip(totals[group], figures)]
+
+    def row(name, figures):
+        line_hits, lines, branch_hits, branches = figures
+        return (f"{name:44} {line_hits:>5}/{lines:<5} {percent(line_hits, lines)}   "
+                f"{branch_hits:>5}/{branches:<5} {percent(branch_hits, branches)}")
+
+    def header(title):
+        return f"{title:44} {'Lines':>18}   {'Branches':>18}"
+
+    report = [header("File")] + [row(name, figures) for name, figures in rows]
+    report += ["", header("Unit")]
+    report += [row(name, figures) for name, figures in sorted(totals.items()) if name != "total"]
+    report += [row("total", totals["total"])]
+
+    # List what no test reached
+    report.append("\nNot covered")
+    for name, _ in rows:
+        lines = [line for line, hit in line_hit[name].items() if not hit]
+        arms = [f"{line} {comment}" for (line, _, comment), hit in sorted(branch_hit[name].items())
+                if not hit]
+        if lines or arms:
+            report.append(f"{name}\n  lines: {ranges(lines) or '-'}\n  branches: {', '.join(arms) or '-'}")
+
+    # List cover points of the testbenches and checkers
+    missed_covers = [key for key, count in sorted(cover_count.items()) if count == 0]
+    report.append(f"\nCover points: {len(cover_count) - len(missed_covers)} of {len(cover_count)} hit")
+    report += [f"  never hit: {name}:{line} {label}" for name, line, label in missed_covers]
+    (out / "report.txt").write_text("\n".join(report) + "\n")
+
+    # Judge the totals against the target
+    failed = 0
+    line_hits, lines, branch_hits, branches = totals["total"]
+    for kind, hit, total in (("lines", line_hits, lines), ("branches", branch_hits, branches)):
+        good = total > 0 and 100.0 * hit >= TARGET * total
+        failed += not good
+        print(f"{'PASS' if good else 'FAIL'} {kind} {percent(hit, total).strip()} of {total}, "
+              f"target {TARGET:.0f}%")
+    if missed_covers:
+        failed += 1
+        print(f"FAIL {len(missed_covers)} cover points never hit")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
