@@ -1,0 +1,32 @@
+# Loden-RL layout settings for the ASAP7 platform
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= ldn_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export SDC_FILE = $(dir $(DESIGN_CONFIG))ldn_top.sdc
+
+# Macros of the RAM wrapper
+LDN_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256
+export ADDITIONAL_LEFS = $(foreach macro,$(LDN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(LDN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Setup at the slow corner, hold at both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+#
+# Macros take most of the area, so the core is packed tight to keep the clock
+# tree short. At 40% the tree of ldn_policy reached 962 ps, with 414 ps of skew
+# to the macro clock pins.
+export CORE_UTILIZATION ?= 65
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.72
+export MACRO_PLACE_HALO = 2 2
+
+# Slack per corner and open nets after the final report
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_report.tcl

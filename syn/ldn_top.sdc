@@ -1,0 +1,26 @@
+# Loden-RL timing constraints (ASAP7, times in ps)
+
+set clock_period 1739
+set io_max_delay [expr {$clock_period * 0.30}]
+set io_min_delay [expr {$clock_period * 0.10}]
+
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
+
+# Budget every port but the clock, the synchronous reset included
+#
+# Port delays count from the clock at one of the block's own registers, so
+# after clock tree synthesis they follow the insertion delay as the registers
+# of a neighbouring block on the same tree would. Counted from the clk port,
+# hold at the inputs needed more buffers than the layout may add.
+set inputs [delete_from_list [all_inputs] [get_ports clk]]
+set reference [lindex [all_registers -clock_pins] 0]
+set_input_delay -clock clk -reference_pin $reference -max $io_max_delay $inputs
+set_input_delay -clock clk -reference_pin $reference -min $io_min_delay $inputs
+set_output_delay -clock clk -reference_pin $reference -max $io_max_delay [all_outputs]
+set_output_delay -clock clk -reference_pin $reference -min $io_min_delay [all_outputs]
+
+# The time gate (s_req_tdata to s_req_tready) and rst_n on the ready and
+# valid outputs are combinational from input to output. They take the 40
+# percent of the period left between the two port budgets, with no exception.
