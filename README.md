@@ -27,6 +27,8 @@ memory.
 
 - One decision per clock, fixed latency of 26 cycles from acceptance to
   decision, in request order. The only stall is `s_req_tready`.
+- Pipelined for 575 MHz in ASAP7. Every unit meets the clock alone in the
+  synthesis estimate, and the full design does not yet (see the results).
 - Up to three tiers (key, tenant, route), each a four-way set-associative
   counter table of 65,536 entries in eight single-port banks with a
   write-back pool that forwards.
@@ -75,6 +77,9 @@ given for comparison.
 | Decisions equal to the reference model | every request | every request of every top-level test | `make test` |
 | Estimate above the exact formula | never below, under 1/64 | never below, at most 0.0039 (top level) and 0.0141 (counter path, 20,000 samples) | `make test` (`random`, `ldn_ctr_path`) |
 | Time gate hold after a 1 ms step | one sweeper pass | 4,134 cycles | `make test` (`time_gate`) |
+| Clock, full design, 65,536 entries | 575 MHz | misses: -315 ps in the layout estimate | `make synth` |
+| Clock, full design, 8,192 entries | 575 MHz | misses: -160 ps in the layout estimate, so no layout was run | `make pnr` |
+| Line and branch coverage of `rtl/` | 90% | 99.4% of lines, 99.2% of branches | `make coverage` |
 
 Synthesis and layout figures are in `doc/implementation.rst`, coverage in
 `doc/verification.rst` and the formal proofs in `doc/formal.rst`. The known
