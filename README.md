@@ -58,6 +58,9 @@ memory.
 | `make elab` | Synthesis lint of every shipped build. |
 | `make mutants` | The mutant table, each row against its test. |
 | `make model` | The Murphi models (outside CI). |
+| `make coverage` | Line and branch coverage under Verilator (outside CI). |
+| `make formal` | The SymbiYosys proofs (outside CI). |
+| `make synth`, `make pnr` | Synthesis at full size, and synthesis and layout at 8,192 entries (outside CI). |
 
 The tool commands, their versions and which tool runs each step are in
 `tools/README.rst`.
