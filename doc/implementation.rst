@@ -36,11 +36,12 @@ Running the flow
      - ``build/pnr/<module>/``
 
 ``SYNTH_DIR`` and ``PNR_DIR`` move the output folders. None of these targets
-runs in CI. A synthesis run prints its progress and ends by printing
-``summary.txt``. Its folder also holds the netlist (``<top>.v``), the log,
-the cell and area report (``cells.txt``), the layout estimate with its latest
-paths and largest operators (``estimate.txt``), and the timed netlist's worst
-paths (``worst_path.txt``, ``internal_path.txt``, ``endpoints.txt``).
+runs in CI. A module layout leaves up to 4 GB in its folder. A synthesis run
+prints its progress and ends by printing ``summary.txt``. Its folder also
+holds the netlist (``<top>.v``), the log, the cell and area report
+(``cells.txt``), the layout estimate with its latest paths and largest
+operators (``estimate.txt``), and the timed netlist's worst paths
+(``worst_path.txt``, ``internal_path.txt``, ``endpoints.txt``).
 
 Constraints
 -----------
@@ -71,9 +72,10 @@ the two are the same. After it, the ports see the insertion delay as the
 registers of a neighbouring block on the same tree would. Counted from the
 port, the input hold checks of a module laid out alone ask for hundreds of
 picoseconds of delay: ``ldn_csr`` missed hold by 114 ps after the flow had
-added all the hold buffers it is allowed, and the 16,960 hold buffers of
-``ldn_policy`` cost 698 ps of setup on ``time_base.now``. Synthesis takes the
-reference pin as the clock itself, because its clock is ideal.
+added all the hold buffers it is allowed, and in ``ldn_policy``, at 40%
+utilization, 16,960 hold buffers cost 698 ps of setup on ``time_base.now``.
+Synthesis takes the reference pin as the clock itself, because its clock is
+ideal.
 
 The time gate (``s_req_tdata`` to ``s_req_tready``) and ``rst_n`` on the
 AXI4-Lite ready and valid outputs are the only paths from an input to an
@@ -103,10 +105,11 @@ assume.
      - The same timing, only between registers and macros, with the port
        budgets left out.
 
-Only the routed layout signs off. On ``ldn_ctr_path`` the estimate gave
-45 ps, the netlist -166 ps, and the routed layout 98.0 ps at the slow corner,
-so the estimate is the figure that predicts layout. A negative netlist slack on a
-path through a wide net is a warning, and a negative estimate is a failure.
+Only the routed layout signs off. On ``ldn_ctr_path`` the estimate gave 45
+ps, the netlist -166 ps, and the routed layout 98.0 ps at the slow corner,
+so the estimate is the figure that predicts layout. A negative netlist slack
+on a path through a wide net is a warning, and a negative estimate is a
+failure.
 
 Layout
 ------
@@ -125,10 +128,10 @@ of 0.72 and a 2 um halo around every macro. Macros take most of the area of
 every large module, and a loose core stretches the clock tree: at 40%,
 ``ldn_policy`` had an insertion delay of 962 ps and 414 ps of skew between
 its registers and the macro clock pins, and missed setup by 179 ps between
-registers. The fakeram macros have no GDS,
-so the merge step accepts them empty. When synthesis misses the clock in its
-estimate, ``make pnr`` stops before layout, because the layout cannot meet a
-clock that synthesis missed.
+registers. The fakeram macros have no GDS, so the merge step accepts them
+empty. When synthesis misses the clock in its estimate, ``make pnr`` stops
+before layout, because a layout is not expected to meet a clock that
+synthesis missed.
 
 Results
 -------
@@ -145,42 +148,72 @@ Full design
      - ``make synth`` (65,536 entries)
      - ``make pnr``, synthesis step (8,192 entries)
    * - Cells
-     - 503,282
-     - 499,143
+     - 507,230
+     - 504,582
    * - Registers
-     - 103,268
-     - 102,518
+     - 103,345
+     - 102,595
    * - Macros
      - 517
      - 229
    * - Area, all cells (um²)
-     - 1,742,315
-     - 717,928
+     - 1,742,974
+     - 718,735
    * - Area, macros (um²)
      - 1,668,931
      - 645,231
    * - Setup slack, layout estimate
-     - -315 ps
-     - -160 ps
+     - -163 ps
+     - -238 ps
    * - Setup slack, netlist
-     - -589 ps
-     - -965 ps
+     - -1,121 ps
+     - -994 ps
 
 Both builds miss the clock, so ``make pnr`` stops before layout. Over the
 full die the estimate times the design as a whole, with longer wires than a
-module sees alone. In every run so far the latest path was one of these two:
+module sees alone. The paths below miss the clock in the estimate. The
+netlist's worst path runs from ``u_policy.init_busy`` and
+``u_policy.u_regs.state`` to the address pins of the policy macros, a wide
+net that layout buffers.
 
-* In the statistics merge pool of ``ldn_stats_tier``, the path from
-  ``last_pick`` through the round-robin pick over the 48 pool entries, the
-  bank check and ``started`` to the load of ``entry_counts``. Synthesized
-  alone, ``ldn_stats`` meets the clock with 50 ps in its estimate.
-* In ``ldn_interp``, the 16 x 16 partial product from ``recip_q`` to
-  ``part00_q``. ``ldn_ctr_path`` laid out alone meets the clock on it.
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Path
+     - Estimate slack
+     - Measured by
+   * - ``ldn_interp``
+     - The 16 x 16 partial product ``scaled_q[15:0] * recip_q[15:0]`` into
+       ``part00_q``, in one stage
+     - -163 ps, -238 ps
+     - ``make synth``, ``make pnr``
+   * - ``ldn_stats_tier``
+     - ``last_pick`` through the round-robin pick over the 48 pool entries,
+       the bank check and ``started`` to the load of ``entry_counts``
+     - -183 ps to -315 ps
+     - ``make synth`` on earlier revisions of the statistics unit
+   * - ``ldn_commit_tier``
+     - ``post_q`` to ``remaining_q`` after the commit
+     - -53 ps
+     - ``make synth``, in the estimate of ``ldn_top``
+   * - ``ldn_commit_tier``
+     - ``post_q[0].head`` plus ``soft_margin`` into ``head_mark_q``
+     - -5 ps
+     - ``make synth-unit UNIT=ldn_commit``
+   * - ``ldn_ctr_bank``
+     - ``init_active`` to the ``init_busy`` output
+     - -37 ps
+     - ``make synth``, in the estimate of ``ldn_ctr_bank``
+
+Each of these paths meets the clock in the layout of its module alone
+(``ldn_ctr_path`` holds ``ldn_interp`` and ``ldn_commit``).
 
 Modules
 ~~~~~~~
 
-Measured with ``make synth-unit UNIT=<module>`` at default parameters.
+Measured with ``make synth-unit UNIT=<module>`` at default parameters, which
+give ``ldn_ctr_bank`` its 65,536 entries. Slacks are in ps.
 
 .. list-table::
    :header-rows: 1
@@ -193,82 +226,82 @@ Measured with ``make synth-unit UNIT=<module>`` at default parameters.
      - Latest path of the estimate
      - Netlist slack
    * - ``ldn_ingress``
-     - 34,625
-     - 9,601
+     - 37,098
+     - 9,602
      - 0
-     - 1 ps
-     - ``rst_n`` to ``resv.accept``
-     - -207 ps
+     - 1
+     - ``s_req_tdata`` to ``resv.accept``
+     - -238
    * - ``ldn_classify``
-     - 6,760
-     - 1,508
+     - 7,506
+     - 1,585
      - 12
-     - 73 ps
-     - ``rst_n`` to ``u_regs.staged_profile``
-     - 280 ps
+     - 140
+     - ``cls.seed`` to ``u_regs.bucket_hash_q``
+     - 291
    * - ``ldn_policy``
-     - 28,187
-     - 9,827
+     - 28,121
+     - 9,820
      - 61
-     - 10 ps
-     - ``u_lookup.ts_c7`` to ``behind_lo_c8``
-     - -1,171 ps
+     - 9
+     - ``u_sweeper.u_advance.start_d`` to ``start_lo_e``
+     - -1,186
    * - ``ldn_ctr_bank``
-     - 81,144
-     - 13,118
+     - 75,292
+     - 12,775
      - 128
-     - 15 ps
-     - ``u_pool.live`` to ``u_pool.rr_mask``
-     - -161 ps
+     - 1
+     - ``wr.wr`` to ``rd.rd_data``
+     - 24
    * - ``ldn_hazard``
      - 6,033
      - 1,831
      - 0
-     - 5 ps
+     - 5
      - ``rd.rd_data`` to ``row_q``
-     - -135 ps
+     - -135
    * - ``ldn_interp``
-     - 12,682
+     - 12,587
      - 1,506
      - 0
-     - 23 ps
-     - ``frac_q`` to ``cost_lo_q``
-     - -104 ps
+     - 14
+     - ``frac_q`` to ``cost_hi_q``
+     - -118
    * - ``ldn_commit``
-     - 30,670
-     - 13,926
+     - 30,414
+     - 14,118
      - 0
-     - 6 ps
-     - ``done_curr_q`` to ``remaining_q``
-     - -173 ps
+     - -5
+     - ``post_q`` to ``head_mark_q``
+     - -125
    * - ``ldn_ctr_path``
-     - 80,400
-     - 21,302
+     - 79,990
+     - 21,423
      - 0
-     - 30 ps
-     - ``u_commit`` ``tier_q`` to ``u_interp.cost_lo_q``
-     - -196 ps
+     - 45
+     - ``u_interp.cost2_q`` to ``u_interp.cost_hi_q``
+     - -166
    * - ``ldn_event``
-     - 12,145
-     - 3,535
+     - 12,273
+     - 3,532
      - 12
-     - 20 ps
+     - 3
      - ``u_regs.pending_addr`` to ``u_regs.ring_used``
-     - -16 ps
+     - -67
    * - ``ldn_stats``
-     - 85,427
-     - 11,299
+     - 84,110
+     - 11,251
      - 48
-     - 50 ps
+     - 38
      - ``tier_totals`` to ``low_carry``
-     - -450 ps
+     - -378
    * - ``ldn_csr``
      - 6,070
      - 1,563
      - 0
-     - 23 ps
+     - 23
      - ``rst_n`` to ``s_axil.wready``
-     - 248 ps
+     - 248
 
 ``ldn_ctr_path`` holds ``ldn_hazard``, ``ldn_interp`` and ``ldn_commit`` of
 every tier, so its figure covers the one-cycle commit loop together with the
@@ -349,8 +382,10 @@ four threads of a machine that other jobs shared.
 Not run
 -------
 
-* The full-design layout (``make pnr``) was not run past synthesis, which
-  misses the clock.
-* No routed or synthesized netlist has been proved equal to the RTL, and no
+* The full design has not been laid out. ``make pnr`` stops after synthesis,
+  which misses the clock at both sizes, so layout has run module by module
+  only.
+* ``ldn_commit`` alone was not laid out on its latest revision.
+* No synthesized or routed netlist has been proved equal to the RTL, and no
   top-level test has run on a synthesized netlist.
 * Synthesis does not time hold. Hold is checked only in layout.

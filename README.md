@@ -80,8 +80,9 @@ given for comparison.
 | Decisions equal to the reference model | every request | every request of every top-level test | `make test` |
 | Estimate above the exact formula | never below, under 1/64 | never below, at most 0.0039 (top level) and 0.0141 (counter path, 20,000 samples) | `make test` (`random`, `ldn_ctr_path`) |
 | Time gate hold after a 1 ms step | one sweeper pass | 4,134 cycles | `make test` (`time_gate`) |
-| Clock, full design, 65,536 entries | 575 MHz | misses: -315 ps in the layout estimate | `make synth` |
-| Clock, full design, 8,192 entries | 575 MHz | misses: -160 ps in the layout estimate, so no layout was run | `make pnr` |
+| Clock, full design, 65,536 entries | 575 MHz | misses: -163 ps in the layout estimate | `make synth` |
+| Clock, full design, 8,192 entries | 575 MHz | misses: -238 ps in the layout estimate, so no layout was run | `make pnr` |
+| Clock, each unit laid out alone | 575 MHz | every unit routed clean with positive setup and hold slack at both corners (`ldn_commit` inside `ldn_ctr_path`) | `make pnr UNIT=...` |
 | Line and branch coverage of `rtl/` | 90% | 99.4% of lines, 99.2% of branches | `make coverage` |
 
 Synthesis and layout figures are in `doc/implementation.rst`, coverage in
