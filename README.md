@@ -27,8 +27,8 @@ memory.
 
 - One decision per clock, fixed latency of 26 cycles from acceptance to
   decision, in request order. The only stall is `s_req_tready`.
-- Pipelined for 575 MHz in ASAP7. Every unit meets the clock alone in the
-  synthesis estimate, and the full design does not yet (see the results).
+- Pipelined for 575 MHz in ASAP7. Every unit laid out alone meets the clock
+  at both corners, and the full design does not yet (see the results).
 - Up to three tiers (key, tenant, route), each a four-way set-associative
   counter table of 65,536 entries in eight single-port banks with a
   write-back pool that forwards.
