@@ -163,7 +163,7 @@ module ldn_ctr_path_count_formal
   logic       [            DECISION_DELAY-1:0]              valid_q;
   logic       [DECISION_DELAY-WRITE_DELAY-1:0]              written_q;
   logic       [DECISION_DELAY-WRITE_DELAY-1:0][COUNT_W-1:0] written_curr_q;
-  slot_info_t                                               at_write;
+  slot_info_t                                               slot_in;
   slot_info_t                                               at_decision;
 
   always_ff @(posedge clk) begin
@@ -176,22 +176,17 @@ module ldn_ctr_path_count_formal
     end
   end
 
+  assign slot_in.request = fe_valid && op == OP_REQUEST;
+  assign slot_in.clear = fe_valid && op == OP_CTR_CLEAR;
+  assign slot_in.key = key;
+  assign slot_in.cost = COST_W'(cost);
+  assign slot_in.label = fe.tier[0].label;
+
   always_ff @(posedge clk) begin
-    info_q <= {
-      info_q[DECISION_DELAY-2:0],
-      slot_info_t
-'{
-          request: fe_valid && op == OP_REQUEST,
-          clear: fe_valid && op == OP_CTR_CLEAR,
-          key: key,
-          cost: COST_W'(cost),
-          label: fe.tier[0].label
-      }
-    };
+    info_q <= {info_q[DECISION_DELAY-2:0], slot_in};
     written_curr_q <= {written_curr_q[DECISION_DELAY-WRITE_DELAY-2:0], wr[0].wr.data.entry.curr};
   end
 
-  assign at_write = info_q[WRITE_DELAY-1];
   assign at_decision = info_q[DECISION_DELAY-1];
 
   // Sum the counted costs of the tracked key in its newest window, from the
