@@ -57,44 +57,44 @@ Results
      - smtbmc yices, k-induction
      - unbounded (k = 20)
      - pass
-     - 8 s
+     - 5 s
    * - ``ldn_ctr_bank`` prove
      - Forwarding returns the youngest value
      - smtbmc yices, k-induction
      - unbounded (k = 8)
      - pass
-     - 272 s
+     - 230 s
    * - ``ldn_ctr_path_order`` prove
      - Decisions leave in acceptance order, and every slot commits within a
        fixed bound
      - smtbmc yices, k-induction
      - unbounded (k = 16)
      - pass
-     - 8 s
+     - 4 s
    * - ``ldn_ctr_path_count`` bmc
      - No update is lost or duplicated
      - smtbmc bitwuzla, BMC
      - 24 cycles
      - pass
-     - 249 s
+     - 196 s
    * - ``ldn_csr_decoder`` reads
      - The decoder's ordering contract holds for reads
      - abc pdr
      - unbounded
      - pass
-     - 75 s
+     - 33 s
    * - ``ldn_csr_decoder`` writes
      - The decoder's ordering contract holds for writes
      - abc pdr
      - unbounded
      - pass
-     - 333 s
+     - 315 s
 
-Every cover task passes as well (``ldn_event`` 9 s to 40 cycles,
-``ldn_ctr_bank`` 77 s to 20, ``ldn_ctr_path_order`` 9 s to 20,
-``ldn_ctr_path_count`` 169 s to 24, ``ldn_csr_decoder`` 80 s to 24). The
+Every cover task passes as well (``ldn_event`` 6 s to 40 cycles,
+``ldn_ctr_bank`` 38 s to 20, ``ldn_ctr_path_order`` 4 s to 20,
+``ldn_ctr_path_count`` 121 s to 24, ``ldn_csr_decoder`` 36 s to 24). The
 times are the wall-clock times of each task in one run of ``make -j5
-formal`` on an eight-core machine, where the whole run took 5 minutes 35
+formal`` on an eight-core machine, where the whole run took 5 minutes 16
 seconds.
 
 A depth of 24 cycles decides every slot that enters the counter path in the
