@@ -460,9 +460,8 @@ Each unit test is built with ``--coverage-line --coverage-user`` and run on
 its seeds, and the top-level runner builds each build once with the same
 options. Every run writes its own database under ``build/coverage/``. A
 failing run fails the target, as it fails ``make test``, and its database is
-left out. Each shipped build (``ldn``, ``ldn_1tier``,
-``ldn_no_event``, ``ldn_no_stats``) is also built without a testbench and
-stopped at time zero. Its counts are discarded, so it adds every line and
+left out. Each shipped build (``ldn``, ``ldn_1tier``, ``ldn_no_event``,
+``ldn_no_stats``) is also built without a testbench and stopped at time zero. Its counts are discarded, so it adds every line and
 branch of the design to the total, and code that no test elaborates counts as
 missed.
 
@@ -566,7 +565,7 @@ branch points, so the report has no row for it. The simulator counts no
 coverage, so its runs are not part of the figures. Toggle, expression and FSM
 coverage are not collected.
 
-From an empty build folder and compiler cache the target took 18 minutes on
-eight cores shared with other jobs, most of it compiling the counter bank
-testbenches. With the cache warm and the sources unchanged it takes about two
-minutes.
+From an empty build folder and compiler cache the target took 17 minutes on
+eight cores shared with other jobs, most of it compiling the testbenches of the
+counter bank and the four top-level builds. With the cache warm and the
+sources unchanged it takes about five minutes, most of it the top-level runs.
