@@ -33,6 +33,9 @@ module ldn_stats_tier
   localparam int unsigned FILL_W = POOL_COUNT_W + 2;
   localparam int unsigned LANES = 2;
   localparam int unsigned LANE_BANKS = STAT_BANKS / LANES;
+  localparam int unsigned LOW_W = 12;
+  localparam int unsigned SELECT_COPIES = 4;
+  localparam int unsigned SELECT_W = STAT_W / SELECT_COPIES;
 
   typedef logic [NUM_COUNTS-1:0][INC_W-1:0] increments_t;
   typedef logic [NUM_COUNTS-1:0][STAT_W-1:0] totals_t;
@@ -43,67 +46,90 @@ module ldn_stats_tier
     KIND_CLEAR
   } op_kind_e;
 
+  // Add an increment to a count. The carry of the low bits meets a prefix AND of the
+  // high bits in the last gate, to keep the 64-bit carry chain out of the write path.
+  function automatic logic [STAT_W-1:0] add_increment(input logic [STAT_W-1:0] count,
+                                                      input logic [INC_W-1:0] increment);
+    logic [LOW_W:0] bottom;
+    logic [STAT_W-LOW_W-1:0] ones_below;
+    bottom = {1'b0, count[LOW_W-1:0]} + (LOW_W + 1)'(increment);
+    ones_below = {count[STAT_W-2:LOW_W], 1'b1};
+    for (int unsigned d = 1; d < STAT_W - LOW_W; d = d * 2) begin
+      ones_below = ones_below & ((ones_below << d) | ((STAT_W - LOW_W)'(1) << d) - 1'b1);
+    end
+    return {
+      count[STAT_W-1:LOW_W] ^ (ones_below & {(STAT_W - LOW_W) {bottom[LOW_W]}}), bottom[LOW_W-1:0]
+    };
+  endfunction
+
   // Merge pool
-  logic        [POOL_ENTRIES-1:0]                   entry_valid;
-  logic        [POOL_ENTRIES-1:0]                   entry_busy;
-  logic        [POOL_ENTRIES-1:0]                   entry_dirty;
-  logic        [POOL_ENTRIES-1:0][POLICY_IDX_W-1:0] entry_policy;
-  increments_t [POOL_ENTRIES-1:0]                   entry_counts;
+  logic [POOL_ENTRIES-1:0] entry_valid;
+  logic [POOL_ENTRIES-1:0] entry_busy;
+  logic [POOL_ENTRIES-1:0] entry_dirty;
+  logic [POOL_ENTRIES-1:0][POLICY_IDX_W-1:0] entry_policy;
+  increments_t [POOL_ENTRIES-1:0] entry_counts;
 
   // Lookup, allocation and the slot's increments
-  logic        [POOL_ENTRIES-1:0]                   match;
-  logic                                             hit;
-  logic        [POOL_ENTRIES-1:0]                   free_first;
-  increments_t                                      step;
-  increments_t                                      pending;
+  logic [POOL_ENTRIES-1:0] match;
+  logic hit;
+  logic [POOL_ENTRIES-1:0] free_first;
+  increments_t step;
+  increments_t pending;
 
   // Write-back selection and the two lanes, one for even banks and one for odd
-  logic        [       LANES-1:0][POOL_ENTRIES-1:0] pick;
-  logic        [       LANES-1:0][     ENTRY_W-1:0] pick_index;
-  logic        [       LANES-1:0][     ENTRY_W-1:0] last_pick;
-  logic        [       LANES-1:0][POLICY_IDX_W-1:0] pick_policy;
-  increments_t [       LANES-1:0]                   pick_counts;
-  logic        [       LANES-1:0][  BANK_SEL_W-1:0] pick_bank;
-  logic        [       LANES-1:0]                   pick_go;
-  logic        [       LANES-1:0]                   lane_write;
-  logic        [       LANES-1:0][       ROW_W-1:0] lane_start_row;
-  logic        [       LANES-1:0]                   lane_read;
-  logic        [       LANES-1:0]                   fetch_valid;
-  op_kind_e    [       LANES-1:0]                   fetch_kind;
-  logic        [       LANES-1:0][  BANK_SEL_W-1:0] fetch_bank;
-  increments_t [       LANES-1:0]                   fetch_add;
-  logic        [       LANES-1:0]                   store_valid;
-  op_kind_e    [       LANES-1:0]                   store_kind;
-  logic        [       LANES-1:0][  BANK_SEL_W-1:0] store_bank;
-  increments_t [       LANES-1:0]                   store_add;
-  totals_t     [       LANES-1:0]                   lane_row;
-  totals_t     [       LANES-1:0]                   lane_wdata;
-  logic        [POOL_ENTRIES-1:0]                   started;
-  logic        [POOL_ENTRIES-1:0]                   finished;
+  logic [LANES-1:0][POOL_ENTRIES-1:0] pick;
+  logic [LANES-1:0][ENTRY_W-1:0] pick_index;
+  logic [LANES-1:0][POOL_ENTRIES-1:0] after_mask;
+  logic [LANES-1:0][POOL_ENTRIES-1:0] before_mask;
+  logic [LANES-1:0][POLICY_IDX_W-1:0] pick_policy;
+  logic [LANES-1:0] chosen_load;
+  logic [LANES-1:0][POOL_ENTRIES-1:0] chosen;
+  logic [LANES-1:0][BANK_SEL_W-1:0] chosen_bank;
+  logic [LANES-1:0][ROW_W-1:0] chosen_row;
+  logic [LANES-1:0] chosen_live;
+  increments_t [LANES-1:0] chosen_counts;
+  logic [LANES-1:0] lane_go;
+  logic [LANES-1:0] lane_write;
+  logic [LANES-1:0][ROW_W-1:0] lane_start_row;
+  logic [LANES-1:0] lane_read;
+  logic [LANES-1:0] fetch_valid;
+  op_kind_e [LANES-1:0] fetch_kind;
+  logic [LANES-1:0][BANK_SEL_W-1:0] fetch_bank;
+  increments_t [LANES-1:0] fetch_add;
+  logic [LANES-1:0] store_valid;
+  op_kind_e [LANES-1:0] store_kind;
+  logic [LANES-1:0][BANK_SEL_W-1:0] store_bank;
+  logic [LANES-1:0][NUM_COUNTS-1:0][SELECT_COPIES-1:0][LANE_BANKS-1:0] store_select;
+  increments_t [LANES-1:0] store_add;
+  totals_t [LANES-1:0] lane_row;
+  totals_t [LANES-1:0] lane_wdata;
+  logic [POOL_ENTRIES-1:0] started;
+  logic [POOL_ENTRIES-1:0] finished;
 
   // Banks
-  logic        [  STAT_BANKS-1:0]                   bank_ready;
-  logic        [  STAT_BANKS-1:0]                   bank_start;
-  logic        [  STAT_BANKS-1:0]                   bank_blocked;
-  logic        [  STAT_BANKS-1:0]                   bank_claimed;
-  logic        [  STAT_BANKS-1:0]                   bank_write_done;
-  totals_t     [  STAT_BANKS-1:0]                   bank_rdata;
+  logic [STAT_BANKS-1:0] bank_ready;
+  logic [STAT_BANKS-1:0] bank_open;
+  logic [STAT_BANKS-1:0] bank_start;
+  logic [STAT_BANKS-1:0] bank_blocked;
+  logic [STAT_BANKS-1:0] bank_claimed;
+  logic [STAT_BANKS-1:0] bank_write_done;
+  totals_t [STAT_BANKS-1:0] bank_rdata;
 
   // Read in flight
-  logic                                             read_wait;
-  logic                                             read_active;
-  logic                                             read_returned;
-  logic                                             read_go;
-  logic                                             read_is_clear;
-  logic        [  BANK_SEL_W-1:0]                   read_bank;
-  logic        [       ROW_W-1:0]                   read_row;
-  increments_t                                      read_pending;
-  totals_t                                          read_sum;
+  logic read_wait;
+  logic read_active;
+  logic read_returned;
+  logic read_go;
+  logic read_is_clear;
+  logic [BANK_SEL_W-1:0] read_bank;
+  logic [ROW_W-1:0] read_row;
+  increments_t read_pending;
+  totals_t read_sum;
 
   // Reservations
-  logic        [POOL_COUNT_W-1:0]                   reserved;
-  logic        [POOL_COUNT_W-1:0]                   reserved_next;
-  logic        [POOL_COUNT_W-1:0]                   occupied;
+  logic [POOL_COUNT_W-1:0] reserved;
+  logic [POOL_COUNT_W-1:0] reserved_next;
+  logic [POOL_COUNT_W-1:0] occupied;
 
   // Look up the slot's policy in the pool
   always_comb begin
@@ -131,56 +157,96 @@ module ldn_stats_tier
     end
   end
 
-  // Serve dirty entries in turn, waiting when the turn's bank is busy
+  // Serve dirty entries in turn. A lane picks an entry in one cycle and starts it in a
+  // later one, waiting while the bank of the entry in turn is busy.
   for (genvar s = 0; s < LANES; s++) begin : g_lane
     logic    [POOL_ENTRIES-1:0] candidates;
-    logic    [POOL_ENTRIES-1:0] after_last;
     logic    [POOL_ENTRIES-1:0] preferred;
     logic    [POOL_ENTRIES-1:0] pool;
+    logic    [POOL_ENTRIES-1:0] below;
+    logic    [  STAT_BANKS-1:0] chosen_open;
     totals_t                    selected;
 
     always_comb begin
       for (int unsigned e = 0; e < POOL_ENTRIES; e++) begin
         candidates[e] = entry_valid[e] && entry_dirty[e] && !entry_busy[e] &&
             (entry_policy[e][0] == 1'(s));
-        after_last[e] = ENTRY_W'(e) > last_pick[s];
       end
     end
 
-    assign preferred = candidates & after_last;
-    assign pool = (preferred != '0) ? preferred : candidates;
-    assign pick[s] = pool & (~pool + 1'b1);
+    // Pick the first candidate after the held entry, else the first before it
+    assign preferred = candidates & after_mask[s];
+    assign pool = (preferred != '0) ? preferred : (candidates & before_mask[s]);
+
+    always_comb begin
+      below = pool << 1;
+      for (int unsigned d = 1; d < POOL_ENTRIES; d = d * 2) begin
+        below = below | (below << d);
+      end
+    end
+
+    assign pick[s] = pool & ~below;
 
     always_comb begin
       pick_index[s]  = '0;
-      pick_counts[s] = '0;
       pick_policy[s] = '0;
       for (int unsigned e = 0; e < POOL_ENTRIES; e++) begin
         if (pick[s][e]) begin
           pick_index[s]  = pick_index[s] | ENTRY_W'(e);
-          pick_counts[s] = pick_counts[s] | entry_counts[e];
           pick_policy[s] = pick_policy[s] | entry_policy[e];
+        end
+      end
+    end
+
+    // An entry cleared by a read leaves the pool, so it is dropped before it starts
+    assign chosen_live[s] = (chosen[s] & candidates) != '0;
+    assign chosen_load[s] = lane_go[s] || !chosen_live[s];
+
+    // Keep the order masks as registers, so the held entry stays out of the next pick
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        chosen[s] <= '0;
+        after_mask[s] <= '1;
+        before_mask[s] <= '0;
+      end else if (chosen_load[s]) begin
+        chosen[s] <= pick[s];
+        if (pick[s] == '0) begin
+          after_mask[s]  <= '1;
+          before_mask[s] <= '0;
+        end else begin
+          for (int unsigned e = 0; e < POOL_ENTRIES; e++) begin
+            after_mask[s][e]  <= ENTRY_W'(e) > pick_index[s];
+            before_mask[s][e] <= ENTRY_W'(e) < pick_index[s];
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (chosen_load[s]) begin
+        chosen_bank[s] <= pick_policy[s][BANK_SEL_W-1:0];
+        chosen_row[s]  <= pick_policy[s][POLICY_IDX_W-1:BANK_SEL_W];
+      end
+    end
+
+    // Copy the increments of the started entry
+    always_comb begin
+      chosen_counts[s] = '0;
+      for (int unsigned e = 0; e < POOL_ENTRIES; e++) begin
+        if (chosen[s][e]) begin
+          chosen_counts[s] = chosen_counts[s] | entry_counts[e];
         end
       end
     end
 
     // The read takes its lane for the cycle it starts
     assign lane_read[s] = read_go && (read_bank[0] == 1'(s));
-    assign pick_bank[s] = pick_policy[s][BANK_SEL_W-1:0];
-    assign pick_go[s] = (candidates != '0) && bank_ready[pick_bank[s]] &&
-        !bank_blocked[pick_bank[s]] && !lane_read[s];
+    assign chosen_open = bank_open & ~bank_blocked;
+    assign lane_go[s] = chosen_live[s] && chosen_open[chosen_bank[s]] && !lane_read[s];
 
     // A plain read leaves its row alone
     assign lane_write[s] = !(lane_read[s] && !read_is_clear);
-    assign lane_start_row[s] = lane_read[s] ? read_row : pick_policy[s][POLICY_IDX_W-1:BANK_SEL_W];
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        last_pick[s] <= '0;
-      end else if (pick_go[s]) begin
-        last_pick[s] <= pick_index[s];
-      end
-    end
+    assign lane_start_row[s] = lane_read[s] ? read_row : chosen_row[s];
 
     // Follow each operation through its fetch and store cycles
     always_ff @(posedge clk) begin
@@ -188,7 +254,7 @@ module ldn_stats_tier
         fetch_valid[s] <= 1'b0;
         store_valid[s] <= 1'b0;
       end else begin
-        fetch_valid[s] <= pick_go[s] || lane_read[s];
+        fetch_valid[s] <= lane_go[s] || lane_read[s];
         store_valid[s] <= fetch_valid[s];
       end
     end
@@ -200,20 +266,33 @@ module ldn_stats_tier
         fetch_add[s]  <= '0;
       end else begin
         fetch_kind[s] <= KIND_ADD;
-        fetch_bank[s] <= pick_bank[s];
-        fetch_add[s]  <= pick_counts[s];
+        fetch_bank[s] <= chosen_bank[s];
+        fetch_add[s]  <= chosen_counts[s];
       end
       store_kind[s] <= fetch_kind[s];
       store_bank[s] <= fetch_bank[s];
       store_add[s]  <= fetch_add[s];
+      for (int unsigned i = 0; i < NUM_COUNTS; i++) begin
+        for (int unsigned j = 0; j < SELECT_COPIES; j++) begin
+          for (int unsigned k = 0; k < LANE_BANKS; k++) begin
+            store_select[s][i][j][k] <= fetch_bank[s] == BANK_SEL_W'(k * LANES + s);
+          end
+        end
+      end
     end
 
-    // Add to the row of the bank in its write cycle; the macro holds its read data
+    // Add to the row of the bank in its write cycle. The macro holds its read data, and
+    // the bank select is kept once for every 16 bits to share out its load.
     always_comb begin
       selected = '0;
-      for (int unsigned k = 0; k < LANE_BANKS; k++) begin
-        if (store_bank[s] == BANK_SEL_W'(k * LANES + s)) begin
-          selected = bank_rdata[k*LANES+s];
+      for (int unsigned i = 0; i < NUM_COUNTS; i++) begin
+        for (int unsigned j = 0; j < SELECT_COPIES; j++) begin
+          for (int unsigned k = 0; k < LANE_BANKS; k++) begin
+            if (store_select[s][i][j][k]) begin
+              selected[i][j*SELECT_W+:SELECT_W] = selected[i][j*SELECT_W+:SELECT_W] |
+                  bank_rdata[k*LANES+s][i][j*SELECT_W+:SELECT_W];
+            end
+          end
         end
       end
     end
@@ -223,12 +302,12 @@ module ldn_stats_tier
     always_comb begin
       for (int unsigned i = 0; i < NUM_COUNTS; i++) begin
         lane_wdata[s][i] = (init || store_kind[s] == KIND_CLEAR) ? '0 :
-            selected[i] + STAT_W'(store_add[s][i]);
+            add_increment(selected[i], store_add[s][i]);
       end
     end
   end
 
-  assign started = (pick_go[0] ? pick[0] : '0) | (pick_go[1] ? pick[1] : '0);
+  assign started = (lane_go[0] ? chosen[0] : '0) | (lane_go[1] ? chosen[1] : '0);
 
   // Banks, each fed by the lane of its parity
   for (genvar b = 0; b < STAT_BANKS; b++) begin : g_bank
@@ -241,8 +320,18 @@ module ldn_stats_tier
     assign bank_write_done[b] = store_valid[S] && (store_kind[S] == KIND_ADD) &&
         (store_bank[S] == BANK_SEL_W'(b));
 
-    assign bank_start[b] = (pick_go[S] && (pick_bank[S] == BANK_SEL_W'(b))) ||
+    assign bank_start[b] = (lane_go[S] && (chosen_bank[S] == BANK_SEL_W'(b))) ||
         (lane_read[S] && bank_claimed[b]);
+
+    // Register the bank's readiness for pool work. It opens one cycle late after
+    // initialization, which costs nothing because no update arrives before then.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        bank_open[b] <= 1'b0;
+      end else begin
+        bank_open[b] <= !init && !(bank_start[b] && bank_ready[b]);
+      end
+    end
 
     ldn_stats_bank #(
         .ROWS    (ROWS),
@@ -345,7 +434,7 @@ module ldn_stats_tier
   // Add the pool counts to the stored row
   always_comb begin
     for (int unsigned i = 0; i < NUM_COUNTS; i++) begin
-      read_sum[i] = lane_row[read_bank[0]][i] + STAT_W'(read_pending[i]);
+      read_sum[i] = add_increment(lane_row[read_bank[0]][i], read_pending[i]);
     end
   end
 
