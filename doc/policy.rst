@@ -96,6 +96,15 @@ sees the newest anchor and no anchor write waits for a lookup. The static
 tables are written only in the cycle in which a stolen slot reaches the lookup
 stage, which carries no lookup.
 
+The lookup tables are placed as nine macro groups: the static table and the two
+anchor copies of each tier. Every group has its own register stage for enable,
+write enable, address and write data, which is placed beside its macros. The
+writers' selects (``init_busy`` and the command state) therefore drive only
+register inputs, and every macro pin is driven from a register of its own
+group. Reads and writes both pass this stage, so every access reaches the
+macros one cycle after the unit decides it and the order between reads and
+writes is unchanged. The sweeper table has no such stage.
+
 Lookup
 ------
 
@@ -110,20 +119,28 @@ nothing and their results are undefined, apart from ``result_now_coarse``.
    * - Stage
      - Work
    * - 5
-     - Static and anchor reads, forward check.
+     - Macro ports registered per group, forward check.
    * - 6
-     - Copy, half and forward select.
+     - Static and anchor reads.
    * - 7
-     - Low 32 bits of ``t - S``, ``t - S - W``, ``t - S + W``, ``S - W`` and
-       ``S + W``, each in carry-save form.
+     - Copy, half and forward select on the read data, registered.
    * - 8
-     - High 32 bits.
+     - Low 32 bits of ``t - S``, ``t - S - W``, ``t - S + W``, ``S - W`` and
+       ``S + W``, each from carry-save form.
    * - 9
-     - Window select from the two signs.
-   * - 10, 11
-     - Expiry sum, low 20 bits and then high 26 bits.
+     - High 32 bits.
+   * - 10
+     - Window select from the two signs, then the low 20 bits of the expiry
+       sum.
+   * - 11
+     - High 26 bits of the expiry sum.
    * - 12
      - Results.
+
+Every 32-bit add of the lookup and of the sweeper's advance is built as two
+16-bit adds, the upper one formed for both carries and chosen by the carry of
+the lower one. A register read on the tier 0 port takes its fields from the
+read data in stage 7.
 
 With ``t`` the slot time, the window is chosen by two compares.
 

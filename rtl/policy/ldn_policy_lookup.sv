@@ -34,6 +34,7 @@ module ldn_policy_lookup
   localparam int unsigned HALF_W = TS_W / 2;
   localparam int unsigned ELAPSED_HI_W = WINDOW_W - HALF_W;
   localparam int unsigned EXPIRY_LO_W = EXPIRY_SHIFT;
+  localparam int unsigned EXPIRY_HALF_W = EXPIRY_W / 2;
   localparam int unsigned EXPIRY_SUM_W = EXPIRY_SHIFT + EXPIRY_W;
   localparam logic [EXPIRY_SUM_W-1:0] EXPIRY_ROUND = EXPIRY_SUM_W'((64'd1 << EXPIRY_SHIFT) - 1);
 
@@ -41,6 +42,7 @@ module ldn_policy_lookup
   logic                read_slot;
   logic [    TS_W-1:0] ts_c6;
   logic [    TS_W-1:0] ts_c7;
+  logic [    TS_W-1:0] ts_c8;
   logic [EXPIRY_W-1:0] now_coarse_c8;
   logic [EXPIRY_W-1:0] now_coarse_c9;
   logic [EXPIRY_W-1:0] now_coarse_c10;
@@ -55,6 +57,7 @@ module ldn_policy_lookup
   always_ff @(posedge clk) begin
     ts_c6 <= lookup.lookup_ts;
     ts_c7 <= ts_c6;
+    ts_c8 <= ts_c7;
     now_coarse_c8 <= ts_c7[EXPIRY_SHIFT+:EXPIRY_W];
     now_coarse_c9 <= now_coarse_c8;
     now_coarse_c10 <= now_coarse_c9;
@@ -65,84 +68,97 @@ module ldn_policy_lookup
   assign lookup.result_now_coarse = now_coarse_c12;
 
   for (genvar t = 0; t < NUM_TIERS; t++) begin : g_tier
-    logic                            tier_read;
-    logic        [ POLICY_IDX_W-1:0] tier_policy;
-    logic                            read_copy;
-    logic        [ANCHOR_COPIES-1:0] copy_ce;
-    anchor_row_t                     copy_rdata      [ANCHOR_COPIES];
-    policy_t                         static_rdata;
+    logic                                     tier_read;
+    logic        [          POLICY_IDX_W-1:0] tier_policy;
+    logic                                     read_copy;
+    anchor_row_t                              copy_rdata        [ANCHOR_COPIES];
+    policy_t                                  static_rdata;
 
-    // Stage 6, which half, copy and forward
-    logic                            odd_c6;
-    logic                            copy_c6;
-    logic                            forward_c6;
-    anchor_t                         forward_c6_data;
-    anchor_row_t                     read_row_c6;
+    // Stage 6, macro ports and which half, copy and forward
+    logic        [         ANCHOR_COPIES-1:0] copy_ce_c6;
+    logic        [         ANCHOR_COPIES-1:0] copy_we_c6;
+    logic        [          ANCHOR_ROW_W-1:0] copy_addr_c6      [ANCHOR_COPIES];
+    anchor_row_t                              anchor_wdata_c6;
+    logic                                     static_ce_c6;
+    logic                                     static_we_c6;
+    logic        [          POLICY_IDX_W-1:0] static_addr_c6;
+    policy_t                                  static_wdata_c6;
+    logic                                     odd_c6;
+    logic                                     copy_c6;
+    logic                                     forward_c6;
 
     // Stage 7, fields as read
-    policy_t                         pol_c7;
-    anchor_t                         anchor_c7;
-    logic        [         TS_W-1:0] window_c7;
-    logic        [         TS_W-1:0] diff_sum;
-    logic        [         TS_W-1:0] diff_carry;
-    logic        [         TS_W-1:0] ahead_sum;
-    logic        [         TS_W-1:0] ahead_carry;
-    logic        [     WINDOW_W-1:0] behind_sum;
-    logic        [     WINDOW_W-1:0] behind_carry;
+    logic                                     odd_c7;
+    logic                                     copy_c7;
+    logic                                     forward_c7;
+    anchor_t                                  forward_c7_data;
+    anchor_row_t                              read_row_c7;
+    policy_t                                  pol_c7;
+    anchor_t                                  anchor_c7;
 
-    // Stage 8, low halves done
-    policy_t                         pol_c8;
-    logic        [      EPOCH_W-1:0] label_c8;
-    logic        [       HALF_W-1:0] start_hi_c8;
-    logic        [       HALF_W-1:0] start_lo_c8;
-    logic        [         HALF_W:0] diff_lo_c8;
-    logic        [       HALF_W-1:0] diff_a_hi_c8;
-    logic        [       HALF_W-1:0] diff_b_hi_c8;
-    logic        [         HALF_W:0] ahead_lo_c8;
-    logic        [       HALF_W-1:0] ahead_a_hi_c8;
-    logic        [       HALF_W-1:0] ahead_b_hi_c8;
-    logic        [         HALF_W:0] behind_lo_c8;
-    logic        [ ELAPSED_HI_W-1:0] behind_a_hi_c8;
-    logic        [ ELAPSED_HI_W-1:0] behind_b_hi_c8;
-    logic        [         HALF_W:0] prev_lo_c8;
-    logic        [       HALF_W-1:0] prev_b_hi_c8;
-    logic        [         HALF_W:0] next_lo_c8;
-    logic        [       HALF_W-1:0] next_b_hi_c8;
+    // Stage 8, fields registered
+    policy_t                                  pol_c8;
+    anchor_t                                  anchor_c8;
+    logic        [                  TS_W-1:0] window_c8;
+    logic        [                  TS_W-1:0] diff_sum;
+    logic        [                  TS_W-1:0] diff_carry;
+    logic        [                  TS_W-1:0] ahead_sum;
+    logic        [                  TS_W-1:0] ahead_carry;
+    logic        [              WINDOW_W-1:0] behind_sum;
+    logic        [              WINDOW_W-1:0] behind_carry;
 
-    // Stage 9, full differences and window starts
-    policy_t                         pol_c9;
-    logic        [      EPOCH_W-1:0] label_c9;
-    logic        [         TS_W-1:0] start_c9;
-    logic        [         TS_W-1:0] diff_c9;
-    logic        [         TS_W-1:0] ahead_c9;
-    logic        [     WINDOW_W-1:0] behind_c9;
-    logic        [         TS_W-1:0] prev_start_c9;
-    logic        [         TS_W-1:0] next_start_c9;
+    // Stage 9, low halves done
+    policy_t                                  pol_c9;
+    logic        [               EPOCH_W-1:0] label_c9;
+    logic        [                HALF_W-1:0] start_hi_c9;
+    logic        [                HALF_W-1:0] start_lo_c9;
+    logic        [                  HALF_W:0] diff_lo_c9;
+    logic        [                HALF_W-1:0] diff_a_hi_c9;
+    logic        [                HALF_W-1:0] diff_b_hi_c9;
+    logic        [                  HALF_W:0] ahead_lo_c9;
+    logic        [                HALF_W-1:0] ahead_a_hi_c9;
+    logic        [                HALF_W-1:0] ahead_b_hi_c9;
+    logic        [                  HALF_W:0] behind_lo_c9;
+    logic        [          ELAPSED_HI_W-1:0] behind_a_hi_c9;
+    logic        [          ELAPSED_HI_W-1:0] behind_b_hi_c9;
+    logic        [                  HALF_W:0] prev_lo_c9;
+    logic        [                HALF_W-1:0] prev_b_hi_c9;
+    logic        [                  HALF_W:0] next_lo_c9;
+    logic        [                HALF_W-1:0] next_b_hi_c9;
 
-    // Stage 10, chosen window
-    policy_t                         pol_c10;
-    logic        [      EPOCH_W-1:0] label_c10;
-    logic        [     WINDOW_W-1:0] elapsed_c10;
-    logic        [         TS_W-1:0] win_start_c10;
-    logic        [ EXPIRY_SUM_W-1:0] double_window;
-    logic        [ EXPIRY_SUM_W-1:0] expiry_sum;
-    logic        [ EXPIRY_SUM_W-1:0] expiry_carry;
+    // Stage 10, full differences and window starts
+    policy_t                                  pol_c10;
+    logic        [               EPOCH_W-1:0] label_c10;
+    logic        [                  TS_W-1:0] start_c10;
+    logic        [                  TS_W-1:0] diff_c10;
+    logic        [                  TS_W-1:0] ahead_c10;
+    logic        [              WINDOW_W-1:0] behind_c10;
+    logic        [                  TS_W-1:0] prev_start_c10;
+    logic        [                  TS_W-1:0] next_start_c10;
+    logic        [               EPOCH_W-1:0] label_chosen;
+    logic        [              WINDOW_W-1:0] elapsed_chosen;
+    logic        [                  TS_W-1:0] win_start_chosen;
+    logic        [          EXPIRY_SUM_W-1:0] double_window;
+    logic        [          EXPIRY_SUM_W-1:0] expiry_sum;
+    logic        [          EXPIRY_SUM_W-1:0] expiry_carry;
 
-    // Stage 11, expiry low bits
-    policy_t                         pol_c11;
-    logic        [      EPOCH_W-1:0] label_c11;
-    logic        [     WINDOW_W-1:0] elapsed_c11;
-    logic        [         TS_W-1:0] win_start_c11;
-    logic        [    EXPIRY_LO_W:0] expiry_lo_c11;
-    logic        [     EXPIRY_W-1:0] expiry_a_hi_c11;
-    logic        [     EXPIRY_W-1:0] expiry_b_hi_c11;
+    // Stage 11, chosen window and expiry low bits
+    policy_t                                  pol_c11;
+    logic        [               EPOCH_W-1:0] label_c11;
+    logic        [              WINDOW_W-1:0] elapsed_c11;
+    logic        [                  TS_W-1:0] win_start_c11;
+    logic        [             EXPIRY_LO_W:0] expiry_lo_c11;
+    logic        [              EXPIRY_W-1:0] expiry_a_hi_c11;
+    logic        [              EXPIRY_W-1:0] expiry_b_hi_c11;
+    logic        [           EXPIRY_HALF_W:0] expiry_bottom_c11;
+    logic        [EXPIRY_W-EXPIRY_HALF_W-1:0] expiry_top_c11    [            2];
 
     // Stage 12, results
-    policy_t                         pol_c12;
-    logic        [      EPOCH_W-1:0] label_c12;
-    logic        [     WINDOW_W-1:0] elapsed_c12;
-    logic        [         TS_W-1:0] win_start_c12;
-    logic        [     EXPIRY_W-1:0] expiry_c12;
+    policy_t                                  pol_c12;
+    logic        [               EPOCH_W-1:0] label_c12;
+    logic        [              WINDOW_W-1:0] elapsed_c12;
+    logic        [                  TS_W-1:0] win_start_c12;
+    logic        [              EXPIRY_W-1:0] expiry_c12;
 
     // Tier 0 also serves register reads, which arrive only in a stolen slot
     if (t == 0) begin : g_reg_port
@@ -155,21 +171,37 @@ module ldn_policy_lookup
 
     // Read the copy that is not being written
     assign read_copy = anchor_we[0];
+
+    // Register the ports of each macro group beside it. Every group keeps its own
+    // enables and address, so the writers' selects drive registers and no macro pins.
     for (genvar c = 0; c < ANCHOR_COPIES; c++) begin : g_copy
       assign anchor_read[t][c] = tier_read && (read_copy == 1'(c));
-      assign copy_ce[c] = anchor_we[c] || anchor_read[t][c];
+
+      always_ff @(posedge clk) begin
+        copy_ce_c6[c]   <= anchor_we[c] || anchor_read[t][c];
+        copy_we_c6[c]   <= anchor_we[c];
+        copy_addr_c6[c] <= anchor_we[c] ? anchor_row : tier_policy[POLICY_IDX_W-1:1];
+      end
 
       ldn_sram #(
           .DEPTH(ANCHOR_ROWS),
           .WIDTH($bits(anchor_row_t))
       ) u_anchor (
           .clk  (clk),
-          .ce   (copy_ce[c]),
-          .we   (anchor_we[c]),
-          .addr (anchor_we[c] ? anchor_row : tier_policy[POLICY_IDX_W-1:1]),
-          .wdata(anchor_wdata),
+          .ce   (copy_ce_c6[c]),
+          .we   (copy_we_c6[c]),
+          .addr (copy_addr_c6[c]),
+          .wdata(anchor_wdata_c6),
           .rdata(copy_rdata[c])
       );
+    end
+
+    always_ff @(posedge clk) begin
+      anchor_wdata_c6 <= anchor_wdata;
+      static_ce_c6 <= static_we || tier_read;
+      static_we_c6 <= static_we;
+      static_addr_c6 <= static_we ? static_addr : tier_policy;
+      static_wdata_c6 <= static_wdata;
     end
 
     ldn_sram #(
@@ -177,10 +209,10 @@ module ldn_policy_lookup
         .WIDTH($bits(policy_t))
     ) u_static (
         .clk  (clk),
-        .ce   (static_we || tier_read),
-        .we   (static_we),
-        .addr (static_we ? static_addr : tier_policy),
-        .wdata(static_wdata),
+        .ce   (static_ce_c6),
+        .we   (static_we_c6),
+        .addr (static_addr_c6),
+        .wdata(static_wdata_c6),
         .rdata(static_rdata)
     );
 
@@ -189,129 +221,146 @@ module ldn_policy_lookup
       odd_c6 <= tier_policy[0];
       copy_c6 <= read_copy;
       forward_c6 <= anchor_we[0] && (anchor_row == tier_policy[POLICY_IDX_W-1:1]);
-      forward_c6_data <= anchor_wdata[tier_policy[0]];
+    end
+
+    always_ff @(posedge clk) begin
+      odd_c7 <= odd_c6;
+      copy_c7 <= copy_c6;
+      forward_c7 <= forward_c6;
+      forward_c7_data <= anchor_wdata_c6[odd_c6];
     end
 
     // Pick copy, half and forward
-    assign read_row_c6 = copy_c6 ? copy_rdata[1] : copy_rdata[0];
+    assign read_row_c7 = copy_c7 ? copy_rdata[1] : copy_rdata[0];
+    assign pol_c7 = static_rdata;
+    assign anchor_c7 = forward_c7 ? forward_c7_data : read_row_c7[odd_c7];
 
     always_ff @(posedge clk) begin
-      pol_c7 <= static_rdata;
-      anchor_c7 <= forward_c6 ? forward_c6_data : read_row_c6[odd_c6];
+      pol_c8 <= pol_c7;
+      anchor_c8 <= anchor_c7;
     end
 
     // Form t - S, t - S - W and t - S + W in carry-save form
-    assign window_c7 = TS_W'(pol_c7.cfg.window);
-    assign diff_sum = ts_c7;
-    assign diff_carry = ~anchor_c7.start;
-    assign ahead_sum = ts_c7 ^ ~anchor_c7.start ^ ~window_c7;
+    assign window_c8 = TS_W'(pol_c8.cfg.window);
+    assign diff_sum = ts_c8;
+    assign diff_carry = ~anchor_c8.start;
+    assign ahead_sum = ts_c8 ^ ~anchor_c8.start ^ ~window_c8;
     assign ahead_carry = {
-      (ts_c7[TS_W-2:0] & ~anchor_c7.start[TS_W-2:0])
-          | (ts_c7[TS_W-2:0] & ~window_c7[TS_W-2:0])
-          | (~anchor_c7.start[TS_W-2:0] & ~window_c7[TS_W-2:0]),
+      (ts_c8[TS_W-2:0] & ~anchor_c8.start[TS_W-2:0])
+          | (ts_c8[TS_W-2:0] & ~window_c8[TS_W-2:0])
+          | (~anchor_c8.start[TS_W-2:0] & ~window_c8[TS_W-2:0]),
       1'b1
     };
-    assign behind_sum = ts_c7[WINDOW_W-1:0] ^ ~anchor_c7.start[WINDOW_W-1:0] ^ pol_c7.cfg.window;
+    assign behind_sum = ts_c8[WINDOW_W-1:0] ^ ~anchor_c8.start[WINDOW_W-1:0] ^ pol_c8.cfg.window;
     assign behind_carry = {
-      (ts_c7[WINDOW_W-2:0] & ~anchor_c7.start[WINDOW_W-2:0])
-          | (ts_c7[WINDOW_W-2:0] & pol_c7.cfg.window[WINDOW_W-2:0])
-          | (~anchor_c7.start[WINDOW_W-2:0] & pol_c7.cfg.window[WINDOW_W-2:0]),
+      (ts_c8[WINDOW_W-2:0] & ~anchor_c8.start[WINDOW_W-2:0])
+          | (ts_c8[WINDOW_W-2:0] & pol_c8.cfg.window[WINDOW_W-2:0])
+          | (~anchor_c8.start[WINDOW_W-2:0] & pol_c8.cfg.window[WINDOW_W-2:0]),
       1'b1
     };
 
     // Add the low halves
     always_ff @(posedge clk) begin
-      pol_c8 <= pol_c7;
-      label_c8 <= anchor_c7.label;
-      start_hi_c8 <= anchor_c7.start[TS_W-1:HALF_W];
-      start_lo_c8 <= anchor_c7.start[HALF_W-1:0];
+      pol_c9 <= pol_c8;
+      label_c9 <= anchor_c8.label;
+      start_hi_c9 <= anchor_c8.start[TS_W-1:HALF_W];
+      start_lo_c9 <= anchor_c8.start[HALF_W-1:0];
 
-      diff_lo_c8 <= {1'b0, diff_sum[HALF_W-1:0]} + {1'b0, diff_carry[HALF_W-1:0]} + 1'b1;
-      diff_a_hi_c8 <= diff_sum[TS_W-1:HALF_W];
-      diff_b_hi_c8 <= diff_carry[TS_W-1:HALF_W];
+      diff_lo_c9 <= add_half(diff_sum[HALF_W-1:0], diff_carry[HALF_W-1:0], 1'b1);
+      diff_a_hi_c9 <= diff_sum[TS_W-1:HALF_W];
+      diff_b_hi_c9 <= diff_carry[TS_W-1:HALF_W];
 
-      ahead_lo_c8 <= {1'b0, ahead_sum[HALF_W-1:0]} + {1'b0, ahead_carry[HALF_W-1:0]} + 1'b1;
-      ahead_a_hi_c8 <= ahead_sum[TS_W-1:HALF_W];
-      ahead_b_hi_c8 <= ahead_carry[TS_W-1:HALF_W];
+      ahead_lo_c9 <= add_half(ahead_sum[HALF_W-1:0], ahead_carry[HALF_W-1:0], 1'b1);
+      ahead_a_hi_c9 <= ahead_sum[TS_W-1:HALF_W];
+      ahead_b_hi_c9 <= ahead_carry[TS_W-1:HALF_W];
 
-      behind_lo_c8 <= {1'b0, behind_sum[HALF_W-1:0]} + {1'b0, behind_carry[HALF_W-1:0]};
-      behind_a_hi_c8 <= behind_sum[WINDOW_W-1:HALF_W];
-      behind_b_hi_c8 <= behind_carry[WINDOW_W-1:HALF_W];
+      behind_lo_c9 <= add_half(behind_sum[HALF_W-1:0], behind_carry[HALF_W-1:0], 1'b0);
+      behind_a_hi_c9 <= behind_sum[WINDOW_W-1:HALF_W];
+      behind_b_hi_c9 <= behind_carry[WINDOW_W-1:HALF_W];
 
-      prev_lo_c8 <= {1'b0, anchor_c7.start[HALF_W-1:0]} + {1'b0, ~window_c7[HALF_W-1:0]} + 1'b1;
-      prev_b_hi_c8 <= ~window_c7[TS_W-1:HALF_W];
-      next_lo_c8 <= {1'b0, anchor_c7.start[HALF_W-1:0]} + {1'b0, window_c7[HALF_W-1:0]};
-      next_b_hi_c8 <= window_c7[TS_W-1:HALF_W];
+      prev_lo_c9 <= add_half(anchor_c8.start[HALF_W-1:0], ~window_c8[HALF_W-1:0], 1'b1);
+      prev_b_hi_c9 <= ~window_c8[TS_W-1:HALF_W];
+      next_lo_c9 <= add_half(anchor_c8.start[HALF_W-1:0], window_c8[HALF_W-1:0], 1'b0);
+      next_b_hi_c9 <= window_c8[TS_W-1:HALF_W];
     end
 
     // Add the high halves
     always_ff @(posedge clk) begin
-      pol_c9 <= pol_c8;
-      label_c9 <= label_c8;
-      start_c9 <= {start_hi_c8, start_lo_c8};
-      diff_c9 <= {
-        diff_a_hi_c8 + diff_b_hi_c8 + HALF_W'(diff_lo_c8[HALF_W]), diff_lo_c8[HALF_W-1:0]
+      pol_c10 <= pol_c9;
+      label_c10 <= label_c9;
+      start_c10 <= {start_hi_c9, start_lo_c9};
+      diff_c10 <= {
+        HALF_W'(add_half(diff_a_hi_c9, diff_b_hi_c9, diff_lo_c9[HALF_W])), diff_lo_c9[HALF_W-1:0]
       };
-      ahead_c9 <= {
-        ahead_a_hi_c8 + ahead_b_hi_c8 + HALF_W'(ahead_lo_c8[HALF_W]), ahead_lo_c8[HALF_W-1:0]
+      ahead_c10 <= {
+        HALF_W'(add_half(ahead_a_hi_c9, ahead_b_hi_c9, ahead_lo_c9[HALF_W])),
+        ahead_lo_c9[HALF_W-1:0]
       };
-      behind_c9 <= {
-        behind_a_hi_c8 + behind_b_hi_c8 + ELAPSED_HI_W'(behind_lo_c8[HALF_W]),
-        behind_lo_c8[HALF_W-1:0]
+      behind_c10 <= {
+        behind_a_hi_c9 + behind_b_hi_c9 + ELAPSED_HI_W'(behind_lo_c9[HALF_W]),
+        behind_lo_c9[HALF_W-1:0]
       };
-      prev_start_c9 <= {
-        start_hi_c8 + prev_b_hi_c8 + HALF_W'(prev_lo_c8[HALF_W]), prev_lo_c8[HALF_W-1:0]
+      prev_start_c10 <= {
+        HALF_W'(add_half(start_hi_c9, prev_b_hi_c9, prev_lo_c9[HALF_W])), prev_lo_c9[HALF_W-1:0]
       };
-      next_start_c9 <= {
-        start_hi_c8 + next_b_hi_c8 + HALF_W'(next_lo_c8[HALF_W]), next_lo_c8[HALF_W-1:0]
+      next_start_c10 <= {
+        HALF_W'(add_half(start_hi_c9, next_b_hi_c9, next_lo_c9[HALF_W])), next_lo_c9[HALF_W-1:0]
       };
     end
 
     // Choose the window before the anchor, the anchor's or the next
-    always_ff @(posedge clk) begin
-      pol_c10 <= pol_c9;
-      if (diff_c9[TS_W-1]) begin
-        label_c10 <= label_c9 - 1'b1;
-        elapsed_c10 <= behind_c9;
-        win_start_c10 <= prev_start_c9;
-      end else if (!ahead_c9[TS_W-1]) begin
-        label_c10 <= label_c9 + 1'b1;
-        elapsed_c10 <= ahead_c9[WINDOW_W-1:0];
-        win_start_c10 <= next_start_c9;
+    always_comb begin
+      if (diff_c10[TS_W-1]) begin
+        label_chosen = label_c10 - 1'b1;
+        elapsed_chosen = behind_c10;
+        win_start_chosen = prev_start_c10;
+      end else if (!ahead_c10[TS_W-1]) begin
+        label_chosen = label_c10 + 1'b1;
+        elapsed_chosen = ahead_c10[WINDOW_W-1:0];
+        win_start_chosen = next_start_c10;
       end else begin
-        label_c10 <= label_c9;
-        elapsed_c10 <= diff_c9[WINDOW_W-1:0];
-        win_start_c10 <= start_c9;
+        label_chosen = label_c10;
+        elapsed_chosen = diff_c10[WINDOW_W-1:0];
+        win_start_chosen = start_c10;
       end
     end
 
     // Round start + 2W up to 2^20, low bits first
     assign double_window = EXPIRY_SUM_W'({pol_c10.cfg.window, 1'b0});
-    assign expiry_sum = win_start_c10[EXPIRY_SUM_W-1:0] ^ double_window ^ EXPIRY_ROUND;
+    assign expiry_sum = win_start_chosen[EXPIRY_SUM_W-1:0] ^ double_window ^ EXPIRY_ROUND;
     assign expiry_carry = {
-      (win_start_c10[EXPIRY_SUM_W-2:0] & double_window[EXPIRY_SUM_W-2:0])
-          | (win_start_c10[EXPIRY_SUM_W-2:0] & EXPIRY_ROUND[EXPIRY_SUM_W-2:0])
+      (win_start_chosen[EXPIRY_SUM_W-2:0] & double_window[EXPIRY_SUM_W-2:0])
+          | (win_start_chosen[EXPIRY_SUM_W-2:0] & EXPIRY_ROUND[EXPIRY_SUM_W-2:0])
           | (double_window[EXPIRY_SUM_W-2:0] & EXPIRY_ROUND[EXPIRY_SUM_W-2:0]),
       1'b0
     };
 
     always_ff @(posedge clk) begin
       pol_c11 <= pol_c10;
-      label_c11 <= label_c10;
-      elapsed_c11 <= elapsed_c10;
-      win_start_c11 <= win_start_c10;
+      label_c11 <= label_chosen;
+      elapsed_c11 <= elapsed_chosen;
+      win_start_c11 <= win_start_chosen;
       expiry_lo_c11 <= {1'b0, expiry_sum[EXPIRY_LO_W-1:0]} + {1'b0, expiry_carry[EXPIRY_LO_W-1:0]};
       expiry_a_hi_c11 <= expiry_sum[EXPIRY_SUM_W-1:EXPIRY_LO_W];
       expiry_b_hi_c11 <= expiry_carry[EXPIRY_SUM_W-1:EXPIRY_LO_W];
     end
 
-    // Add the expiry high bits, mod 2^26
+    // Add the expiry high bits, mod 2^26, the upper part for both carries
+    assign expiry_bottom_c11 = {1'b0, expiry_a_hi_c11[EXPIRY_HALF_W-1:0]}
+        + {1'b0, expiry_b_hi_c11[EXPIRY_HALF_W-1:0]} + (EXPIRY_HALF_W + 1)'(expiry_lo_c11[EXPIRY_LO_W]);
+    assign expiry_top_c11[0] = expiry_a_hi_c11[EXPIRY_W-1:EXPIRY_HALF_W]
+        + expiry_b_hi_c11[EXPIRY_W-1:EXPIRY_HALF_W];
+    assign expiry_top_c11[1] = expiry_a_hi_c11[EXPIRY_W-1:EXPIRY_HALF_W]
+        + expiry_b_hi_c11[EXPIRY_W-1:EXPIRY_HALF_W] + 1'b1;
+
     always_ff @(posedge clk) begin
       pol_c12 <= pol_c11;
       label_c12 <= label_c11;
       elapsed_c12 <= elapsed_c11;
       win_start_c12 <= win_start_c11;
-      expiry_c12 <= expiry_a_hi_c11 + expiry_b_hi_c11 + EXPIRY_W'(expiry_lo_c11[EXPIRY_LO_W]);
+      expiry_c12 <= {
+        expiry_top_c11[expiry_bottom_c11[EXPIRY_HALF_W]], expiry_bottom_c11[EXPIRY_HALF_W-1:0]
+      };
     end
 
     assign lookup.result_pol[t] = pol_c12;
@@ -320,6 +369,7 @@ module ldn_policy_lookup
     assign lookup.result_win_start[t] = win_start_c12;
     assign lookup.result_expiry[t] = expiry_c12;
 
+    // Register reads take the fields straight from the macros
     if (t == 0) begin : g_reg_result
       assign reg_cfg    = pol_c7.cfg;
       assign reg_recip  = pol_c7.recip;
