@@ -137,10 +137,8 @@ nothing and their results are undefined, apart from ``result_now_coarse``.
    * - 12
      - Results.
 
-Every 32-bit add of the lookup and of the sweeper's advance is built as two
-16-bit adds, the upper one formed for both carries and chosen by the carry of
-the lower one. A register read on the tier 0 port takes its fields from the
-read data in stage 7.
+A register read on the tier 0 port takes its fields from the read data in
+stage 7.
 
 With ``t`` the slot time, the window is chosen by two compares.
 

@@ -115,20 +115,15 @@ module ldn_policy_advance
   assign busy = |valid_q;
   assign out_valid = valid_q[5];
 
-  // Subtract the low halves and form 3W and 5W. The subtraction is an add of the
-  // complement, so its carry is inverted to give the borrow.
+  // Subtract the low halves and form 3W and 5W
   always_ff @(posedge clk) begin
     label_a <= in_entry.anchor.label;
     start_a <= in_entry.anchor.start;
     window_a <= in_entry.window;
     gate_a <= in_gate;
     tag_a <= in_tag;
-    ref_diff_lo_a <= add_half(
-        in_ref_time[HALF_W-1:0], ~in_entry.anchor.start[HALF_W-1:0], 1'b1
-    ) ^ {1'b1, HALF_W'(0)};
-    now_diff_lo_a <= add_half(
-        gate_now[HALF_W-1:0], ~in_entry.anchor.start[HALF_W-1:0], 1'b1
-    ) ^ {1'b1, HALF_W'(0)};
+    ref_diff_lo_a <= {1'b0, in_ref_time[HALF_W-1:0]} - {1'b0, in_entry.anchor.start[HALF_W-1:0]};
+    now_diff_lo_a <= {1'b0, gate_now[HALF_W-1:0]} - {1'b0, in_entry.anchor.start[HALF_W-1:0]};
     ref_hi_a <= in_ref_time[TS_W-1:HALF_W];
     triple_lo_a <= {1'b0, in_entry.window[HALF_W-1:0]} + {1'b0, in_entry.window[HALF_W-2:0], 1'b0};
     quintuple_lo_a <= {1'b0, in_entry.window[HALF_W-1:0]}
@@ -229,7 +224,7 @@ module ldn_policy_advance
   always_ff @(posedge clk) begin
     label_e <= label_d + EPOCH_W'(label_step_d);
     start_hi_e <= start_d[TS_W-1:HALF_W];
-    start_lo_e <= add_half(start_d[HALF_W-1:0], addend_d[HALF_W-1:0], 1'b0);
+    start_lo_e <= {1'b0, start_d[HALF_W-1:0]} + {1'b0, addend_d[HALF_W-1:0]};
     addend_hi_e <= addend_d[MULTIPLE_W-1:HALF_W];
     window_e <= window_d;
     tag_e <= tag_d;
@@ -245,8 +240,7 @@ module ldn_policy_advance
       out_entry.anchor.start <= gate_time;
     end else begin
       out_entry.anchor.start <= {
-        HALF_W'(add_half(start_hi_e, HALF_W'(addend_hi_e), start_lo_e[HALF_W])),
-        start_lo_e[HALF_W-1:0]
+        start_hi_e + HALF_W'(addend_hi_e) + HALF_W'(start_lo_e[HALF_W]), start_lo_e[HALF_W-1:0]
       };
     end
     out_changed <= changed_e;

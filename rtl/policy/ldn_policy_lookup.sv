@@ -34,7 +34,6 @@ module ldn_policy_lookup
   localparam int unsigned HALF_W = TS_W / 2;
   localparam int unsigned ELAPSED_HI_W = WINDOW_W - HALF_W;
   localparam int unsigned EXPIRY_LO_W = EXPIRY_SHIFT;
-  localparam int unsigned EXPIRY_HALF_W = EXPIRY_W / 2;
   localparam int unsigned EXPIRY_SUM_W = EXPIRY_SHIFT + EXPIRY_W;
   localparam logic [EXPIRY_SUM_W-1:0] EXPIRY_ROUND = EXPIRY_SUM_W'((64'd1 << EXPIRY_SHIFT) - 1);
 
@@ -68,97 +67,98 @@ module ldn_policy_lookup
   assign lookup.result_now_coarse = now_coarse_c12;
 
   for (genvar t = 0; t < NUM_TIERS; t++) begin : g_tier
-    logic                                     tier_read;
-    logic        [          POLICY_IDX_W-1:0] tier_policy;
-    logic                                     read_copy;
-    anchor_row_t                              copy_rdata        [ANCHOR_COPIES];
-    policy_t                                  static_rdata;
+    logic                            tier_read;
+    logic        [ POLICY_IDX_W-1:0] tier_policy;
+    logic                            read_copy;
+    anchor_row_t                     copy_rdata       [ANCHOR_COPIES];
+    policy_t                         static_rdata;
 
-    // Stage 6, macro ports and which half, copy and forward
-    logic        [         ANCHOR_COPIES-1:0] copy_ce_c6;
-    logic        [         ANCHOR_COPIES-1:0] copy_we_c6;
-    logic        [          ANCHOR_ROW_W-1:0] copy_addr_c6      [ANCHOR_COPIES];
-    anchor_row_t                              anchor_wdata_c6;
-    logic                                     static_ce_c6;
-    logic                                     static_we_c6;
-    logic        [          POLICY_IDX_W-1:0] static_addr_c6;
-    policy_t                                  static_wdata_c6;
-    logic                                     odd_c6;
-    logic                                     copy_c6;
-    logic                                     forward_c6;
+    // Stage 6, macro ports, kept apart per group because synthesis would otherwise join
+    // the equal registers of the three tiers and lead one of them to every tier's macros
+    (* keep *)logic        [ANCHOR_COPIES-1:0] copy_ce_c6;
+    (* keep *)logic        [ANCHOR_COPIES-1:0] copy_we_c6;
+    (* keep *)logic        [ ANCHOR_ROW_W-1:0] copy_addr_c6     [ANCHOR_COPIES];
+    (* keep *)anchor_row_t                     anchor_wdata_c6;
+    (* keep *)logic                            static_ce_c6;
+    (* keep *)logic                            static_we_c6;
+    (* keep *)logic        [ POLICY_IDX_W-1:0] static_addr_c6;
+    (* keep *)policy_t                         static_wdata_c6;
+
+    // Stage 6, which half, copy and forward
+    logic                            odd_c6;
+    logic                            copy_c6;
+    logic                            forward_c6;
 
     // Stage 7, fields as read
-    logic                                     odd_c7;
-    logic                                     copy_c7;
-    logic                                     forward_c7;
-    anchor_t                                  forward_c7_data;
-    anchor_row_t                              read_row_c7;
-    policy_t                                  pol_c7;
-    anchor_t                                  anchor_c7;
+    logic                            odd_c7;
+    logic                            copy_c7;
+    logic                            forward_c7;
+    anchor_t                         forward_c7_data;
+    anchor_row_t                     read_row_c7;
+    policy_t                         pol_c7;
+    anchor_t                         anchor_c7;
 
     // Stage 8, fields registered
-    policy_t                                  pol_c8;
-    anchor_t                                  anchor_c8;
-    logic        [                  TS_W-1:0] window_c8;
-    logic        [                  TS_W-1:0] diff_sum;
-    logic        [                  TS_W-1:0] diff_carry;
-    logic        [                  TS_W-1:0] ahead_sum;
-    logic        [                  TS_W-1:0] ahead_carry;
-    logic        [              WINDOW_W-1:0] behind_sum;
-    logic        [              WINDOW_W-1:0] behind_carry;
+    policy_t                         pol_c8;
+    anchor_t                         anchor_c8;
+    logic        [         TS_W-1:0] window_c8;
+    logic        [         TS_W-1:0] diff_sum;
+    logic        [         TS_W-1:0] diff_carry;
+    logic        [         TS_W-1:0] ahead_sum;
+    logic        [         TS_W-1:0] ahead_carry;
+    logic        [     WINDOW_W-1:0] behind_sum;
+    logic        [     WINDOW_W-1:0] behind_carry;
 
     // Stage 9, low halves done
-    policy_t                                  pol_c9;
-    logic        [               EPOCH_W-1:0] label_c9;
-    logic        [                HALF_W-1:0] start_hi_c9;
-    logic        [                HALF_W-1:0] start_lo_c9;
-    logic        [                  HALF_W:0] diff_lo_c9;
-    logic        [                HALF_W-1:0] diff_a_hi_c9;
-    logic        [                HALF_W-1:0] diff_b_hi_c9;
-    logic        [                  HALF_W:0] ahead_lo_c9;
-    logic        [                HALF_W-1:0] ahead_a_hi_c9;
-    logic        [                HALF_W-1:0] ahead_b_hi_c9;
-    logic        [                  HALF_W:0] behind_lo_c9;
-    logic        [          ELAPSED_HI_W-1:0] behind_a_hi_c9;
-    logic        [          ELAPSED_HI_W-1:0] behind_b_hi_c9;
-    logic        [                  HALF_W:0] prev_lo_c9;
-    logic        [                HALF_W-1:0] prev_b_hi_c9;
-    logic        [                  HALF_W:0] next_lo_c9;
-    logic        [                HALF_W-1:0] next_b_hi_c9;
+    policy_t                         pol_c9;
+    logic        [      EPOCH_W-1:0] label_c9;
+    logic        [       HALF_W-1:0] start_hi_c9;
+    logic        [       HALF_W-1:0] start_lo_c9;
+    logic        [         HALF_W:0] diff_lo_c9;
+    logic        [       HALF_W-1:0] diff_a_hi_c9;
+    logic        [       HALF_W-1:0] diff_b_hi_c9;
+    logic        [         HALF_W:0] ahead_lo_c9;
+    logic        [       HALF_W-1:0] ahead_a_hi_c9;
+    logic        [       HALF_W-1:0] ahead_b_hi_c9;
+    logic        [         HALF_W:0] behind_lo_c9;
+    logic        [ ELAPSED_HI_W-1:0] behind_a_hi_c9;
+    logic        [ ELAPSED_HI_W-1:0] behind_b_hi_c9;
+    logic        [         HALF_W:0] prev_lo_c9;
+    logic        [       HALF_W-1:0] prev_b_hi_c9;
+    logic        [         HALF_W:0] next_lo_c9;
+    logic        [       HALF_W-1:0] next_b_hi_c9;
 
     // Stage 10, full differences and window starts
-    policy_t                                  pol_c10;
-    logic        [               EPOCH_W-1:0] label_c10;
-    logic        [                  TS_W-1:0] start_c10;
-    logic        [                  TS_W-1:0] diff_c10;
-    logic        [                  TS_W-1:0] ahead_c10;
-    logic        [              WINDOW_W-1:0] behind_c10;
-    logic        [                  TS_W-1:0] prev_start_c10;
-    logic        [                  TS_W-1:0] next_start_c10;
-    logic        [               EPOCH_W-1:0] label_chosen;
-    logic        [              WINDOW_W-1:0] elapsed_chosen;
-    logic        [                  TS_W-1:0] win_start_chosen;
-    logic        [          EXPIRY_SUM_W-1:0] double_window;
-    logic        [          EXPIRY_SUM_W-1:0] expiry_sum;
-    logic        [          EXPIRY_SUM_W-1:0] expiry_carry;
+    policy_t                         pol_c10;
+    logic        [      EPOCH_W-1:0] label_c10;
+    logic        [         TS_W-1:0] start_c10;
+    logic        [         TS_W-1:0] diff_c10;
+    logic        [         TS_W-1:0] ahead_c10;
+    logic        [     WINDOW_W-1:0] behind_c10;
+    logic        [         TS_W-1:0] prev_start_c10;
+    logic        [         TS_W-1:0] next_start_c10;
+    logic        [      EPOCH_W-1:0] label_chosen;
+    logic        [     WINDOW_W-1:0] elapsed_chosen;
+    logic        [         TS_W-1:0] win_start_chosen;
+    logic        [ EXPIRY_SUM_W-1:0] double_window;
+    logic        [ EXPIRY_SUM_W-1:0] expiry_sum;
+    logic        [ EXPIRY_SUM_W-1:0] expiry_carry;
 
     // Stage 11, chosen window and expiry low bits
-    policy_t                                  pol_c11;
-    logic        [               EPOCH_W-1:0] label_c11;
-    logic        [              WINDOW_W-1:0] elapsed_c11;
-    logic        [                  TS_W-1:0] win_start_c11;
-    logic        [             EXPIRY_LO_W:0] expiry_lo_c11;
-    logic        [              EXPIRY_W-1:0] expiry_a_hi_c11;
-    logic        [              EXPIRY_W-1:0] expiry_b_hi_c11;
-    logic        [           EXPIRY_HALF_W:0] expiry_bottom_c11;
-    logic        [EXPIRY_W-EXPIRY_HALF_W-1:0] expiry_top_c11    [            2];
+    policy_t                         pol_c11;
+    logic        [      EPOCH_W-1:0] label_c11;
+    logic        [     WINDOW_W-1:0] elapsed_c11;
+    logic        [         TS_W-1:0] win_start_c11;
+    logic        [    EXPIRY_LO_W:0] expiry_lo_c11;
+    logic        [     EXPIRY_W-1:0] expiry_a_hi_c11;
+    logic        [     EXPIRY_W-1:0] expiry_b_hi_c11;
 
     // Stage 12, results
-    policy_t                                  pol_c12;
-    logic        [               EPOCH_W-1:0] label_c12;
-    logic        [              WINDOW_W-1:0] elapsed_c12;
-    logic        [                  TS_W-1:0] win_start_c12;
-    logic        [              EXPIRY_W-1:0] expiry_c12;
+    policy_t                         pol_c12;
+    logic        [      EPOCH_W-1:0] label_c12;
+    logic        [     WINDOW_W-1:0] elapsed_c12;
+    logic        [         TS_W-1:0] win_start_c12;
+    logic        [     EXPIRY_W-1:0] expiry_c12;
 
     // Tier 0 also serves register reads, which arrive only in a stolen slot
     if (t == 0) begin : g_reg_port
@@ -266,21 +266,21 @@ module ldn_policy_lookup
       start_hi_c9 <= anchor_c8.start[TS_W-1:HALF_W];
       start_lo_c9 <= anchor_c8.start[HALF_W-1:0];
 
-      diff_lo_c9 <= add_half(diff_sum[HALF_W-1:0], diff_carry[HALF_W-1:0], 1'b1);
+      diff_lo_c9 <= {1'b0, diff_sum[HALF_W-1:0]} + {1'b0, diff_carry[HALF_W-1:0]} + 1'b1;
       diff_a_hi_c9 <= diff_sum[TS_W-1:HALF_W];
       diff_b_hi_c9 <= diff_carry[TS_W-1:HALF_W];
 
-      ahead_lo_c9 <= add_half(ahead_sum[HALF_W-1:0], ahead_carry[HALF_W-1:0], 1'b1);
+      ahead_lo_c9 <= {1'b0, ahead_sum[HALF_W-1:0]} + {1'b0, ahead_carry[HALF_W-1:0]} + 1'b1;
       ahead_a_hi_c9 <= ahead_sum[TS_W-1:HALF_W];
       ahead_b_hi_c9 <= ahead_carry[TS_W-1:HALF_W];
 
-      behind_lo_c9 <= add_half(behind_sum[HALF_W-1:0], behind_carry[HALF_W-1:0], 1'b0);
+      behind_lo_c9 <= {1'b0, behind_sum[HALF_W-1:0]} + {1'b0, behind_carry[HALF_W-1:0]};
       behind_a_hi_c9 <= behind_sum[WINDOW_W-1:HALF_W];
       behind_b_hi_c9 <= behind_carry[WINDOW_W-1:HALF_W];
 
-      prev_lo_c9 <= add_half(anchor_c8.start[HALF_W-1:0], ~window_c8[HALF_W-1:0], 1'b1);
+      prev_lo_c9 <= {1'b0, anchor_c8.start[HALF_W-1:0]} + {1'b0, ~window_c8[HALF_W-1:0]} + 1'b1;
       prev_b_hi_c9 <= ~window_c8[TS_W-1:HALF_W];
-      next_lo_c9 <= add_half(anchor_c8.start[HALF_W-1:0], window_c8[HALF_W-1:0], 1'b0);
+      next_lo_c9 <= {1'b0, anchor_c8.start[HALF_W-1:0]} + {1'b0, window_c8[HALF_W-1:0]};
       next_b_hi_c9 <= window_c8[TS_W-1:HALF_W];
     end
 
@@ -290,21 +290,20 @@ module ldn_policy_lookup
       label_c10 <= label_c9;
       start_c10 <= {start_hi_c9, start_lo_c9};
       diff_c10 <= {
-        HALF_W'(add_half(diff_a_hi_c9, diff_b_hi_c9, diff_lo_c9[HALF_W])), diff_lo_c9[HALF_W-1:0]
+        diff_a_hi_c9 + diff_b_hi_c9 + HALF_W'(diff_lo_c9[HALF_W]), diff_lo_c9[HALF_W-1:0]
       };
       ahead_c10 <= {
-        HALF_W'(add_half(ahead_a_hi_c9, ahead_b_hi_c9, ahead_lo_c9[HALF_W])),
-        ahead_lo_c9[HALF_W-1:0]
+        ahead_a_hi_c9 + ahead_b_hi_c9 + HALF_W'(ahead_lo_c9[HALF_W]), ahead_lo_c9[HALF_W-1:0]
       };
       behind_c10 <= {
         behind_a_hi_c9 + behind_b_hi_c9 + ELAPSED_HI_W'(behind_lo_c9[HALF_W]),
         behind_lo_c9[HALF_W-1:0]
       };
       prev_start_c10 <= {
-        HALF_W'(add_half(start_hi_c9, prev_b_hi_c9, prev_lo_c9[HALF_W])), prev_lo_c9[HALF_W-1:0]
+        start_hi_c9 + prev_b_hi_c9 + HALF_W'(prev_lo_c9[HALF_W]), prev_lo_c9[HALF_W-1:0]
       };
       next_start_c10 <= {
-        HALF_W'(add_half(start_hi_c9, next_b_hi_c9, next_lo_c9[HALF_W])), next_lo_c9[HALF_W-1:0]
+        start_hi_c9 + next_b_hi_c9 + HALF_W'(next_lo_c9[HALF_W]), next_lo_c9[HALF_W-1:0]
       };
     end
 
@@ -345,22 +344,13 @@ module ldn_policy_lookup
       expiry_b_hi_c11 <= expiry_carry[EXPIRY_SUM_W-1:EXPIRY_LO_W];
     end
 
-    // Add the expiry high bits, mod 2^26, the upper part for both carries
-    assign expiry_bottom_c11 = {1'b0, expiry_a_hi_c11[EXPIRY_HALF_W-1:0]}
-        + {1'b0, expiry_b_hi_c11[EXPIRY_HALF_W-1:0]} + (EXPIRY_HALF_W + 1)'(expiry_lo_c11[EXPIRY_LO_W]);
-    assign expiry_top_c11[0] = expiry_a_hi_c11[EXPIRY_W-1:EXPIRY_HALF_W]
-        + expiry_b_hi_c11[EXPIRY_W-1:EXPIRY_HALF_W];
-    assign expiry_top_c11[1] = expiry_a_hi_c11[EXPIRY_W-1:EXPIRY_HALF_W]
-        + expiry_b_hi_c11[EXPIRY_W-1:EXPIRY_HALF_W] + 1'b1;
-
+    // Add the expiry high bits, mod 2^26
     always_ff @(posedge clk) begin
       pol_c12 <= pol_c11;
       label_c12 <= label_c11;
       elapsed_c12 <= elapsed_c11;
       win_start_c12 <= win_start_c11;
-      expiry_c12 <= {
-        expiry_top_c11[expiry_bottom_c11[EXPIRY_HALF_W]], expiry_bottom_c11[EXPIRY_HALF_W-1:0]
-      };
+      expiry_c12 <= expiry_a_hi_c11 + expiry_b_hi_c11 + EXPIRY_W'(expiry_lo_c11[EXPIRY_LO_W]);
     end
 
     assign lookup.result_pol[t] = pol_c12;

@@ -35,22 +35,6 @@ package ldn_policy_pkg;
   localparam int unsigned CMD_READ_BIT = 31;
   localparam int unsigned FLAG_DENIED_BIT = 4;
 
-  // Add two half timestamps and a carry, choosing the upper quarter by the carry of the
-  // lower one to keep the ripple chain short
-  localparam int unsigned TS_HALF_W = TS_W / 2;
-  localparam int unsigned TS_QUARTER_W = TS_W / 4;
-
-  function automatic logic [TS_HALF_W:0] add_half(input logic [TS_HALF_W-1:0] a,
-                                                  input logic [TS_HALF_W-1:0] b, input logic carry);
-    logic [TS_QUARTER_W:0] low;
-    logic [TS_QUARTER_W:0] high_plain;
-    logic [TS_QUARTER_W:0] high_carried;
-    low = {1'b0, a[TS_QUARTER_W-1:0]} + {1'b0, b[TS_QUARTER_W-1:0]} + (TS_QUARTER_W + 1)'(carry);
-    high_plain = {1'b0, a[TS_HALF_W-1:TS_QUARTER_W]} + {1'b0, b[TS_HALF_W-1:TS_QUARTER_W]};
-    high_carried = {1'b0, a[TS_HALF_W-1:TS_QUARTER_W]} + {1'b0, b[TS_HALF_W-1:TS_QUARTER_W]} + 1'b1;
-    return {low[TS_QUARTER_W] ? high_carried : high_plain, low[TS_QUARTER_W-1:0]};
-  endfunction
-
   typedef anchor_t [POLICIES_PER_ROW-1:0] anchor_row_t;
 
   typedef struct packed {

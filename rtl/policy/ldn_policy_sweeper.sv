@@ -51,7 +51,6 @@ module ldn_policy_sweeper
   logic         [        TS_W-1:0] pass_time;
   logic         [        TS_W-1:0] last_time;
   logic         [        TS_W-1:0] now_max;
-  logic                            now_ahead;
   logic         [        TS_W-1:0] publish_time;
   logic         [        TS_W-1:0] t_done_q;
 
@@ -130,18 +129,6 @@ module ldn_policy_sweeper
   assign gate_start = gate_busy_q && !gate_running && !pass_active && !pipe_busy && !pause_req
       && (drain_count == '0);
 
-  // Compare now with the last pass time by 16-bit parts
-  always_comb begin
-    now_ahead = 1'b0;
-    for (int unsigned q = 0; q < TS_W / 16; q++) begin
-      if (time_base.now[q*16+:16] > last_time[q*16+:16]) begin
-        now_ahead = 1'b1;
-      end else if (time_base.now[q*16+:16] < last_time[q*16+:16]) begin
-        now_ahead = 1'b0;
-      end
-    end
-  end
-
   // Run passes and the time gate
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -164,7 +151,7 @@ module ldn_policy_sweeper
       drain_count <= '0;
     end else begin
       phase <= !phase;
-      now_max <= now_ahead ? time_base.now : last_time;
+      now_max <= (time_base.now > last_time) ? time_base.now : last_time;
       gate_req_q <= time_base.gate_req;
       gate_ts_q <= time_base.gate_ts;
       if (drain_count != '0) begin

@@ -18,7 +18,6 @@ module ldn_stats
   localparam int unsigned INIT_ROWS = NUM_POLICIES / 16;
   localparam int unsigned INIT_ROW_W = $clog2(INIT_ROWS);
   localparam int unsigned HALF_W = STAT_W / 2;
-  localparam int unsigned QUARTER_W = HALF_W / 2;
   localparam int unsigned CARRY_W = $clog2(NUM_TIERS) + 1;
 
   // Pool increments stay small because every pending entry reaches its bank
@@ -151,30 +150,16 @@ module ldn_stats
     end
   end
 
-  // Add each half as two quarters. The upper quarter is summed for every carry the
-  // lower one can give and chosen afterwards, to keep the carry chain short.
   always_ff @(posedge clk) begin
     if (sum_low) begin
       for (int unsigned i = 0; i < NUM_COUNTS; i++) begin
-        logic [QUARTER_W+CARRY_W-1:0] bottom;
-        logic [QUARTER_W+CARRY_W-1:0] top;
-        logic [QUARTER_W+CARRY_W-1:0] option;
-        bottom = '0;
+        logic [HALF_W+CARRY_W-1:0] total;
+        total = '0;
         for (int unsigned t = 0; t < NUM_TIERS; t++) begin
-          bottom = bottom + (QUARTER_W + CARRY_W)'(tier_totals[t][i][QUARTER_W-1:0]);
+          total = total + (HALF_W + CARRY_W)'(tier_totals[t][i][HALF_W-1:0]);
         end
-        top = '0;
-        for (int unsigned c = 0; c < NUM_TIERS; c++) begin
-          option = (QUARTER_W + CARRY_W)'(c);
-          for (int unsigned t = 0; t < NUM_TIERS; t++) begin
-            option = option + (QUARTER_W + CARRY_W)'(tier_totals[t][i][HALF_W-1:QUARTER_W]);
-          end
-          if (bottom[QUARTER_W+:CARRY_W] == CARRY_W'(c)) begin
-            top = option;
-          end
-        end
-        low_half[i]  <= {top[QUARTER_W-1:0], bottom[QUARTER_W-1:0]};
-        low_carry[i] <= top[QUARTER_W+:CARRY_W];
+        low_half[i]  <= total[HALF_W-1:0];
+        low_carry[i] <= total[HALF_W+:CARRY_W];
       end
     end
   end
@@ -182,24 +167,12 @@ module ldn_stats
   always_ff @(posedge clk) begin
     if (sum_high) begin
       for (int unsigned i = 0; i < NUM_COUNTS; i++) begin
-        logic [QUARTER_W+CARRY_W-1:0] bottom;
-        logic [QUARTER_W-1:0] top;
-        logic [QUARTER_W-1:0] option;
-        bottom = (QUARTER_W + CARRY_W)'(low_carry[i]);
+        logic [HALF_W-1:0] total;
+        total = HALF_W'(low_carry[i]);
         for (int unsigned t = 0; t < NUM_TIERS; t++) begin
-          bottom = bottom + (QUARTER_W + CARRY_W)'(tier_totals[t][i][HALF_W+:QUARTER_W]);
+          total = total + tier_totals[t][i][STAT_W-1:HALF_W];
         end
-        top = '0;
-        for (int unsigned c = 0; c < NUM_TIERS; c++) begin
-          option = QUARTER_W'(c);
-          for (int unsigned t = 0; t < NUM_TIERS; t++) begin
-            option = option + tier_totals[t][i][STAT_W-1:HALF_W+QUARTER_W];
-          end
-          if (bottom[QUARTER_W+:CARRY_W] == CARRY_W'(c)) begin
-            top = option;
-          end
-        end
-        final_totals[i] <= {top, bottom[QUARTER_W-1:0], low_half[i]};
+        final_totals[i] <= {total, low_half[i]};
       end
     end
   end
