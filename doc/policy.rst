@@ -347,6 +347,8 @@ run.
        lookup stage.
 
 The test passes in the simulator and under Verilator on seeds 1 to 3. Run
-alone at the slow corner with its RAM macros, synthesis of the unit gives
-about 27,500 cells, 9,800 of them registers, and meets the 1,739 ps clock by
-its own estimate. Layout of the unit has not been run.
+alone at the slow corner with its RAM macros (``make synth-unit
+UNIT=ldn_policy``), synthesis of the unit gives about 28,900 cells, 10,100 of
+them registers, and meets the 1,739 ps clock by its own layout estimate with
+32 ps to spare. No path into a macro pin is among the 50 worst paths of that
+netlist. Layout of the unit has not been run.

@@ -76,18 +76,19 @@ Write-back
 Pending entries are written back by two lanes, one for even banks and one for
 odd banks. Each lane takes its entries in round-robin order, at most one per
 cycle, and waits when the bank of the entry in turn is still reading. A lane
-picks its next entry in one cycle and holds it in a register, and the entry is
-started in a later cycle from registered terms only: the held entry, the
-bank's registered readiness and the bank claims of a read. A held entry that a
-read-and-clear has emptied is dropped unstarted, and the pick never takes the
-entry that is held. Starting an entry copies its increments into the lane and
-clears them in the entry, which keeps merging later updates. The bank reads the row in the next cycle
-and writes the row plus the copied increments in the cycle after. The RAM
-holds its read data, so the lane adds to the read data on the way back to the
-RAM and a bank starts a new operation every second cycle. The add takes the
-low 12 bits first and meets their carry with a prefix AND of the high bits in
-the last gate. An entry is freed
-when its write is done and no update has merged since it was taken.
+picks its next entry in one cycle and holds it in a register. The held entry
+is started in a later cycle, when its bank is ready and no read claims it, and
+the start is decided from registers only (the held entry, a registered copy of
+each bank's readiness and the read's bank). The pick never takes the entry
+that is held, and a held entry that a read-and-clear has emptied is dropped
+without a start.
+
+Starting an entry copies its increments into the lane and clears them in the
+entry, which keeps merging later updates. The bank reads the row in the next
+cycle and writes the row plus the copied increments in the cycle after. The
+RAM holds its read data, so the lane adds to the read data on the way back to
+the RAM and a bank starts a new operation every second cycle. An entry is
+freed when its write is done and no update has merged since it was taken.
 
 A pending entry waits for at most one turn of the other entries of its lane,
 about 2 x ``POOL_ENTRIES`` cycles, which bounds its increments well below
@@ -104,8 +105,6 @@ was already running finishes first, so the row that the read gets holds every
 update taken from the pool before the read, and the pool part holds the rest
 of the updates ahead of it. The row plus the pool part is the tier's value,
 and the three tier values are added in two more cycles, low halves first.
-Each half is added as two 16-bit quarters, the upper quarter formed for every
-carry that the lower one can give.
 Updates that arrive after the read merge into the pool and are not seen.
 
 A read-and-clear also zeroes the pool increments of ``P`` and writes the row
@@ -191,3 +190,7 @@ from a random initial state of the unit in the simulator.
      - No hold cycle. A pool of 36 entries still holds none, 34 does.
    * - ``one_bank``
      - 4,000 slots in 7,611 cycles.
+
+Run alone at the slow corner with its RAM macros (``make synth-unit
+UNIT=ldn_stats``), synthesis of the unit meets the 1,739 ps clock by its own
+layout estimate with 36 ps to spare. Layout of the unit has not been run.

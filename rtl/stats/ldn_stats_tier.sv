@@ -33,9 +33,6 @@ module ldn_stats_tier
   localparam int unsigned FILL_W = POOL_COUNT_W + 2;
   localparam int unsigned LANES = 2;
   localparam int unsigned LANE_BANKS = STAT_BANKS / LANES;
-  localparam int unsigned LOW_W = 12;
-  localparam int unsigned SELECT_COPIES = 4;
-  localparam int unsigned SELECT_W = STAT_W / SELECT_COPIES;
 
   typedef logic [NUM_COUNTS-1:0][INC_W-1:0] increments_t;
   typedef logic [NUM_COUNTS-1:0][STAT_W-1:0] totals_t;
@@ -46,90 +43,73 @@ module ldn_stats_tier
     KIND_CLEAR
   } op_kind_e;
 
-  // Add an increment to a count. The carry of the low bits meets a prefix AND of the
-  // high bits in the last gate, to keep the 64-bit carry chain out of the write path.
-  function automatic logic [STAT_W-1:0] add_increment(input logic [STAT_W-1:0] count,
-                                                      input logic [INC_W-1:0] increment);
-    logic [LOW_W:0] bottom;
-    logic [STAT_W-LOW_W-1:0] ones_below;
-    bottom = {1'b0, count[LOW_W-1:0]} + (LOW_W + 1)'(increment);
-    ones_below = {count[STAT_W-2:LOW_W], 1'b1};
-    for (int unsigned d = 1; d < STAT_W - LOW_W; d = d * 2) begin
-      ones_below = ones_below & ((ones_below << d) | ((STAT_W - LOW_W)'(1) << d) - 1'b1);
-    end
-    return {
-      count[STAT_W-1:LOW_W] ^ (ones_below & {(STAT_W - LOW_W) {bottom[LOW_W]}}), bottom[LOW_W-1:0]
-    };
-  endfunction
-
   // Merge pool
-  logic [POOL_ENTRIES-1:0] entry_valid;
-  logic [POOL_ENTRIES-1:0] entry_busy;
-  logic [POOL_ENTRIES-1:0] entry_dirty;
-  logic [POOL_ENTRIES-1:0][POLICY_IDX_W-1:0] entry_policy;
-  increments_t [POOL_ENTRIES-1:0] entry_counts;
+  logic        [POOL_ENTRIES-1:0]                   entry_valid;
+  logic        [POOL_ENTRIES-1:0]                   entry_busy;
+  logic        [POOL_ENTRIES-1:0]                   entry_dirty;
+  logic        [POOL_ENTRIES-1:0][POLICY_IDX_W-1:0] entry_policy;
+  increments_t [POOL_ENTRIES-1:0]                   entry_counts;
 
   // Lookup, allocation and the slot's increments
-  logic [POOL_ENTRIES-1:0] match;
-  logic hit;
-  logic [POOL_ENTRIES-1:0] free_first;
-  increments_t step;
-  increments_t pending;
+  logic        [POOL_ENTRIES-1:0]                   match;
+  logic                                             hit;
+  logic        [POOL_ENTRIES-1:0]                   free_first;
+  increments_t                                      step;
+  increments_t                                      pending;
 
   // Write-back selection and the two lanes, one for even banks and one for odd
-  logic [LANES-1:0][POOL_ENTRIES-1:0] pick;
-  logic [LANES-1:0][ENTRY_W-1:0] pick_index;
-  logic [LANES-1:0][POOL_ENTRIES-1:0] after_mask;
-  logic [LANES-1:0][POOL_ENTRIES-1:0] before_mask;
-  logic [LANES-1:0][POLICY_IDX_W-1:0] pick_policy;
-  logic [LANES-1:0] chosen_load;
-  logic [LANES-1:0][POOL_ENTRIES-1:0] chosen;
-  logic [LANES-1:0][BANK_SEL_W-1:0] chosen_bank;
-  logic [LANES-1:0][ROW_W-1:0] chosen_row;
-  logic [LANES-1:0] chosen_live;
-  increments_t [LANES-1:0] chosen_counts;
-  logic [LANES-1:0] lane_go;
-  logic [LANES-1:0] lane_write;
-  logic [LANES-1:0][ROW_W-1:0] lane_start_row;
-  logic [LANES-1:0] lane_read;
-  logic [LANES-1:0] fetch_valid;
-  op_kind_e [LANES-1:0] fetch_kind;
-  logic [LANES-1:0][BANK_SEL_W-1:0] fetch_bank;
-  increments_t [LANES-1:0] fetch_add;
-  logic [LANES-1:0] store_valid;
-  op_kind_e [LANES-1:0] store_kind;
-  logic [LANES-1:0][BANK_SEL_W-1:0] store_bank;
-  logic [LANES-1:0][NUM_COUNTS-1:0][SELECT_COPIES-1:0][LANE_BANKS-1:0] store_select;
-  increments_t [LANES-1:0] store_add;
-  totals_t [LANES-1:0] lane_row;
-  totals_t [LANES-1:0] lane_wdata;
-  logic [POOL_ENTRIES-1:0] started;
-  logic [POOL_ENTRIES-1:0] finished;
+  logic        [       LANES-1:0][POOL_ENTRIES-1:0] pick;
+  logic        [       LANES-1:0][     ENTRY_W-1:0] pick_index;
+  logic        [       LANES-1:0][POOL_ENTRIES-1:0] after_mask;
+  logic        [       LANES-1:0][POOL_ENTRIES-1:0] before_mask;
+  logic        [       LANES-1:0][POLICY_IDX_W-1:0] pick_policy;
+  logic        [       LANES-1:0]                   chosen_load;
+  logic        [       LANES-1:0][POOL_ENTRIES-1:0] chosen;
+  logic        [       LANES-1:0][  BANK_SEL_W-1:0] chosen_bank;
+  logic        [       LANES-1:0][       ROW_W-1:0] chosen_row;
+  logic        [       LANES-1:0]                   chosen_live;
+  increments_t [       LANES-1:0]                   chosen_counts;
+  logic        [       LANES-1:0]                   lane_go;
+  logic        [       LANES-1:0]                   lane_write;
+  logic        [       LANES-1:0][       ROW_W-1:0] lane_start_row;
+  logic        [       LANES-1:0]                   lane_read;
+  logic        [       LANES-1:0]                   fetch_valid;
+  op_kind_e    [       LANES-1:0]                   fetch_kind;
+  logic        [       LANES-1:0][  BANK_SEL_W-1:0] fetch_bank;
+  increments_t [       LANES-1:0]                   fetch_add;
+  logic        [       LANES-1:0]                   store_valid;
+  op_kind_e    [       LANES-1:0]                   store_kind;
+  logic        [       LANES-1:0][  BANK_SEL_W-1:0] store_bank;
+  increments_t [       LANES-1:0]                   store_add;
+  totals_t     [       LANES-1:0]                   lane_row;
+  totals_t     [       LANES-1:0]                   lane_wdata;
+  logic        [POOL_ENTRIES-1:0]                   started;
+  logic        [POOL_ENTRIES-1:0]                   finished;
 
   // Banks
-  logic [STAT_BANKS-1:0] bank_ready;
-  logic [STAT_BANKS-1:0] bank_open;
-  logic [STAT_BANKS-1:0] bank_start;
-  logic [STAT_BANKS-1:0] bank_blocked;
-  logic [STAT_BANKS-1:0] bank_claimed;
-  logic [STAT_BANKS-1:0] bank_write_done;
-  totals_t [STAT_BANKS-1:0] bank_rdata;
+  logic        [  STAT_BANKS-1:0]                   bank_ready;
+  logic        [  STAT_BANKS-1:0]                   bank_open;
+  logic        [  STAT_BANKS-1:0]                   bank_start;
+  logic        [  STAT_BANKS-1:0]                   bank_blocked;
+  logic        [  STAT_BANKS-1:0]                   bank_claimed;
+  logic        [  STAT_BANKS-1:0]                   bank_write_done;
+  totals_t     [  STAT_BANKS-1:0]                   bank_rdata;
 
   // Read in flight
-  logic read_wait;
-  logic read_active;
-  logic read_returned;
-  logic read_go;
-  logic read_is_clear;
-  logic [BANK_SEL_W-1:0] read_bank;
-  logic [ROW_W-1:0] read_row;
-  increments_t read_pending;
-  totals_t read_sum;
+  logic                                             read_wait;
+  logic                                             read_active;
+  logic                                             read_returned;
+  logic                                             read_go;
+  logic                                             read_is_clear;
+  logic        [  BANK_SEL_W-1:0]                   read_bank;
+  logic        [       ROW_W-1:0]                   read_row;
+  increments_t                                      read_pending;
+  totals_t                                          read_sum;
 
   // Reservations
-  logic [POOL_COUNT_W-1:0] reserved;
-  logic [POOL_COUNT_W-1:0] reserved_next;
-  logic [POOL_COUNT_W-1:0] occupied;
+  logic        [POOL_COUNT_W-1:0]                   reserved;
+  logic        [POOL_COUNT_W-1:0]                   reserved_next;
+  logic        [POOL_COUNT_W-1:0]                   occupied;
 
   // Look up the slot's policy in the pool
   always_comb begin
@@ -160,12 +140,13 @@ module ldn_stats_tier
   // Serve dirty entries in turn. A lane picks an entry in one cycle and starts it in a
   // later one, waiting while the bank of the entry in turn is busy.
   for (genvar s = 0; s < LANES; s++) begin : g_lane
-    logic    [POOL_ENTRIES-1:0] candidates;
-    logic    [POOL_ENTRIES-1:0] preferred;
-    logic    [POOL_ENTRIES-1:0] pool;
-    logic    [POOL_ENTRIES-1:0] below;
-    logic    [  STAT_BANKS-1:0] chosen_open;
-    totals_t                    selected;
+    logic    [POOL_ENTRIES-1:0]                 candidates;
+    logic    [POOL_ENTRIES-1:0]                 preferred;
+    logic    [POOL_ENTRIES-1:0]                 pool;
+    logic    [POOL_ENTRIES-1:0]                 below;
+    logic    [  NUM_COUNTS-1:0][LANE_BANKS-1:0] store_select;
+    logic    [  STAT_BANKS-1:0]                 chosen_open;
+    totals_t                                    selected;
 
     always_comb begin
       for (int unsigned e = 0; e < POOL_ENTRIES; e++) begin
@@ -273,25 +254,20 @@ module ldn_stats_tier
       store_bank[s] <= fetch_bank[s];
       store_add[s]  <= fetch_add[s];
       for (int unsigned i = 0; i < NUM_COUNTS; i++) begin
-        for (int unsigned j = 0; j < SELECT_COPIES; j++) begin
-          for (int unsigned k = 0; k < LANE_BANKS; k++) begin
-            store_select[s][i][j][k] <= fetch_bank[s] == BANK_SEL_W'(k * LANES + s);
-          end
+        for (int unsigned k = 0; k < LANE_BANKS; k++) begin
+          store_select[i][k] <= fetch_bank[s] == BANK_SEL_W'(k * LANES + s);
         end
       end
     end
 
     // Add to the row of the bank in its write cycle. The macro holds its read data, and
-    // the bank select is kept once for every 16 bits to share out its load.
+    // the bank select is kept once for each count to share out its load.
     always_comb begin
       selected = '0;
       for (int unsigned i = 0; i < NUM_COUNTS; i++) begin
-        for (int unsigned j = 0; j < SELECT_COPIES; j++) begin
-          for (int unsigned k = 0; k < LANE_BANKS; k++) begin
-            if (store_select[s][i][j][k]) begin
-              selected[i][j*SELECT_W+:SELECT_W] = selected[i][j*SELECT_W+:SELECT_W] |
-                  bank_rdata[k*LANES+s][i][j*SELECT_W+:SELECT_W];
-            end
+        for (int unsigned k = 0; k < LANE_BANKS; k++) begin
+          if (store_select[i][k]) begin
+            selected[i] = selected[i] | bank_rdata[k*LANES+s][i];
           end
         end
       end
@@ -302,7 +278,7 @@ module ldn_stats_tier
     always_comb begin
       for (int unsigned i = 0; i < NUM_COUNTS; i++) begin
         lane_wdata[s][i] = (init || store_kind[s] == KIND_CLEAR) ? '0 :
-            add_increment(selected[i], store_add[s][i]);
+            selected[i] + STAT_W'(store_add[s][i]);
       end
     end
   end
@@ -434,7 +410,7 @@ module ldn_stats_tier
   // Add the pool counts to the stored row
   always_comb begin
     for (int unsigned i = 0; i < NUM_COUNTS; i++) begin
-      read_sum[i] = add_increment(lane_row[read_bank[0]][i], read_pending[i]);
+      read_sum[i] = lane_row[read_bank[0]][i] + STAT_W'(read_pending[i]);
     end
   end
 
