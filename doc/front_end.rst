@@ -205,15 +205,15 @@ Note that ``rst_n`` reaches ``s_req_tready`` combinationally, so that no beat
 is taken in the first cycle of a reset, before the registered term has been
 cleared.
 
-The request port has no skid stage. A beat that is taken must enter the
-pipeline in the same cycle, because every later stage and the decision latency
-count from the handshake, and the holds above are registered with margins that
-already cover the slots in flight. The time gate is the one combinational term
-from ``s_req_tdata``. In a synthesis of ``ldn_ingress`` alone (``make
-synth-unit UNIT=ldn_ingress``) the path from ``s_req_tdata`` to
-``s_req_tready`` has 175 ps of slack in the layout estimate. The path from
-``s_req_tdata`` through the gate to ``resv.accept`` has less than 1 ps, and it
-is the worst path of that run.
+The request port has no skid stage. A taken beat enters the pipeline in the
+same cycle, because every stage and the decision latency count from the
+handshake, and the registered holds above carry margins that cover the slots
+in flight. The time gate is the one combinational term from ``s_req_tdata``.
+
+In a synthesis of ``ldn_ingress`` alone (``make synth-unit UNIT=ldn_ingress``)
+the path from ``s_req_tdata`` to ``s_req_tready`` has 175 ps of slack in the
+layout estimate. The path from ``s_req_tdata`` through the gate to
+``resv.accept`` has less than 1 ps, and it is the worst path of that run.
 
 Stolen slots
 ~~~~~~~~~~~~

@@ -174,14 +174,16 @@ flight and queued would not fit.
 
 ``s_req_tready`` is the AND of a registered term, ``rst_n`` and the time
 gate. The time gate is combinational from ``s_req_tdata`` (the timestamp) to
-``s_req_tready``. The request port has no skid buffer, because a skid stage
-would let a beat wait behind the handshake and the decision latency is fixed
-from the handshake. The registered term leaves room for the beats in flight
-instead, so you must not place a skid buffer in front of the port either. Apart from ``rst_n``, which also gates ``m_dec_tvalid``,
+``s_req_tready``. Apart from ``rst_n``, which also gates ``m_dec_tvalid``,
 the AXI4-Lite ready and response valid outputs and the AXI4 manager's
 ``awvalid``, ``wvalid`` and ``bready`` so that nothing is taken or offered
 during reset, it is the only combinational path from an input port to an
 output port.
+
+The request port has no skid buffer, because a taken beat would wait in it
+behind the handshake while the decision latency counts from the handshake.
+The registered term is decided a cycle ahead with margins that cover the slots
+in flight, so no beat needs one.
 
 .. list-table::
    :header-rows: 1
