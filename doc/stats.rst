@@ -170,7 +170,8 @@ assert these properties in every run.
      - No pending entry waits more than 8 x ``POOL_ENTRIES`` cycles for its
        write-back.
    * - Entry life
-     - Only idle pending entries are taken, and only busy entries finish.
+     - Only idle pending entries are taken, every start finds its bank
+       ready, and only busy entries finish.
    * - Requests
      - One request at a time, its result exactly 8 cycles later, each tier
        answers once, every slot was accepted, and none arrives during

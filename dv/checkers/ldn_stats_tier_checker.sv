@@ -28,6 +28,8 @@ module ldn_stats_tier_checker
     input logic [             3:0][       INC_W-1:0]            step,
     input logic [POOL_ENTRIES-1:0]                              started,
     input logic [POOL_ENTRIES-1:0]                              finished,
+    input logic [            15:0]                              bank_start,
+    input logic [            15:0]                              bank_ready,
     input logic [POOL_COUNT_W-1:0]                              reserved,
     input logic [POOL_COUNT_W-1:0]                              occupied
 );
@@ -112,6 +114,9 @@ module ldn_stats_tier_checker
       (started & (entry_busy | ~entry_valid | ~entry_dirty)) == '0);
   a_finish_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (finished & ~entry_busy) == '0);
+  // A bank that is not ready drops a start, which would strand the started entry
+  a_start_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (bank_start & ~bank_ready) == '0);
   a_no_work_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) init |-> started == '0);
 
@@ -155,6 +160,8 @@ bind ldn_stats_tier ldn_stats_tier_checker #(
     .step         (step),
     .started      (started),
     .finished     (finished),
+    .bank_start   (bank_start),
+    .bank_ready   (bank_ready),
     .reserved     (reserved),
     .occupied     (occupied)
 );
