@@ -351,4 +351,21 @@ alone at the slow corner with its RAM macros (``make synth-unit
 UNIT=ldn_policy``), synthesis of the unit gives about 28,900 cells, 10,100 of
 them registers, and meets the 1,739 ps clock by its own layout estimate with
 32 ps to spare. No path into a macro pin is among the 50 worst paths of that
-netlist. Layout of the unit has not been run.
+netlist. The layout of the unit alone (``make pnr UNIT=ldn_policy``) routes
+with no open net and no router violation and meets timing at both corners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Setup slack
+     - Hold slack
+   * - WC
+     - 102.2 ps
+     - 40.8 ps
+   * - BC
+     - 622.6 ps
+     - 12.3 ps
+
+The worst setup path of that layout runs from the ``now`` input to the time
+compare of the policy commands.
