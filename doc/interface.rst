@@ -180,6 +180,11 @@ the AXI4-Lite ready and response valid outputs and the AXI4 manager's
 during reset, it is the only combinational path from an input port to an
 output port.
 
+The request port has no skid buffer, because a taken beat would wait in it
+behind the handshake while the decision latency counts from the handshake.
+The registered term is decided a cycle ahead with margins that cover the slots
+in flight, so no beat needs one.
+
 .. list-table::
    :header-rows: 1
 

@@ -75,13 +75,20 @@ Write-back
 
 Pending entries are written back by two lanes, one for even banks and one for
 odd banks. Each lane takes its entries in round-robin order, at most one per
-cycle, and waits when the bank of the entry in turn is still reading. Taking
-an entry copies its increments into the lane and clears them in the entry,
-which keeps merging later updates. The bank reads the row in the next cycle
-and writes the row plus the copied increments in the cycle after. The RAM
-holds its read data, so the lane adds to the read data on the way back to the
-RAM and a bank starts a new operation every second cycle. An entry is freed
-when its write is done and no update has merged since it was taken.
+cycle, and waits when the bank of the entry in turn is still reading. A lane
+picks its next entry in one cycle and holds it in a register. The held entry
+is started in a later cycle, when its bank is ready and no read claims it, and
+the start is decided from registers only (the held entry, a registered copy of
+each bank's readiness and the read's bank). The pick never takes the entry
+that is held, and a held entry that a read-and-clear has emptied is dropped
+without a start.
+
+Starting an entry copies its increments into the lane and clears them in the
+entry, which keeps merging later updates. The bank reads the row in the next
+cycle and writes the row plus the copied increments in the cycle after. The
+RAM holds its read data, so the lane adds to the read data on the way back to
+the RAM and a bank starts a new operation every second cycle. An entry is
+freed when its write is done and no update has merged since it was taken.
 
 A pending entry waits for at most one turn of the other entries of its lane,
 about 2 x ``POOL_ENTRIES`` cycles, which bounds its increments well below
@@ -163,7 +170,8 @@ assert these properties in every run.
      - No pending entry waits more than 8 x ``POOL_ENTRIES`` cycles for its
        write-back.
    * - Entry life
-     - Only idle pending entries are taken, and only busy entries finish.
+     - Only idle pending entries are taken, every start finds its bank
+       ready, and only busy entries finish.
    * - Requests
      - One request at a time, its result exactly 8 cycles later, each tier
        answers once, every slot was accepted, and none arrives during
@@ -183,3 +191,22 @@ from a random initial state of the unit in the simulator.
      - No hold cycle. A pool of 36 entries still holds none, 34 does.
    * - ``one_bank``
      - 4,000 slots in 7,611 cycles.
+
+Run alone at the slow corner with its RAM macros (``make synth-unit
+UNIT=ldn_stats``), synthesis of the unit meets the 1,739 ps clock by its own
+layout estimate with 36 ps to spare. The layout of the unit alone (``make pnr
+UNIT=ldn_stats``) routes with no open net and no router violation and meets
+timing at both corners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Setup slack
+     - Hold slack
+   * - WC
+     - 139.5 ps
+     - 43.0 ps
+   * - BC
+     - 743.6 ps
+     - 12.7 ps
