@@ -172,3 +172,66 @@ Second review
      - One record queue per tier with its own reservation, writes ahead of
        the DMA's reads, merged in request order at the DMA.
      - ``ldn_event`` (three records in every slot).
+
+Third review: coalesced event bursts
+------------------------------------
+
+The change from one burst per record to bursts of up to eight records was
+reviewed from its plan in the same way, before its RTL was written. The
+cases were worked against the plan of one burst buffer that fills to eight
+records and sends on the eighth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - A lone record under light traffic waits in a burst that fills to
+       eight, so the host never sees it while no other key is denied.
+     - high
+     - A burst closes when no further record is ready and the W channel has
+       no beat of an earlier burst left, so a lone record leaves at once as a
+       two-beat burst.
+     - ``ldn_event`` (bursts of every length) and top-level
+       ``burst_lengths``.
+   * - E2
+     - With a ring of four records at a 4 KB base, a burst of eight writes
+       four records past the ring's end, over host memory that the driver
+       never gave the block.
+     - high
+     - A burst is cut at the ring's last slot and at the last byte of every
+       4 KB page.
+     - ``ldn_event`` (wrap cut, page cut), top-level ``burst_ring_wrap`` and
+       ``burst_page_cut``, and the host memory model's burst checks.
+   * - E3
+     - An error response on one burst while two later bursts are answered
+       OKAY: if the later bursts complete, ``PROD_INDEX`` passes records the
+       host never received, and the driver reads stale slots as new.
+     - high
+     - The failed burst and every burst after it leave their records
+       incomplete. ``PROD_INDEX`` stops before the failed burst, and later
+       responses only drain the bus.
+     - ``ldn_event`` (SLVERR and DECERR on an eight-record burst with
+       others outstanding), top-level ``burst_error`` and the event proof.
+   * - E4
+     - A soft reset acknowledged once no AW is owed leaves a burst still
+       filling in the buffer. It is sent after the indices are cleared, over
+       ring slot 0 of the new ring.
+     - high
+     - The drain closes the burst being filled, sends every buffered burst
+       in full and acknowledges only when every B response has returned.
+     - ``ldn_event`` (soft reset with long bursts outstanding) and
+       top-level ``burst_soft_reset``.
+   * - E5
+     - With one burst buffer, store and forward stops filling while a burst
+       is sent, so a denial storm gets at most half the W channel, and the
+       record reservations hold ``s_req_tready`` low.
+     - medium
+     - The buffer holds two bursts of eight records, one filling while the
+       other is sent.
+     - ``ldn_event`` (denial storm) and top-level ``burst_storm``.
