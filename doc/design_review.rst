@@ -177,9 +177,9 @@ Third review: coalesced event bursts
 ------------------------------------
 
 The change from one burst per record to bursts of up to eight records was
-reviewed from its plan in the same way, before its RTL was written. The
-cases were worked against the plan of one burst buffer that fills to eight
-records and sends on the eighth.
+reviewed in the same way. Each case below was worked through a plain plan
+of one burst buffer that fills to eight records and is then sent, and each
+fix is part of the specification of the host port.
 
 .. list-table::
    :header-rows: 1
