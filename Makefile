@@ -95,6 +95,11 @@ fresh-formal:
 mutants:
 	@dv/mutants/run.sh
 
+# Compare the admission rule with an exact sliding log, outside CI
+.PHONY: accuracy
+accuracy:
+	@python3 dv/accuracy/sliding_accuracy.py --seed 1
+
 # Measure line and branch coverage of every registered test under Verilator
 COVERAGE_RUNS := $(TESTS:%=coverage-%)
 COVERAGE_INVENTORIES := $(BUILDS:%=coverage-inventory-%)

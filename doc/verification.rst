@@ -422,12 +422,75 @@ Accuracy against a sliding log
 
 ``dv/accuracy/sliding_accuracy.py`` applies the fixed-point admission rule of
 one key to Poisson, on-off and ramp traffic and compares it with an exact
-sliding log of admitted calls. For each case it prints the calls admitted by
-each rule, the largest admitted count in any true sliding window, the
-over-admission above the limit and the largest excess of the estimate over
-the real formula. It reports and does not gate. You run it with::
+sliding log of admitted calls. Every call costs 1 and each case runs for 40
+windows. For each case the script prints the calls admitted by each rule, the
+largest admitted count in any true sliding window, the over-admission above
+the limit and the largest excess of the estimate over the real formula. It
+reports and does not gate, and it exits non-zero only when it cannot run. You
+run it outside CI with::
 
-   python3 dv/accuracy/sliding_accuracy.py --seed 1
+   make accuracy
+
+These figures were printed by ``make accuracy`` (seed 1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Traffic
+     - W
+     - Limit
+     - Largest window count
+     - Over-admission
+   * - Poisson
+     - 1 ms
+     - 100
+     - 109
+     - 9.0%
+   * - On-off
+     - 1 ms
+     - 100
+     - 171
+     - 71.0%
+   * - Ramp
+     - 1 ms
+     - 100
+     - 106
+     - 6.0%
+   * - Poisson
+     - 1 s
+     - 1,000
+     - 1,010
+     - 1.0%
+   * - On-off
+     - 1 s
+     - 1,000
+     - 1,794
+     - 79.4%
+   * - Ramp
+     - 1 s
+     - 1,000
+     - 1,031
+     - 3.1%
+   * - Poisson
+     - 3,600 s
+     - 2,000
+     - 2,008
+     - 0.4%
+   * - On-off
+     - 3,600 s
+     - 2,000
+     - 3,179
+     - 58.9%
+   * - Ramp
+     - 3,600 s
+     - 2,000
+     - 2,048
+     - 2.4%
+
+The largest excess of the estimate over the real formula was 0.0039 in every
+case. On-off traffic over-admits most, because a burst that starts late in one
+window and continues into the next is weighed against a previous count that
+the rule assumes to be spread evenly.
 
 Interpretations
 ---------------

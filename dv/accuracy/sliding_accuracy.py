@@ -107,14 +107,10 @@ def main():
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
 
-    cases = [
-        ("poisson", poisson, 1_000_000, 100),
-        ("poisson", poisson, 1_234_567, 1000),
-        ("on-off", on_off, 1_000_000, 100),
-        ("on-off", on_off, 60_000_000_000, 500),
-        ("ramp", ramp, 1_000_000, 100),
-        ("ramp", ramp, 3_600_000_000_000, 2000),
-    ]
+    # Limit of each window length, in calls of cost 1
+    windows = [(1_000_000, 100), (1_000_000_000, 1000), (3_600_000_000_000, 2000)]
+    traffic = [("poisson", poisson), ("on-off", on_off), ("ramp", ramp)]
+    cases = [(name, generate, window, limit) for window, limit in windows for name, generate in traffic]
     print(f"{'traffic':8} {'W ns':>14} {'limit':>6} {'calls':>7} {'two-bucket':>10} "
           f"{'exact log':>9} {'worst window':>12} {'over-admission':>14} {'estimate excess':>15}")
     for name, generate, window, limit in cases:
