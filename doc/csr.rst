@@ -148,14 +148,17 @@ Windows
 -------
 
 Every built window has an ``ldn_csr_bridge`` between its decoder child port
-and its ``ldn_reg_if``. The bridge holds one access at a time in both
-directions together. It takes a write only when AW and W are both offered,
-which the protocol allows because a manager must not wait for READY before
-it raises VALID. When a read and a write are offered at once it alternates,
-so a stream of writes to one window cannot hold back a read of it. The
-bridge raises ``req_valid`` until ``req_ready``, and accepts ``rsp_valid``
-in the cycle of the request handshake or any later cycle. ``rsp_error``
-gives SLVERR, and the response is held until the decoder takes it.
+and its ``ldn_reg_if``. The bridges of the ingress, classification, policy and
+event windows drive the ``ldn_reg_if`` ports of ``ldn_csr`` directly, and
+those of the windows held here drive interfaces inside it. The bridge holds
+one access at a time in both directions together. It takes a write only when
+AW and W are both offered, which the protocol allows because a manager must
+not wait for READY before it raises VALID. When a read and a write are offered
+at once it alternates, so a stream of writes to one window cannot hold back a
+read of it. The bridge raises ``req_valid`` until ``req_ready``, and accepts
+``rsp_valid`` in the cycle of the request handshake or any later cycle.
+``rsp_error`` gives SLVERR, and the response is held until the decoder takes
+it.
 
 A window target sees at most one access at a time and must answer every
 request with exactly one ``rsp_valid`` pulse.

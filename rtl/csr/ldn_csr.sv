@@ -115,9 +115,22 @@ module ldn_csr
       .child_rresp  (child_rresp)
   );
 
-  // One bridge per built window; a window left out is never addressed
+  // Bridges of the windows held here, and ties of windows left out
   for (genvar i = 0; i < NUM_WINDOWS; i++) begin : g_window
-    if (WINDOW_BUILT[i]) begin : g_bridge
+    if (!WINDOW_BUILT[i]) begin : g_absent
+      logic [4:0] unused_requests;
+      assign unused_requests = {
+        child_awvalid[i], child_wvalid[i], child_bready[i], child_arvalid[i], child_rready[i]
+      };
+      assign child_awready[i] = 1'b0;
+      assign child_wready[i] = 1'b0;
+      assign child_bvalid[i] = 1'b0;
+      assign child_bresp[i] = RESP_DECERR;
+      assign child_arready[i] = 1'b0;
+      assign child_rvalid[i] = 1'b0;
+      assign child_rdata[i] = '0;
+      assign child_rresp[i] = RESP_DECERR;
+    end else if (i == WINDOW_GLOBAL || i == WINDOW_COUNTER || i == WINDOW_STATS) begin : g_local
       ldn_csr_bridge u_bridge (
           .clk    (clk),
           .rst_n  (rst_n),
@@ -140,25 +153,108 @@ module ldn_csr
           .rresp  (child_rresp[i]),
           .target (window_reg[i])
       );
-    end else begin : g_absent
-      logic [4:0] unused_requests;
-      assign unused_requests = {
-        child_awvalid[i], child_wvalid[i], child_bready[i], child_arvalid[i], child_rready[i]
-      };
-      assign child_awready[i] = 1'b0;
-      assign child_wready[i] = 1'b0;
-      assign child_bvalid[i] = 1'b0;
-      assign child_bresp[i] = RESP_DECERR;
-      assign child_arready[i] = 1'b0;
-      assign child_rvalid[i] = 1'b0;
-      assign child_rdata[i] = '0;
-      assign child_rresp[i] = RESP_DECERR;
-      assign window_reg[i].req_valid = 1'b0;
-      assign window_reg[i].req_write = 1'b0;
-      assign window_reg[i].req_addr = '0;
-      assign window_reg[i].req_wdata = '0;
-      assign window_reg[i].req_wstrb = '0;
     end
+  end
+
+  // Bridges of the other units' windows
+  ldn_csr_bridge u_ingress_bridge (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(child_awvalid[WINDOW_INGRESS]),
+      .awready(child_awready[WINDOW_INGRESS]),
+      .awaddr (child_awaddr),
+      .wvalid (child_wvalid[WINDOW_INGRESS]),
+      .wready (child_wready[WINDOW_INGRESS]),
+      .wdata  (child_wdata),
+      .wstrb  (child_wstrb),
+      .bvalid (child_bvalid[WINDOW_INGRESS]),
+      .bready (child_bready[WINDOW_INGRESS]),
+      .bresp  (child_bresp[WINDOW_INGRESS]),
+      .arvalid(child_arvalid[WINDOW_INGRESS]),
+      .arready(child_arready[WINDOW_INGRESS]),
+      .araddr (child_araddr),
+      .rvalid (child_rvalid[WINDOW_INGRESS]),
+      .rready (child_rready[WINDOW_INGRESS]),
+      .rdata  (child_rdata[WINDOW_INGRESS]),
+      .rresp  (child_rresp[WINDOW_INGRESS]),
+      .target (ingress_reg)
+  );
+
+  ldn_csr_bridge u_cls_bridge (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(child_awvalid[WINDOW_CLASSIFY]),
+      .awready(child_awready[WINDOW_CLASSIFY]),
+      .awaddr (child_awaddr),
+      .wvalid (child_wvalid[WINDOW_CLASSIFY]),
+      .wready (child_wready[WINDOW_CLASSIFY]),
+      .wdata  (child_wdata),
+      .wstrb  (child_wstrb),
+      .bvalid (child_bvalid[WINDOW_CLASSIFY]),
+      .bready (child_bready[WINDOW_CLASSIFY]),
+      .bresp  (child_bresp[WINDOW_CLASSIFY]),
+      .arvalid(child_arvalid[WINDOW_CLASSIFY]),
+      .arready(child_arready[WINDOW_CLASSIFY]),
+      .araddr (child_araddr),
+      .rvalid (child_rvalid[WINDOW_CLASSIFY]),
+      .rready (child_rready[WINDOW_CLASSIFY]),
+      .rdata  (child_rdata[WINDOW_CLASSIFY]),
+      .rresp  (child_rresp[WINDOW_CLASSIFY]),
+      .target (cls_reg)
+  );
+
+  ldn_csr_bridge u_pol_bridge (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(child_awvalid[WINDOW_POLICY]),
+      .awready(child_awready[WINDOW_POLICY]),
+      .awaddr (child_awaddr),
+      .wvalid (child_wvalid[WINDOW_POLICY]),
+      .wready (child_wready[WINDOW_POLICY]),
+      .wdata  (child_wdata),
+      .wstrb  (child_wstrb),
+      .bvalid (child_bvalid[WINDOW_POLICY]),
+      .bready (child_bready[WINDOW_POLICY]),
+      .bresp  (child_bresp[WINDOW_POLICY]),
+      .arvalid(child_arvalid[WINDOW_POLICY]),
+      .arready(child_arready[WINDOW_POLICY]),
+      .araddr (child_araddr),
+      .rvalid (child_rvalid[WINDOW_POLICY]),
+      .rready (child_rready[WINDOW_POLICY]),
+      .rdata  (child_rdata[WINDOW_POLICY]),
+      .rresp  (child_rresp[WINDOW_POLICY]),
+      .target (pol_reg)
+  );
+
+  if (HAS_EVENT) begin : g_event
+    ldn_csr_bridge u_evt_bridge (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .awvalid(child_awvalid[WINDOW_EVENT]),
+        .awready(child_awready[WINDOW_EVENT]),
+        .awaddr (child_awaddr),
+        .wvalid (child_wvalid[WINDOW_EVENT]),
+        .wready (child_wready[WINDOW_EVENT]),
+        .wdata  (child_wdata),
+        .wstrb  (child_wstrb),
+        .bvalid (child_bvalid[WINDOW_EVENT]),
+        .bready (child_bready[WINDOW_EVENT]),
+        .bresp  (child_bresp[WINDOW_EVENT]),
+        .arvalid(child_arvalid[WINDOW_EVENT]),
+        .arready(child_arready[WINDOW_EVENT]),
+        .araddr (child_araddr),
+        .rvalid (child_rvalid[WINDOW_EVENT]),
+        .rready (child_rready[WINDOW_EVENT]),
+        .rdata  (child_rdata[WINDOW_EVENT]),
+        .rresp  (child_rresp[WINDOW_EVENT]),
+        .target (evt_reg)
+    );
+  end else begin : g_no_event
+    assign evt_reg.req_valid = 1'b0;
+    assign evt_reg.req_write = 1'b0;
+    assign evt_reg.req_addr  = '0;
+    assign evt_reg.req_wdata = '0;
+    assign evt_reg.req_wstrb = '0;
   end
 
   // Windows held here
@@ -236,46 +332,5 @@ module ldn_csr
       .ctl          (ctl),
       .results      (ctl_rsp)
   );
-
-  // Windows of the other units pass through
-  assign ingress_reg.req_valid = window_reg[WINDOW_INGRESS].req_valid;
-  assign ingress_reg.req_write = window_reg[WINDOW_INGRESS].req_write;
-  assign ingress_reg.req_addr = window_reg[WINDOW_INGRESS].req_addr;
-  assign ingress_reg.req_wdata = window_reg[WINDOW_INGRESS].req_wdata;
-  assign ingress_reg.req_wstrb = window_reg[WINDOW_INGRESS].req_wstrb;
-  assign window_reg[WINDOW_INGRESS].req_ready = ingress_reg.req_ready;
-  assign window_reg[WINDOW_INGRESS].rsp_valid = ingress_reg.rsp_valid;
-  assign window_reg[WINDOW_INGRESS].rsp_rdata = ingress_reg.rsp_rdata;
-  assign window_reg[WINDOW_INGRESS].rsp_error = ingress_reg.rsp_error;
-
-  assign cls_reg.req_valid = window_reg[WINDOW_CLASSIFY].req_valid;
-  assign cls_reg.req_write = window_reg[WINDOW_CLASSIFY].req_write;
-  assign cls_reg.req_addr = window_reg[WINDOW_CLASSIFY].req_addr;
-  assign cls_reg.req_wdata = window_reg[WINDOW_CLASSIFY].req_wdata;
-  assign cls_reg.req_wstrb = window_reg[WINDOW_CLASSIFY].req_wstrb;
-  assign window_reg[WINDOW_CLASSIFY].req_ready = cls_reg.req_ready;
-  assign window_reg[WINDOW_CLASSIFY].rsp_valid = cls_reg.rsp_valid;
-  assign window_reg[WINDOW_CLASSIFY].rsp_rdata = cls_reg.rsp_rdata;
-  assign window_reg[WINDOW_CLASSIFY].rsp_error = cls_reg.rsp_error;
-
-  assign pol_reg.req_valid = window_reg[WINDOW_POLICY].req_valid;
-  assign pol_reg.req_write = window_reg[WINDOW_POLICY].req_write;
-  assign pol_reg.req_addr = window_reg[WINDOW_POLICY].req_addr;
-  assign pol_reg.req_wdata = window_reg[WINDOW_POLICY].req_wdata;
-  assign pol_reg.req_wstrb = window_reg[WINDOW_POLICY].req_wstrb;
-  assign window_reg[WINDOW_POLICY].req_ready = pol_reg.req_ready;
-  assign window_reg[WINDOW_POLICY].rsp_valid = pol_reg.rsp_valid;
-  assign window_reg[WINDOW_POLICY].rsp_rdata = pol_reg.rsp_rdata;
-  assign window_reg[WINDOW_POLICY].rsp_error = pol_reg.rsp_error;
-
-  assign evt_reg.req_valid = window_reg[WINDOW_EVENT].req_valid;
-  assign evt_reg.req_write = window_reg[WINDOW_EVENT].req_write;
-  assign evt_reg.req_addr = window_reg[WINDOW_EVENT].req_addr;
-  assign evt_reg.req_wdata = window_reg[WINDOW_EVENT].req_wdata;
-  assign evt_reg.req_wstrb = window_reg[WINDOW_EVENT].req_wstrb;
-  assign window_reg[WINDOW_EVENT].req_ready = evt_reg.req_ready;
-  assign window_reg[WINDOW_EVENT].rsp_valid = evt_reg.rsp_valid;
-  assign window_reg[WINDOW_EVENT].rsp_rdata = evt_reg.rsp_rdata;
-  assign window_reg[WINDOW_EVENT].rsp_error = evt_reg.rsp_error;
 
 endmodule
