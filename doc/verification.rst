@@ -632,3 +632,63 @@ From an empty build folder and compiler cache the target took 17 minutes on
 eight cores shared with other jobs, most of it compiling the testbenches of the
 counter bank and the four top-level builds. With the cache warm and the
 sources unchanged it takes about five minutes, most of it the top-level runs.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` lists faults that are planted one at a time in
+copies of the RTL. Each row gives the file, the line, the old and the new
+text, and the unit test that must catch the fault. ``dv/mutants/draw.sh``
+draws the rows of a unit from a fixed seed, and a later draw only adds rows.
+You run the whole table with::
+
+   make mutants
+
+or chosen rows with ``dv/mutants/run.sh M003 M027``. Each row is applied to
+its own copy of the tree under ``build/mutants``, where its test runs in the
+simulator on every registered seed. A row passes in one of three ways:
+
+- its test fails, so the mutant is killed,
+- its test passes and its proof ``dv/mutants/equiv/ID.eqy`` shows the mutant
+  equivalent to the design,
+- its test passes and ``dv/mutants/waivers.tsv`` gives the reason that no
+  test can catch it.
+
+Any other survivor fails, and so does a row that no longer applies, does not
+build, names no test, or whose test fails without the mutant.
+
+A proof runs eqy in the mutant's copy, with the design as gold and the copy
+as gate. Every partition is an induction of depth 4 in SymbiYosys with a limit
+of 600 s, and ``run.sh`` stops eqy after 1,800 s. A proof that fails, times
+out or stays undecided fails the row. Submodules that do not hold the mutant
+line are read as black boxes, so the proof holds whatever they contain.
+
+.. list-table:: Rows that survive their test
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Status
+   * - M003
+     - The tier loop of ``ldn_ingress`` writes one index past the last tier
+     - Proved equivalent (``ldn_ingress`` with its register block, slot
+       sequencer and tier keys as black boxes, in one partition)
+   * - M005
+     - The error flag of ``ldn_cls_regs`` resets to 1
+     - Waived. Every response loads the flag, so its reset value is never
+       seen, but ``rsp_error`` is the flag itself, so the module ports differ
+       until the first response and no proof is possible there
+   * - M027
+     - The reporting loop of ``ldn_commit`` starts two tiers past the last
+     - Fails, listed in ``dv/known_issues.txt``
+   * - M030
+     - The pick loop of ``ldn_ctr_wb_pool`` runs one entry past the last
+     - Proved equivalent at eight pool entries
+
+M027 reads two bits past the end of ``reported``. The simulators read them as
+zero or X, and both skip the loop pass, so no test can tell the mutant apart.
+For eqy, which leaves an out-of-range bit free as synthesis may, the mutant is
+not equivalent. With the tiers as black boxes it finds a counterexample in
+which ``reported_tier`` and ``reset_ns`` differ, while the same setup proves
+an unchanged copy equivalent. A proof that can only fail would add to the CI
+time, so none is kept for M027.

@@ -91,9 +91,10 @@ fi
 rm -rf "$results" "$work"
 mkdir -p "$results"
 
-# Run each named test once without a mutant
+# Run the test of each chosen row once without a mutant
 copy_tree "$work/base"
-for test in $(awk -F'\t' 'NR > 1 && $6 != "" { print $6 }' "$table" | sort -u); do
+for test in $(printf '%s\n' "${ids[@]}" | awk -F'\t' 'NR == FNR { chosen[$1] = 1; next }
+    FNR > 1 && ($1 in chosen) && $6 != "" { print $6 }' - "$table" | sort -u); do
   [ -n "$(make -s print-test T="$test")" ] || continue
   if run_in "$work/base" "$test"; then
     echo "test $test passes without a mutant"

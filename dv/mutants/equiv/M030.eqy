@@ -16,4 +16,5 @@ opt_clean
 [strategy sby]
 use sby
 depth 4
+timeout 600
 engine smtbmc bitwuzla
