@@ -308,10 +308,6 @@ module ldn_csr
     assign stats_valid = 1'b0;
     assign stats_clear = 1'b0;
     assign stats_policy = '0;
-    assign window_reg[WINDOW_STATS].req_ready = 1'b0;
-    assign window_reg[WINDOW_STATS].rsp_valid = 1'b0;
-    assign window_reg[WINDOW_STATS].rsp_rdata = '0;
-    assign window_reg[WINDOW_STATS].rsp_error = 1'b0;
   end
 
   // Control requests into the pipeline
