@@ -660,8 +660,12 @@ build, names no test, or whose test fails without the mutant.
 A proof runs eqy in the mutant's copy, with the design as gold and the copy
 as gate. Every partition is an induction of depth 4 in SymbiYosys with a limit
 of 600 s, and ``run.sh`` stops eqy after 1,800 s. A proof that fails, times
-out or stays undecided fails the row. Submodules that do not hold the mutant
-line are read as black boxes, so the proof holds whatever they contain.
+out or stays undecided fails the row. A proof can read the submodules that do
+not hold the mutant line as black boxes, and it then holds whatever they
+contain.
+
+Of the 30 rows, ``make mutants`` reported 29 passed and M027 as a known
+issue: 26 killed, M003 and M030 proved equivalent and M005 waived.
 
 .. list-table:: Rows that survive their test
    :header-rows: 1

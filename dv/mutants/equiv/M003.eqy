@@ -1,6 +1,7 @@
 # Equivalence of mutant M003 to the design, run by dv/mutants/run.sh in the mutant's copy.
 # The register block, the slot sequencer and the tier keys are held as black boxes, because the
-# mutant line lies outside them. One partition covers the rest, and its time limit counts.
+# mutant line lies outside them. The matched signals are collected into one partition, to avoid
+# a proof run for every bit.
 
 [gold]
 read_slang -F ../../../rtl/ldn_core.f --top ldn_ingress --allow-toplevel-iface-ports --keep-hierarchy
