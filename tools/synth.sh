@@ -31,7 +31,8 @@ path=$(sed -n 's/.*\[FLOW-046\] the latest path runs from \([^ ]*\) to \([^ ;,]*
 echo
 cat "$summary"
 
-# Fail on a missed clock
+# Fail on a missed clock with its own exit code, because the netlist is still
+# written and a zero-delay gate-level run can use it
 case $estimate in
   "")
     echo "synth: $top gave no layout estimate"
@@ -39,7 +40,7 @@ case $estimate in
     ;;
   -*)
     echo "synth: $top misses the clock by ${estimate#-} ps in the layout estimate"
-    exit 1
+    exit 3
     ;;
   *) echo "synth: $top meets the clock in the layout estimate, ${estimate} ps to spare" ;;
 esac

@@ -115,6 +115,15 @@ foreach item $includes {
 }
 read_rtl {*}$read_options $sources
 
+# Write the reference for the equivalence check, macros as boxes
+set stage_options {}
+if {[info exists ::env(SYNTH_EQUIV)] && $::env(SYNTH_EQUIV) eq "1"} {
+  puts "synth: writing the reference and the stages for eqcheck"
+  write_reference -findings $out_dir/ref.findings $out_dir/ref.v
+  file delete -force $out_dir/stages
+  set stage_options [list -stages $out_dir/stages]
+}
+
 # Keep register polarity so netlists compare with the RTL register by register
 set_design_rules -same_polarity
 set_reset_inputs rst_n
@@ -123,7 +132,7 @@ set_reset_inputs rst_n
 set sdc [setting SYNTH_SDC]
 read_sdc -read_dir [file dirname $sdc] $sdc
 puts "synth: building"
-synthesize
+synthesize {*}$stage_options
 
 # Write the netlist and reports
 write_netlist $out_dir/$top.v

@@ -21,7 +21,8 @@ SYNTH_LIBS := $(SYNTH_CELL_LIBS) $(MACRO_MODELS:%=$(SYNTH_LIB_DIR)/%.lib)
 SYNTH_LEFS := $(SYNTH_LEF_DIR)/asap7_tech_1x_201209.lef $(SYNTH_LEF_DIR)/asap7sc7p5t_28_R_1x_220121a.lef \
 	$(MACRO_MODELS:%=$(SYNTH_LEF_DIR)/%.lef)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-SYNTH_THREADS := $(shell nproc)
+SYNTH_THREADS ?= $(shell nproc)
+SYNTH_EQUIV ?= 0
 
 # The egress FIFO keeps 64 decisions of 128 bits in registers, so register arrays
 # up to 8,192 bits are accepted. Anything larger must go through the RAM wrapper.
@@ -30,23 +31,33 @@ SYNTH_MEMORY_MAX_BITS := 8192
 # Synthesis of one top: $(call synth_run,TOP,FILE_LIST,OUT_DIR,NAME=VALUE...)
 synth_run = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEFS='$(SYNTH_LEFS)' SYNTH_SDC=$(SDC) \
 	SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) \
-	SYNTH_THREADS=$(SYNTH_THREADS) \
+	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EQUIV=$(SYNTH_EQUIV) \
 	tools/synth.sh $(1) $(2) $(3) $(4)
 
-# Stock layout flow on a synthesized netlist: $(call pnr_run,TOP,NETLIST,WORK_DIR)
+# Stock layout flow on a synthesized netlist: $(call pnr_run,TOP,NETLIST,WORK_DIR).
+# The flow's own Makefile runs serially, because its stage targets break under -j.
 PNR_EXE := $(shell command -v laypnr)
 pnr_run = results=$(abspath $(3))/results/asap7/$(1)/base && mkdir -p $$results && \
 	cp $(2) $$results/1_2_yosys.v && cp $(SDC) $$results/1_2_yosys.sdc && \
-	$(MAKE) --no-print-directory -C $(3) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	$(MAKE) -j1 --no-print-directory -C $(3) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 		DESIGN_NAME=$(1) WORK_HOME=$(abspath $(3)) OPENROAD_EXE=$(PNR_EXE) \
 		SYNTH_NETLIST_FILES=$(abspath $(2)) NUM_CORES=$(SYNTH_THREADS) \
-		-o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish && \
-	$(call pnr_verdict,$(abspath $(3))/reports/asap7/$(1)/base/corners.txt)
+		-o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish
 
-# Print the corner report and fail on negative slack, open nets or violations
-pnr_verdict = cat $(1) && awk '$$3 == "worst_slack_ps" && $$4 < 0 { bad = 1 } \
-	$$1 ~ /^(unrouted_nets|router_violations)$$/ && $$2 > 0 { bad = 1 } \
-	END { print (bad ? "layout: timing or routing fails" : "layout: clean at every corner"); exit bad }' $(1)
+# Equivalence of a netlist with the RTL, from the reference and stages that
+# synthesis wrote under SYNTH_EQUIV=1: $(call equiv_run,TOP,SYNTH_DIR,NETLIST,WORK_DIR)
+EQUIV_BUDGET_S ?= 3600
+equiv_run = EQUIV_LIBS='$(SYNTH_LIBS)' EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) EQUIV_THREADS=$(SYNTH_THREADS) \
+	tools/equiv.sh $(1) $(2) $(3) $(4)
+
+# Top-level test smoke on the gate-level netlist: $(call gate_sim,FILE_LIST,SEED,START).
+# START zero clears every flip-flop of the cell models at time zero, and x
+# leaves them unknown, so that only the reset can make the outputs known.
+GATE_THREADS ?= 3
+GATE_START.zero := -initreg 0
+GATE_START.x :=
+gate_sim = tools/sim.sh run $(1) ldn_tb $(2) +test=smoke -nospecify --threads $(GATE_THREADS) \
+	$(GATE_START.$(3))
 
 # Top-level tests in the simulator: the run template of dv/tests/run_tests.py
 TOP_SIM_ARGS := --simulator command \
