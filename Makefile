@@ -140,12 +140,20 @@ check-tools:
 SDC := syn/ldn_top.sdc
 SYNTH_DIR ?= build/synth
 PNR_DIR ?= build/pnr
+PNR_THREADS ?= 3
 SYNTH_CTR_ENTRIES := 65536
 PNR_CTR_ENTRIES := 8192
 UNIT_FILES ?= rtl/ldn_core.f
 UNIT_PARAMS ?=
 
-.PHONY: synth synth-unit pnr
+# Units that sign off the design, with the parameters that differ from their
+# defaults. ldn_fifo at 64 x 128 bits is the egress queue of the top level.
+PNR_UNITS := ldn_ingress ldn_classify ldn_policy ldn_ctr_bank ldn_ctr_path ldn_event ldn_stats \
+	ldn_csr ldn_fifo
+PNR_PARAMS.ldn_ctr_bank := CTR_ENTRIES=$(PNR_CTR_ENTRIES)
+PNR_PARAMS.ldn_fifo := WIDTH=128 DEPTH=64
+
+.PHONY: synth synth-unit pnr pnr-full gate fresh-gate
 
 # Synthesize the default build at full size, slow corner
 synth:
@@ -156,15 +164,76 @@ synth-unit:
 	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=MODULE [UNIT_PARAMS='NAME=VALUE ...']"; exit 2; }
 	@$(call synth_run,$(UNIT),$(UNIT_FILES),$(SYNTH_DIR)/$(UNIT),$(UNIT_PARAMS))
 
-# Lay out the design at layout size, or one module with UNIT=name
-PNR_TOP = $(if $(UNIT),$(UNIT),$(TOP))
-PNR_FILES = $(if $(UNIT),$(UNIT_FILES),rtl/ldn.f)
-PNR_PARAMS = $(if $(UNIT),$(UNIT_PARAMS),CTR_ENTRIES=$(PNR_CTR_ENTRIES))
+# Sign off every unit, or one with UNIT=name
+PNR_SELECTED = $(if $(UNIT),$(UNIT),$(PNR_UNITS))
 
-pnr:
-	@rm -rf $(PNR_DIR)/$(PNR_TOP)
-	@$(call synth_run,$(PNR_TOP),$(PNR_FILES),$(PNR_DIR)/$(PNR_TOP)/synth,$(PNR_PARAMS))
-	@$(call pnr_run,$(PNR_TOP),$(PNR_DIR)/$(PNR_TOP)/synth/$(PNR_TOP).v,$(PNR_DIR)/$(PNR_TOP))
+pnr: $(PNR_SELECTED:%=pnr-unit-%)
+	@for unit in $(PNR_SELECTED); do \
+		echo "$$unit:"; cat $(PNR_DIR)/$$unit/synth/summary.txt $(PNR_DIR)/$$unit/equiv/verdict.txt \
+			$(PNR_DIR)/$$unit/reports/asap7/$$unit/base/corners.txt 2>/dev/null | \
+			grep -E '^(cells|macros|estimate_slack_ps|equiv|WC|BC|unrouted|router)' | sed 's/^/    /'; \
+	done
+	@$(SUMMARY) $(PNR_SELECTED:%=pnr/%)
+
+# Run one sign-off step and record its verdict: $(call pnr_step,UNIT,STEP,COMMAND,STEP_BEFORE)
+pnr_step = result=build/results/pnr/$(1)/$(2).res; log=$(PNR_DIR)/$(1)/$(2).log; \
+	if [ -n "$(4)" ] && ! grep -qs '^PASS' build/results/pnr/$(1)/$(4).res; then \
+		echo "FAIL pnr/$(1) $(2)" >$$result; echo "FAIL pnr/$(1) $(2) (not run, $(4) failed)"; \
+	else \
+		echo "pnr/$(1): $(2) started, log in $$log"; start=$$(date +%s); \
+		if ( $(3) ) >$$log 2>&1; then verdict=PASS; else verdict=FAIL; fi; \
+		echo "$$verdict pnr/$(1) $(2)" >$$result; \
+		echo "$$verdict pnr/$(1) $(2) ($$(($$(date +%s) - start)) s)"; \
+		[ $$verdict = PASS ] || tail -n 15 $$log | sed 's/^/    /'; \
+	fi
+
+# Synthesize, lay out, check the corners and prove the routed netlist equal
+# to the RTL. A failed step fails the unit but lets the other units run on.
+pnr-unit-%: SYNTH_THREADS = $(PNR_THREADS)
+pnr-unit-%: SYNTH_EQUIV = 1
+pnr-unit-%:
+	@rm -rf $(PNR_DIR)/$* build/results/pnr/$* && mkdir -p $(PNR_DIR)/$* build/results/pnr/$*
+	@$(call pnr_step,$*,synth,$(call synth_run,$*,$(UNIT_FILES),$(PNR_DIR)/$*/synth,$(if $(UNIT_PARAMS),$(UNIT_PARAMS),$(PNR_PARAMS.$*))))
+	@$(call pnr_step,$*,layout,$(call pnr_run,$*,$(PNR_DIR)/$*/synth/$*.v,$(PNR_DIR)/$*),synth)
+	@$(call pnr_step,$*,corners,syn/corner_check.sh $(PNR_DIR)/$*/reports/asap7/$*/base/corners.txt,layout)
+	@$(call pnr_step,$*,equiv,$(call equiv_run,$*,$(PNR_DIR)/$*/synth,$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/equiv),layout)
+
+# Lay out the whole default build at layout size; it stops when the synthesis
+# estimate misses the clock
+pnr-full: SYNTH_THREADS = $(PNR_THREADS)
+pnr-full:
+	@rm -rf $(PNR_DIR)/$(TOP)
+	@$(call synth_run,$(TOP),rtl/ldn.f,$(PNR_DIR)/$(TOP)/synth,CTR_ENTRIES=$(PNR_CTR_ENTRIES))
+	@$(call pnr_run,$(TOP),$(PNR_DIR)/$(TOP)/synth/$(TOP).v,$(PNR_DIR)/$(TOP))
+	@syn/corner_check.sh $(PNR_DIR)/$(TOP)/reports/asap7/$(TOP)/base/corners.txt
+
+# Gate-level runs of the top-level test smoke on the synthesized default build
+GATE_DIR := build/gate
+GATE_NETLIST := $(PNR_DIR)/$(TOP)/synth/$(TOP).v
+GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELL_MODELS := $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
+RTL_SOURCES := $(wildcard rtl/*.f rtl/*/*.sv)
+
+gate: $(GATE_NETLIST) | fresh-gate
+	@mkdir -p $(GATE_DIR)
+	@sed '0,/^module $(TOP)(/s//module $(TOP)_netlist(/' $(GATE_NETLIST) >$(GATE_DIR)/$(TOP)_netlist.v
+	@{ echo "+define+LDN_GATE_CTR_ENTRIES=$(PNR_CTR_ENTRIES)"; echo "-GCTR_ENTRIES=$(PNR_CTR_ENTRIES)"; \
+		for file in $(GATE_CELL_MODELS); do echo "-v $$file"; done; \
+		echo "$(abspath $(GATE_DIR))/$(TOP)_netlist.v"; echo "-F $(CURDIR)/dv/gate/ldn_gate.f"; \
+	} >$(GATE_DIR)/gate.f
+	@$(CHECK) gate smoke-zero -- $(call gate_sim,$(GATE_DIR)/gate.f,1,zero)
+	@$(CHECK) gate smoke-x -- $(call gate_sim,$(GATE_DIR)/gate.f,1,x)
+	@$(SUMMARY) gate
+
+# Reuse the netlist of pnr-full unless the RTL is newer. A missed clock
+# (exit 3) still leaves a netlist that a zero-delay run can use.
+$(GATE_NETLIST): SYNTH_THREADS = $(PNR_THREADS)
+$(GATE_NETLIST): $(RTL_SOURCES)
+	@$(call synth_run,$(TOP),rtl/ldn.f,$(PNR_DIR)/$(TOP)/synth,CTR_ENTRIES=$(PNR_CTR_ENTRIES)); \
+		status=$$?; [ $$status -eq 0 ] || [ $$status -eq 3 ]
+
+fresh-gate:
+	@rm -rf build/results/gate
 
 # Print a test's registration: file list, top and seeds
 print-test:
