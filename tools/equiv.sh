@@ -48,11 +48,13 @@ for library in ${EQUIV_LIBS:?EQUIV_LIBS is not set}; do
   libraries+=("'in/$name'")
 done
 
-# An x of the reference may take any value only where the RTL leaves one open
-golden_x=free
+# Report the open values of the RTL. Every unit proves with golden_x free,
+# where the netlist must agree whatever such an x holds, so that a pass says
+# the most. A unit whose RTL needs its x as a free choice can take
+# EQUIV_GOLDEN_X=dont_care.
+golden_x=${EQUIV_GOLDEN_X:-free}
 if grep -Eq '^(x|z|undriven|full_case|parallel_case) ' "$synth_dir/ref.findings" 2>/dev/null; then
-  golden_x=dont_care
-  echo "equiv: $top: the reference holds open values, so golden_x is dont_care:"
+  echo "equiv: $top: the reference holds open values, proving with golden_x $golden_x:"
   grep -E '^(x|z|undriven|full_case|parallel_case) ' "$synth_dir/ref.findings" | head -n 20 | sed 's/^/    /'
 fi
 

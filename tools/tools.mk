@@ -47,8 +47,9 @@ pnr_run = results=$(abspath $(3))/results/asap7/$(1)/base && mkdir -p $$results 
 # Equivalence of a netlist with the RTL, from the reference and stages that
 # synthesis wrote under SYNTH_EQUIV=1: $(call equiv_run,TOP,SYNTH_DIR,NETLIST,WORK_DIR)
 EQUIV_BUDGET_S ?= 3600
+EQUIV_GOLDEN_X ?= free
 equiv_run = EQUIV_LIBS='$(SYNTH_LIBS)' EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) EQUIV_THREADS=$(SYNTH_THREADS) \
-	tools/equiv.sh $(1) $(2) $(3) $(4)
+	EQUIV_GOLDEN_X=$(EQUIV_GOLDEN_X) tools/equiv.sh $(1) $(2) $(3) $(4)
 
 # Top-level test smoke on the gate-level netlist: $(call gate_sim,FILE_LIST,SEED,START).
 # START zero clears every flip-flop of the cell models at time zero, and x
