@@ -13,6 +13,7 @@ work_dir=$4
 budget=${EQUIV_BUDGET_S:-3600}
 threads=${EQUIV_THREADS:-3}
 
+# Check the inputs
 for file in "$synth_dir/ref.v" "$synth_dir/ref.v.boxes" "$synth_dir/stages/hints.lec" "$netlist"; do
   if [ ! -s "$file" ]; then
     echo "equiv: $top: $file is missing"
