@@ -17,6 +17,10 @@ module ldn_interp
   localparam int unsigned ACC_W = HEAD_W + FRAC_W;
   localparam int unsigned Q_SHIFT = WINDOW_W - 1;
   localparam int unsigned HALF = 16;
+  localparam int unsigned BYTE = 8;
+  localparam int unsigned PROD_W = HALF + BYTE;
+  localparam int unsigned BASE_BYTES = COUNT_W / BYTE;
+  localparam int unsigned COST_BYTES = COST_W / BYTE;
   localparam int unsigned TOP_W = WINDOW_W - 2 * HALF;
   localparam int unsigned SUM_W = 2 * HALF + 1;
   localparam int unsigned LOW_W = Q_SHIFT + 2;
@@ -32,12 +36,13 @@ module ldn_interp
   // Products of elapsed and the reciprocal
   logic        [            WINDOW_W-1:0]             scaled_q;
   logic        [             RECIP_W-1:0]             recip_q;
-  logic        [              2*HALF-1:0]             part00_q;
-  logic        [              2*HALF-1:0]             part01_q;
-  logic        [              2*HALF-1:0]             part10_q;
-  logic        [              2*HALF-1:0]             part11_q;
-  logic        [          HALF+TOP_W-1:0]             part20_q;
-  logic        [          HALF+TOP_W-1:0]             part21_q;
+  logic        [              PROD_W-1:0]             prod_q        [          3] [         4];
+  logic        [              2*HALF-1:0]             part00;
+  logic        [              2*HALF-1:0]             part01;
+  logic        [              2*HALF-1:0]             part10;
+  logic        [              2*HALF-1:0]             part11;
+  logic        [          HALF+TOP_W-1:0]             part20;
+  logic        [          HALF+TOP_W-1:0]             part21;
   logic        [              2*HALF-1:0]             sum0_q;
   logic        [               SUM_W-1:0]             sum16_q;
   logic        [               SUM_W-1:0]             sum32_q;
@@ -52,22 +57,17 @@ module ldn_interp
 
   // Limit less cost, carried to the products
   logic        [             COUNT_W-1:0]             limit_q;
-  logic signed [              LEFT_W-1:0]             left_q        [          4];
+  logic signed [              LEFT_W-1:0]             left_q        [          5];
   logic        [              COST_W-1:0]             cost_q        [COST_STAGES];
 
   // Products of prev and of each pending cost with the fraction
   logic        [                PEND-1:0]             pend_q;
   logic        [             COUNT_W-1:0]             base_q;
-  logic signed [              LEFT_W-1:0]             left_base_q;
   logic signed [              LEFT_W-1:0]             left_max_q;
-  logic        [              2*HALF-1:0]             base00_q;
-  logic        [              2*HALF-1:0]             base01_q;
-  logic        [             COUNT_W-1:0]             base10_q;
-  logic        [             COUNT_W-1:0]             base11_q;
+  logic        [              PROD_W-1:0]             base_prod_q   [ BASE_BYTES] [         2];
   logic        [      COUNT_W+FRAC_W-1:0]             max_frac_q;
   logic        [                  PEND:1][COST_W-1:0] ahead_cost_q;
-  logic        [                  PEND:1][2*HALF-1:0] cost_lo_q;
-  logic        [                  PEND:1][2*HALF-1:0] cost_hi_q;
+  logic        [              PROD_W-1:0]             cost_prod_q   [     1:PEND] [COST_BYTES] [2];
 
   // Sums as increments of the slots ahead become known
   term_t       [                  PEND:1]             term;
@@ -100,22 +100,30 @@ module ldn_interp
     recip_q  <= fe.tier[TIER].pol.recip;
   end
 
-  // Split the 42 x 32 product into 16-bit partial products
+  // Split the 42 x 32 product into 16 x 8 partial products
   always_ff @(posedge clk) begin
-    part00_q <= scaled_q[HALF-1:0] * recip_q[HALF-1:0];
-    part01_q <= scaled_q[HALF-1:0] * recip_q[2*HALF-1:HALF];
-    part10_q <= scaled_q[2*HALF-1:HALF] * recip_q[HALF-1:0];
-    part11_q <= scaled_q[2*HALF-1:HALF] * recip_q[2*HALF-1:HALF];
-    part20_q <= scaled_q[WINDOW_W-1:2*HALF] * recip_q[HALF-1:0];
-    part21_q <= scaled_q[WINDOW_W-1:2*HALF] * recip_q[2*HALF-1:HALF];
+    for (int j = 0; j < 4; j++) begin
+      for (int i = 0; i < 2; i++) begin
+        prod_q[i][j] <= PROD_W'(scaled_q[i*HALF+:HALF]) * PROD_W'(recip_q[j*BYTE+:BYTE]);
+      end
+      prod_q[2][j] <= PROD_W'(scaled_q[WINDOW_W-1:2*HALF]) * PROD_W'(recip_q[j*BYTE+:BYTE]);
+    end
   end
+
+  // Join byte pairs into 16 x 16 products
+  assign part00 = (2 * HALF)'(prod_q[0][0]) + ((2 * HALF)'(prod_q[0][1]) << BYTE);
+  assign part01 = (2 * HALF)'(prod_q[0][2]) + ((2 * HALF)'(prod_q[0][3]) << BYTE);
+  assign part10 = (2 * HALF)'(prod_q[1][0]) + ((2 * HALF)'(prod_q[1][1]) << BYTE);
+  assign part11 = (2 * HALF)'(prod_q[1][2]) + ((2 * HALF)'(prod_q[1][3]) << BYTE);
+  assign part20 = (HALF + TOP_W)'(prod_q[2][0]) + ((HALF + TOP_W)'(prod_q[2][1]) << BYTE);
+  assign part21 = (HALF + TOP_W)'(prod_q[2][2]) + ((HALF + TOP_W)'(prod_q[2][3]) << BYTE);
 
   // Add partial products of equal weight
   always_ff @(posedge clk) begin
-    sum0_q  <= part00_q;
-    sum16_q <= SUM_W'(part01_q) + SUM_W'(part10_q);
-    sum32_q <= SUM_W'(part11_q) + SUM_W'(part20_q);
-    sum48_q <= part21_q;
+    sum0_q  <= part00;
+    sum16_q <= SUM_W'(part01) + SUM_W'(part10);
+    sum32_q <= SUM_W'(part11) + SUM_W'(part20);
+    sum48_q <= part21;
   end
 
   // Add the bits below the fraction and keep their carry
@@ -139,7 +147,7 @@ module ldn_interp
   always_ff @(posedge clk) begin
     limit_q   <= fe.tier[TIER].pol.cfg.limit;
     left_q[0] <= LEFT_W'(limit_q) - LEFT_W'(cost_q[0]);
-    for (int i = 1; i < 4; i++) begin
+    for (int i = 1; i < 5; i++) begin
       left_q[i] <= left_q[i-1];
     end
     cost_q[0] <= fe.slot.cost;
@@ -148,37 +156,54 @@ module ldn_interp
     end
   end
 
-  // Multiply prev and the pending costs by the fraction
+  // Multiply prev and the pending costs by the fraction, 8 x 16 at a time
   always_ff @(posedge clk) begin
     pend_q <= hz.prev_pend;
     base_q <= hz.prev_base;
-    left_base_q <= left_q[3] - LEFT_W'(hz.prev_base);
     left_max_q <= left_q[3] - LEFT_W'(COUNT_MAX);
-    base00_q <= hz.prev_base[HALF-1:0] * frac_q[HALF-1:0];
-    base01_q <= hz.prev_base[HALF-1:0] * frac_q[2*HALF-1:HALF];
-    base10_q <= hz.prev_base[COUNT_W-1:HALF] * frac_q[HALF-1:0];
-    base11_q <= hz.prev_base[COUNT_W-1:HALF] * frac_q[2*HALF-1:HALF];
+    for (int b = 0; b < BASE_BYTES; b++) begin
+      for (int h = 0; h < 2; h++) begin
+        base_prod_q[b][h] <= PROD_W'(hz.prev_base[b*BYTE+:BYTE]) * PROD_W'(frac_q[h*HALF+:HALF]);
+      end
+    end
     max_frac_q <= {frac_q, COUNT_W'(0)} - (COUNT_W + FRAC_W)'(frac_q);
     fold4_q <= hz.prev_pend[PEND-1] && ip.done_inc;
     for (int k = 1; k <= PEND; k++) begin
       ahead_cost_q[k] <= cost_q[PEND+k];
-      cost_lo_q[k] <= cost_q[PEND+k] * frac_q[HALF-1:0];
-      cost_hi_q[k] <= cost_q[PEND+k] * frac_q[2*HALF-1:HALF];
+      for (int b = 0; b < COST_BYTES; b++) begin
+        for (int h = 0; h < 2; h++) begin
+          cost_prod_q[k][b][h] <=
+              PROD_W'(cost_q[PEND+k][b*BYTE+:BYTE]) * PROD_W'(frac_q[h*HALF+:HALF]);
+        end
+      end
     end
   end
 
   // Form minus cost times weight for each pending slot
   always_comb begin
     for (int k = 1; k <= PEND; k++) begin
-      term[k] = TERM_W'(cost_lo_q[k]) + (TERM_W'(cost_hi_q[k]) <<< HALF) -
-          (TERM_W'(ahead_cost_q[k]) <<< FRAC_W);
+      term[k] = -(TERM_W'(ahead_cost_q[k]) <<< FRAC_W);
+      for (int b = 0; b < COST_BYTES; b++) begin
+        for (int h = 0; h < 2; h++) begin
+          term[k] += TERM_W'(cost_prod_q[k][b][h]) <<< (b * BYTE + h * HALF);
+        end
+      end
     end
   end
 
   // Fold the slot four ahead, whose increment came a stage early
-  assign acc_base = (ACC_W'(left_base_q) <<< FRAC_W) + ACC_W'(base00_q) +
-      (ACC_W'(base01_q) <<< HALF) + (ACC_W'(base10_q) <<< HALF) +
-      (ACC_W'(base11_q) <<< (2 * HALF)) + (fold4_q ? ACC_W'(term[4]) : '0);
+  always_comb begin
+    acc_base = (ACC_W'(left_q[4]) <<< FRAC_W) - (ACC_W'(base_q) <<< FRAC_W);
+    for (int b = 0; b < BASE_BYTES; b++) begin
+      for (int h = 0; h < 2; h++) begin
+        acc_base += ACC_W'(base_prod_q[b][h]) <<< (b * BYTE + h * HALF);
+      end
+    end
+    if (fold4_q) begin
+      acc_base += ACC_W'(term[4]);
+    end
+  end
+
   assign prev_base_sum = PREV_SUM_W'(base_q) + (fold4_q ? PREV_SUM_W'(ahead_cost_q[4]) : '0);
 
   // Select the slot three ahead late, because its increment arrives with the stage
