@@ -91,11 +91,11 @@ Stage map
      -
    * - 13
      -
-     - Six 16-bit partial products of ``(elapsed << s) * R``
+     - Twelve 16 x 8 partial products of ``(elapsed << s) * R``
      - Limit and elapsed taken off
    * - 14
      -
-     - Sums of equal weight
+     - Byte pairs joined, sums of equal weight
      -
    * - 15
      - Row back: per-way match, label and expiry flags; compares with the
@@ -108,7 +108,8 @@ Stage map
      -
    * - 17
      - ``ldn_hz_if`` valid
-     - Products ``base * q`` and ``c_k * q``, four slots ahead
+     - Products ``base * q`` and ``c_k * q`` in 8 x 16 parts, four slots
+       ahead
      -
    * - 18
      -
@@ -157,7 +158,8 @@ estimate"). With ``W`` in ``[2^p, 2^(p+1))``, ``s = 41 - p`` (the policy's
    pw_int = ceil(prev * w / 2^32) = prev - floor(prev * q / 2^32)
 
 Because ``elapsed < W``, ``elapsed << s`` fits in 42 bits and ``q`` in 32. The
-product is cut into 16-bit partial products, one multiply level per stage.
+product is cut into 16 x 8 partial products. The products with ``q`` are cut
+into 8 x 16 parts and summed with the other terms in the next stage.
 
 The tier allows when ``curr + c + pw_int <= limit``, that is when
 ``curr <= h`` with the headroom
