@@ -126,11 +126,12 @@ Stage map
    * - 21
      -
      -
-     - Way write; headroom plus cost and plus soft margin
+     - Way write, low 15 bits of ``h + c - curr'`` and ``h + soft_mark -
+       limit - curr``
    * - 22
      -
      -
-     - Remaining quota, mark and deny per tier
+     - High bits of both sums, remaining quota, mark and deny per tier
    * - 23
      -
      -

@@ -44,6 +44,11 @@ module ldn_commit_tier
   localparam int unsigned WIDE_W = HEAD_W + 1;
   localparam int unsigned SUM_W = COUNT_W + 1;
   localparam int unsigned MARGIN_W = COUNT_W + 1;
+  localparam int unsigned DIFF_W = WIDE_W + 1;
+  localparam int unsigned LOW_W = 15;
+  localparam int unsigned HIGH_W = DIFF_W - LOW_W;
+
+  typedef logic signed [DIFF_W-1:0] diff_t;
 
   typedef struct packed {
     logic                       request;
@@ -124,9 +129,11 @@ module ldn_commit_tier
   logic                                     wr_en_q;
   ctr_write_t                               wr_q;
 
-  logic signed [   WIDE_W-1:0]              head_cost_q;
-  logic signed [   WIDE_W-1:0]              head_mark_q;
-  logic signed [   WIDE_W-1:0]              left;
+  logic        [    LOW_W+1:0]              left_low_q;
+  logic        [          1:0]              mark_carry_q;
+  logic        [   HIGH_W-1:0]              left_high;
+  logic        [   HIGH_W-1:0]              mark_high;
+  logic        [  COUNT_W-1:0]              left;
   logic                                     ranked_in;
   logic                                     ranked_q;
   logic                                     denied_q;
@@ -301,21 +308,48 @@ module ldn_commit_tier
   assign wr.wr_en = wr_en_q;
   assign wr.wr = wr_q;
 
-  // Add cost and soft margin to the headroom
+  // Add three terms in two parts
+  function automatic logic [LOW_W+1:0] low_sum(logic [LOW_W-1:0] a, logic [LOW_W-1:0] b,
+                                               logic [LOW_W-1:0] c);
+    return (LOW_W + 2)'(a) + (LOW_W + 2)'(b) + (LOW_W + 2)'(c) + (LOW_W + 2)'(1);
+  endfunction
+
+  function automatic logic [HIGH_W-1:0] high_sum(diff_t a, diff_t b, diff_t c, logic [1:0] carry);
+    return HIGH_W'(a >> LOW_W) + HIGH_W'(b >> LOW_W) + HIGH_W'(c >> LOW_W) + HIGH_W'(carry);
+  endfunction
+
+  // Add headroom, cost and new count, and headroom, margin and count, in two parts over
+  // two stages to keep the carry chains short. The high part takes its operands again
+  // from the next stage.
   always_ff @(posedge clk) begin
-    head_cost_q <= WIDE_W'(post_q[0].head) + WIDE_W'(tier_q[AT_COMMIT+1].cost);
-    head_mark_q <= WIDE_W'(post_q[0].head) + WIDE_W'(tier_q[AT_COMMIT+1].soft_margin);
+    left_low_q <= low_sum(
+        LOW_W'(post_q[0].head), LOW_W'(tier_q[AT_COMMIT+1].cost), ~LOW_W'(post_q[0].curr_new)
+    );
+    mark_carry_q <= 2'(low_sum(
+        LOW_W'(post_q[0].head), LOW_W'(tier_q[AT_COMMIT+1].soft_margin), ~LOW_W'(post_q[0].curr_sel)
+    ) >> LOW_W);
   end
 
-  // Compare for remaining quota and soft mark
-  assign left = head_cost_q - WIDE_W'(post_q[1].curr_new);
+  assign left_high = high_sum(
+      DIFF_W'(post_q[1].head),
+      DIFF_W'(tier_q[AT_COMMIT+2].cost),
+      ~DIFF_W'(post_q[1].curr_new),
+      left_low_q[LOW_W+1:LOW_W]
+  );
+  assign mark_high = high_sum(
+      DIFF_W'(post_q[1].head),
+      DIFF_W'(tier_q[AT_COMMIT+2].soft_margin),
+      ~DIFF_W'(post_q[1].curr_sel),
+      mark_carry_q
+  );
+  assign left = COUNT_W'({left_high, left_low_q[LOW_W-1:0]});
   assign ranked_in = valid_q[AT_COMMIT+2] && post_q[1].active;
 
+  // Compare for remaining quota and soft mark
   always_ff @(posedge clk) begin
-    remaining_q <= left[WIDE_W-1] ? '0 : left[COUNT_W-1:0];
-    marked_q <= ranked_in && (hz_q[HZ_COMMIT+2].has_way ? ($signed(
-        {(WIDE_W - COUNT_W)'(0), post_q[1].curr_sel}
-    ) > head_mark_q) : (tier_q[AT_COMMIT+2].action == ACTION_MARK));
+    remaining_q <= left_high[HIGH_W-1] ? '0 : left;
+    marked_q <= ranked_in && (hz_q[HZ_COMMIT+2].has_way ? mark_high[HIGH_W-1] :
+        (tier_q[AT_COMMIT+2].action == ACTION_MARK));
     denied_q <= ranked_in && (hz_q[HZ_COMMIT+2].has_way ? !post_q[1].fits :
         !(tier_q[AT_COMMIT+2].action inside {ACTION_ALLOW, ACTION_MARK}));
     ranked_q <= ranked_in && hz_q[HZ_COMMIT+2].has_way;
