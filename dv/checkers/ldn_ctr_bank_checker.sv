@@ -20,6 +20,7 @@ module ldn_ctr_bank_checker
     input logic       [NUM_BANKS-1:0]             bank_write,
     input logic       [ WB_PORTS-1:0]             wb_write,
     input logic       [ WB_PORTS-1:0][BANK_W-1:0] wb_bank,
+    input ctr_way_t   [ WB_PORTS-1:0]             wb_data,
     input logic       [   BANK_W-1:0]             rd_bank,
     input logic       [ROW_W_MAX-1:0]             rd_row,
     input ctr_row_t                               rd_data,
@@ -95,6 +96,8 @@ module ldn_ctr_bank_checker
       init_busy |-> !rd_valid && !wr_valid && !accept);
   a_init_hold :
   assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> hold);
+  a_init_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> wb_data == '0);
 
   c_init_done :
   cover property (@(posedge clk) disable iff (!rst_n) $fell(init_busy));
@@ -121,6 +124,7 @@ bind ldn_ctr_bank ldn_ctr_bank_checker #(
     .bank_write   (bank_write),
     .wb_write     (wb_write),
     .wb_bank      (wb_bank),
+    .wb_data      (wb_data),
     .rd_bank      (rd.rd_bank),
     .rd_row       (rd.rd_row),
     .rd_data      (rd.rd_data),

@@ -200,7 +200,11 @@ module ldn_ctr_bank
     assign bank_read[b] = look_valid && (look_bank == bank_t'(b));
     assign bank_write[b] = wb_write[PORT] && (wb_bank[PORT] == bank_t'(b));
     assign bank_addr = init_active ? init_row : bank_read[b] ? look_row : wb_row[PORT];
-    assign bank_wdata = init_active ? '0 : wb_data[PORT];
+
+    // Write the pool's data as is, also during the initialization pass. The pool stages
+    // nothing then, so its data is zero, and init_active keeps a fanout small enough to
+    // drive init_busy across the die.
+    assign bank_wdata = wb_data[PORT];
 
     for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
       logic way_ce;
