@@ -192,6 +192,11 @@ an all-zero (invalid) way. ``init_busy`` is high from reset for
 ``CTR_ENTRIES / 32`` cycles after ``rst_n`` rises (2,048 at the default size,
 256 at 8,192 entries). No read, write or accept may arrive while it is high.
 
+The clear writes the pool's write data without a gate. The pool stages
+nothing during the pass, so that data is zero. ``init_active`` then drives
+only the addresses and write enables of the macros and ``init_busy``, which
+keeps its buffer tree small for the output that crosses the die.
+
 ``scrub.way``, ``scrub.bank`` and ``scrub.row`` name the next way the
 scrubber checks. Each ``take`` advances the way, then the bank, then the row,
 and the walk wraps after the last row. The position is zero after reset. The
@@ -230,9 +235,10 @@ the bank writes one entry back, and the measured rate reaches the bound.
 Timing
 ------
 
-A unit synthesis of ``ldn_ctr_bank`` at the slow corner, with the input and
-output budgets of the block constraints (30 % of the period on every port),
-gave these worst slacks at 1,739 ps. The netlist figures are before buffer
+A unit synthesis of ``ldn_ctr_bank`` at the slow corner (``make synth-unit
+UNIT=ldn_ctr_bank``, with ``UNIT_PARAMS='CTR_ENTRIES=8192'`` for the smaller
+table), with the input and output budgets of the block constraints (30 % of
+the period on every port), gave these worst slacks at 1,739 ps. The netlist figures are before buffer
 repair. The layout estimate of the synthesis tool includes that repair.
 
 .. list-table::
@@ -245,10 +251,10 @@ repair. The layout estimate of the synthesis tool includes that repair.
      - Netlist, register to register
      - Layout estimate
    * - 8,192
-     - 74,741
+     - 74,383
      - 12,562
-     - -75 ps (``wr`` to ``rd_data``)
-     - +9 ps (pool address to the round-robin pointer)
+     - -26 ps (pool address to the round-robin pointer)
+     - -26 ps
      - +20 ps (``wr`` to ``rd_data``)
    * - 65,536
      - 75,292
@@ -259,7 +265,9 @@ repair. The layout estimate of the synthesis tool includes that repair.
 
 The ``wr`` to ``rd_data`` path assumes 522 ps of input delay. The commit
 stage drives ``wr`` from registers, so the margin on that path in the full
-design is larger. No layout of the unit alone was run.
+design is larger. The path from ``init_active`` to the ``init_busy`` output
+has 453 ps of slack in the estimate at 8,192 entries. No layout of the unit
+alone was run.
 
 Verification
 ------------
@@ -330,8 +338,9 @@ hold these assertions.
    * - ``a_single_port``, ``a_wb_idle_bank``
      - No bank is read and written in one cycle, and no write-back goes to
        the bank being read.
-   * - ``a_init_quiet``, ``a_init_hold``
-     - No read, write or accept during initialization, and ``hold`` high.
+   * - ``a_init_quiet``, ``a_init_hold``, ``a_init_zero``
+     - No read, write or accept during initialization, ``hold`` high, and
+       zero write data from the pool.
    * - ``a_no_overflow``, ``a_accept_room``, ``a_alloc_room``
      - ``used + reserved`` never exceeds the pool, and an allocation always
        finds a free entry.
