@@ -257,16 +257,16 @@ repair. The layout estimate of the synthesis tool includes that repair.
      - -26 ps
      - +20 ps (``wr`` to ``rd_data``)
    * - 65,536
-     - 75,292
+     - 75,069
      - 12,775
-     - +24 ps (pool address to the staged row)
-     - +24 ps
-     - +1 ps (``wr`` to ``rd_data``)
+     - -176 ps (pool entry state to the round-robin pointer)
+     - -176 ps
+     - +1 ps (pool forward match to ``rd_data``)
 
 The ``wr`` to ``rd_data`` path assumes 522 ps of input delay. The commit
 stage drives ``wr`` from registers, so the margin on that path in the full
 design is larger. The path from ``init_active`` to the ``init_busy`` output
-has 453 ps of slack in the estimate at 8,192 entries. No layout of the unit
+has 453 ps of slack in the estimate at 8,192 entries and 410 ps at 65,536. No layout of the unit
 alone was run.
 
 Verification
