@@ -23,7 +23,7 @@ module ldn_interp
   localparam int unsigned COST_BYTES = COST_W / BYTE;
   localparam int unsigned TOP_W = WINDOW_W - 2 * HALF;
   localparam int unsigned SUM_W = 2 * HALF + 1;
-  localparam int unsigned LOW_W = Q_SHIFT + 2;
+  localparam int unsigned FULL_W = Q_SHIFT + FRAC_W;
   localparam int unsigned PREV_SUM_W = COUNT_W + 3;
   localparam int unsigned LEFT_W = COUNT_W + 3;
   localparam int unsigned TERM_W = COST_W + FRAC_W + 2;
@@ -34,65 +34,62 @@ module ldn_interp
   typedef logic [PREV_SUM_W-1:0] prev_sum_t;
 
   // Products of elapsed and the reciprocal
-  logic        [            WINDOW_W-1:0]             scaled_q;
-  logic        [             RECIP_W-1:0]             recip_q;
-  logic        [              PROD_W-1:0]             prod_q        [          3] [         4];
-  logic        [              2*HALF-1:0]             part00;
-  logic        [              2*HALF-1:0]             part01;
-  logic        [              2*HALF-1:0]             part10;
-  logic        [              2*HALF-1:0]             part11;
-  logic        [          HALF+TOP_W-1:0]             part20;
-  logic        [          HALF+TOP_W-1:0]             part21;
-  logic        [              2*HALF-1:0]             sum0_q;
-  logic        [               SUM_W-1:0]             sum16_q;
-  logic        [               SUM_W-1:0]             sum32_q;
-  logic        [          HALF+TOP_W-1:0]             sum48_q;
-  logic        [                     1:0]             low_carry;
-  logic        [             Q_SHIFT-1:0]             low_unused;
-  logic        [                     1:0]             low_carry_q;
-  logic        [  SUM_W+HALF-Q_SHIFT-1:0]             high16_q;
-  logic        [SUM_W+2*HALF-Q_SHIFT-1:0]             high32_q;
-  logic        [          HALF+TOP_W-1:0]             high48_q;
-  logic        [              FRAC_W-1:0]             frac_q;
+  logic        [      WINDOW_W-1:0]             scaled_q;
+  logic        [       RECIP_W-1:0]             recip_q;
+  logic        [        PROD_W-1:0]             prod_q        [          3] [         4];
+  logic        [        2*HALF-1:0]             part00;
+  logic        [        2*HALF-1:0]             part01;
+  logic        [        2*HALF-1:0]             part10;
+  logic        [        2*HALF-1:0]             part11;
+  logic        [    HALF+TOP_W-1:0]             part20;
+  logic        [    HALF+TOP_W-1:0]             part21;
+  logic        [        2*HALF-1:0]             sum0_q;
+  logic        [         SUM_W-1:0]             sum16_q;
+  logic        [         SUM_W-1:0]             sum32_q;
+  logic        [    HALF+TOP_W-1:0]             sum48_q;
+  logic        [        FRAC_W-1:0]             frac;
+  logic        [       Q_SHIFT-1:0]             low_unused;
+  logic        [        FRAC_W-1:0]             frac_early_q;
+  logic        [        FRAC_W-1:0]             frac_q;
 
   // Limit less cost, carried to the products
-  logic        [             COUNT_W-1:0]             limit_q;
-  logic signed [              LEFT_W-1:0]             left_q        [          5];
-  logic        [              COST_W-1:0]             cost_q        [COST_STAGES];
+  logic        [       COUNT_W-1:0]             limit_q;
+  logic signed [        LEFT_W-1:0]             left_q        [          5];
+  logic        [        COST_W-1:0]             cost_q        [COST_STAGES];
 
   // Products of prev and of each pending cost with the fraction
-  logic        [                PEND-1:0]             pend_q;
-  logic        [             COUNT_W-1:0]             base_q;
-  logic signed [              LEFT_W-1:0]             left_max_q;
-  logic        [              PROD_W-1:0]             base_prod_q   [ BASE_BYTES] [         2];
-  logic        [      COUNT_W+FRAC_W-1:0]             max_frac_q;
-  logic        [                  PEND:1][COST_W-1:0] ahead_cost_q;
-  logic        [              PROD_W-1:0]             cost_prod_q   [     1:PEND] [COST_BYTES] [2];
+  logic        [          PEND-1:0]             pend_q;
+  logic        [       COUNT_W-1:0]             base_q;
+  logic signed [        LEFT_W-1:0]             left_max_q;
+  logic        [        PROD_W-1:0]             base_prod_q   [ BASE_BYTES] [         2];
+  logic        [COUNT_W+FRAC_W-1:0]             max_frac_q;
+  logic        [            PEND:1][COST_W-1:0] ahead_cost_q;
+  logic        [        PROD_W-1:0]             cost_prod_q   [     1:PEND] [COST_BYTES] [2];
 
   // Sums as increments of the slots ahead become known
-  term_t       [                  PEND:1]             term;
-  logic                                               fold4_q;
-  logic                                               fold3;
-  logic                                               fold2;
-  acc_t                                               acc_base;
-  prev_sum_t                                          prev_base_sum;
-  acc_t                                               acc_q;
-  term_t                                              term2_q;
-  term_t                                              term1_q;
-  logic signed [              HEAD_W-1:0]             head_max_q;
-  prev_sum_t                                          prev_sum_q;
-  logic        [              COST_W-1:0]             cost2_q;
-  logic        [              COST_W-1:0]             cost1_q;
-  logic                                               pend2_q;
+  term_t       [            PEND:1]             term_q;
+  logic                                         fold4_q;
+  logic                                         fold3;
+  logic                                         fold2;
+  acc_t                                         acc_base;
+  prev_sum_t                                    prev_base_sum;
+  acc_t                                         acc_q;
+  term_t                                        term2_q;
+  term_t                                        term1_q;
+  logic signed [        HEAD_W-1:0]             head_max_q;
+  prev_sum_t                                    prev_sum_q;
+  logic        [        COST_W-1:0]             cost2_q;
+  logic        [        COST_W-1:0]             cost1_q;
+  logic                                         pend2_q;
 
-  logic signed [              HEAD_W-1:0]             head_cand     [          4];
-  logic        [             COUNT_W-1:0]             prev_cand     [          4];
-  logic signed [              HEAD_W-1:0]             head_a_q;
-  logic signed [              HEAD_W-1:0]             head_b_q;
-  logic        [             COUNT_W-1:0]             prev_a_q;
-  logic        [             COUNT_W-1:0]             prev_b_q;
+  logic signed [        HEAD_W-1:0]             head_cand     [          4];
+  logic        [       COUNT_W-1:0]             prev_cand     [          4];
+  logic signed [        HEAD_W-1:0]             head_a_q;
+  logic signed [        HEAD_W-1:0]             head_b_q;
+  logic        [       COUNT_W-1:0]             prev_a_q;
+  logic        [       COUNT_W-1:0]             prev_b_q;
 
-  logic                                               unused;
+  logic                                         unused;
 
   // Normalise elapsed so that the product keeps 32 fraction bits
   always_ff @(posedge clk) begin
@@ -126,21 +123,13 @@ module ldn_interp
     sum48_q <= part21;
   end
 
-  // Add the bits below the fraction and keep their carry
-  assign {low_carry, low_unused} = LOW_W'(sum0_q) + (LOW_W'(sum16_q[Q_SHIFT-HALF-1:0]) << HALF) +
-      (LOW_W'(sum32_q[Q_SHIFT-2*HALF-1:0]) << (2 * HALF));
+  // Add the four sums and keep the fraction
+  assign {frac, low_unused} = FULL_W'(sum0_q) + (FULL_W'(sum16_q) << HALF) +
+      (FULL_W'(sum32_q) << (2 * HALF)) + (FULL_W'(sum48_q) << (3 * HALF));
 
   always_ff @(posedge clk) begin
-    low_carry_q <= low_carry;
-    high16_q <= sum16_q[SUM_W-1:Q_SHIFT-HALF];
-    high32_q <= sum32_q[SUM_W-1:Q_SHIFT-2*HALF];
-    high48_q <= sum48_q;
-  end
-
-  // Add the fraction bits with the carry from below
-  always_ff @(posedge clk) begin
-    frac_q <= FRAC_W'(high16_q) + FRAC_W'(high32_q) +
-        (FRAC_W'(high48_q) << (3 * HALF - Q_SHIFT)) + FRAC_W'(low_carry_q);
+    frac_early_q <= frac;
+    frac_q <= frac_early_q;
   end
 
   // Carry limit less cost and the costs of the slots ahead
@@ -156,7 +145,7 @@ module ldn_interp
     end
   end
 
-  // Multiply prev and the pending costs by the fraction, 8 x 16 at a time
+  // Multiply prev by the fraction, 8 x 16 at a time
   always_ff @(posedge clk) begin
     pend_q <= hz.prev_pend;
     base_q <= hz.prev_base;
@@ -170,24 +159,27 @@ module ldn_interp
     fold4_q <= hz.prev_pend[PEND-1] && ip.done_inc;
     for (int k = 1; k <= PEND; k++) begin
       ahead_cost_q[k] <= cost_q[PEND+k];
+    end
+  end
+
+  // Multiply the pending costs by the fraction a stage ahead of prev
+  always_ff @(posedge clk) begin
+    for (int k = 1; k <= PEND; k++) begin
       for (int b = 0; b < COST_BYTES; b++) begin
         for (int h = 0; h < 2; h++) begin
           cost_prod_q[k][b][h] <=
-              PROD_W'(cost_q[PEND+k][b*BYTE+:BYTE]) * PROD_W'(frac_q[h*HALF+:HALF]);
+              PROD_W'(cost_q[PEND-1+k][b*BYTE+:BYTE]) * PROD_W'(frac_early_q[h*HALF+:HALF]);
         end
       end
     end
   end
 
   // Form minus cost times weight for each pending slot
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int k = 1; k <= PEND; k++) begin
-      term[k] = -(TERM_W'(ahead_cost_q[k]) <<< FRAC_W);
-      for (int b = 0; b < COST_BYTES; b++) begin
-        for (int h = 0; h < 2; h++) begin
-          term[k] += TERM_W'(cost_prod_q[k][b][h]) <<< (b * BYTE + h * HALF);
-        end
-      end
+      term_q[k] <= -(TERM_W'(cost_q[PEND+k]) <<< FRAC_W) +
+          (TERM_W'(cost_prod_q[k][0][0])) + (TERM_W'(cost_prod_q[k][1][0]) <<< BYTE) +
+          (TERM_W'(cost_prod_q[k][0][1]) <<< HALF) + (TERM_W'(cost_prod_q[k][1][1]) <<< (BYTE + HALF));
     end
   end
 
@@ -200,7 +192,7 @@ module ldn_interp
       end
     end
     if (fold4_q) begin
-      acc_base += ACC_W'(term[4]);
+      acc_base += ACC_W'(term_q[4]);
     end
   end
 
@@ -210,10 +202,10 @@ module ldn_interp
   assign fold3 = pend_q[2] && ip.done_inc;
 
   always_ff @(posedge clk) begin
-    acc_q <= fold3 ? acc_base + ACC_W'(term[3]) : acc_base;
+    acc_q <= fold3 ? acc_base + ACC_W'(term_q[3]) : acc_base;
     prev_sum_q <= fold3 ? prev_base_sum + PREV_SUM_W'(ahead_cost_q[3]) : prev_base_sum;
-    term2_q <= term[2];
-    term1_q <= term[1];
+    term2_q <= term_q[2];
+    term1_q <= term_q[1];
     head_max_q <= HEAD_W'(left_max_q) + HEAD_W'(max_frac_q[COUNT_W+FRAC_W-1:FRAC_W]);
     cost2_q <= ahead_cost_q[2];
     cost1_q <= ahead_cost_q[1];
