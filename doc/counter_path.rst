@@ -100,16 +100,15 @@ Stage map
    * - 15
      - Row back: per-way match, label and expiry flags; compares with the
        six slots ahead
-     - Low 41 bits, carry kept
+     - Fraction ``q``
      -
    * - 16
      - Way choice over the overlaid row, count expressions
-     - Fraction ``q``
+     - Products ``c_k * q`` in 8 x 16 parts, four slots ahead
      -
    * - 17
      - ``ldn_hz_if`` valid
-     - Products ``base * q`` and ``c_k * q`` in 8 x 16 parts, four slots
-       ahead
+     - Products ``base * q`` in 8 x 16 parts, terms ``-c_k * w``
      -
    * - 18
      -
@@ -160,7 +159,9 @@ estimate"). With ``W`` in ``[2^p, 2^(p+1))``, ``s = 41 - p`` (the policy's
 
 Because ``elapsed < W``, ``elapsed << s`` fits in 42 bits and ``q`` in 32. The
 product is cut into 16 x 8 partial products. The products with ``q`` are cut
-into 8 x 16 parts and summed with the other terms in the next stage.
+into 8 x 16 parts and summed in the next stage. The pending costs are
+multiplied a stage before ``prev``, so that their terms reach the sum of
+stage 18 as single operands.
 
 The tier allows when ``curr + c + pw_int <= limit``, that is when
 ``curr <= h`` with the headroom
