@@ -238,8 +238,9 @@ Timing
 A unit synthesis of ``ldn_ctr_bank`` at the slow corner (``make synth-unit
 UNIT=ldn_ctr_bank``, with ``UNIT_PARAMS='CTR_ENTRIES=8192'`` for the smaller
 table), with the input and output budgets of the block constraints (30 % of
-the period on every port), gave these worst slacks at 1,739 ps. The netlist figures are before buffer
-repair. The layout estimate of the synthesis tool includes that repair.
+the period on every port), gave these worst slacks at 1,739 ps. The netlist
+figures are before buffer repair. The layout estimate of the synthesis tool
+includes that repair.
 
 .. list-table::
    :header-rows: 1
@@ -266,8 +267,8 @@ repair. The layout estimate of the synthesis tool includes that repair.
 The ``wr`` to ``rd_data`` path assumes 522 ps of input delay. The commit
 stage drives ``wr`` from registers, so the margin on that path in the full
 design is larger. The path from ``init_active`` to the ``init_busy`` output
-has 453 ps of slack in the estimate at 8,192 entries and 410 ps at 65,536. No layout of the unit
-alone was run.
+has 453 ps of slack in the estimate at 8,192 entries and 410 ps at 65,536.
+No layout of the unit alone was run.
 
 Verification
 ------------
