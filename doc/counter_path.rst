@@ -91,24 +91,24 @@ Stage map
      -
    * - 13
      -
-     - Six 16-bit partial products of ``(elapsed << s) * R``
+     - Twelve 16 x 8 partial products of ``(elapsed << s) * R``
      - Limit and elapsed taken off
    * - 14
      -
-     - Sums of equal weight
+     - Byte pairs joined, sums of equal weight
      -
    * - 15
      - Row back: per-way match, label and expiry flags; compares with the
        six slots ahead
-     - Low 41 bits, carry kept
+     - Fraction ``q``
      -
    * - 16
      - Way choice over the overlaid row, count expressions
-     - Fraction ``q``
+     - Products ``c_k * q`` in 8 x 16 parts, four slots ahead
      -
    * - 17
      - ``ldn_hz_if`` valid
-     - Products ``base * q`` and ``c_k * q``, four slots ahead
+     - Products ``base * q`` in 8 x 16 parts, terms ``-c_k * w``
      -
    * - 18
      -
@@ -125,11 +125,12 @@ Stage map
    * - 21
      -
      -
-     - Way write; headroom plus cost and plus soft margin
+     - Way write, low 15 bits of ``h + c - curr'`` and ``h + soft_mark -
+       limit - curr``
    * - 22
      -
      -
-     - Remaining quota, mark and deny per tier
+     - High bits of both sums, remaining quota, mark and deny per tier
    * - 23
      -
      -
@@ -157,7 +158,10 @@ estimate"). With ``W`` in ``[2^p, 2^(p+1))``, ``s = 41 - p`` (the policy's
    pw_int = ceil(prev * w / 2^32) = prev - floor(prev * q / 2^32)
 
 Because ``elapsed < W``, ``elapsed << s`` fits in 42 bits and ``q`` in 32. The
-product is cut into 16-bit partial products, one multiply level per stage.
+product is cut into 16 x 8 partial products. The products with ``q`` are cut
+into 8 x 16 parts and summed in the next stage. The pending costs are
+multiplied a stage before ``prev``, so that their terms reach the sum of
+stage 18 as single operands.
 
 The tier allows when ``curr + c + pw_int <= limit``, that is when
 ``curr <= h`` with the headroom
