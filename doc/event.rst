@@ -4,12 +4,14 @@ Event engine
 ``ldn_event`` writes exhaustion records to the host ring. The commit stage
 hands it up to one record per tier in each slot. Each tier's records wait in a
 queue of its own, the queues are merged back into request order, and a write
-DMA puts each record into host memory as one two-beat AXI4 burst. The DMA
+DMA gathers consecutive records into AXI4 bursts of up to 8 records. The DMA
 follows the store-and-forward discipline of the *Streaming-to-AXI4 DMA Write
 Engine* interview notes (Part B, questions B1, B3 and B4): a burst is offered
 only when all of its data is held, no burst crosses a 4 KB boundary, a record
-completes only on its B response, an error response is sticky, and a soft
-reset drains the bus before it is acknowledged.
+completes only on the B response of its burst, an error response is sticky,
+and a soft reset drains the bus before it is acknowledged. The burst rules
+that the host sees are given in the interface specification (Exhaustion
+records).
 
 .. list-table::
    :header-rows: 1
@@ -21,7 +23,7 @@ reset drains the bus before it is acknowledged.
    * - ``ldn_event_queue``
      - Record RAM of one tier, read-ahead buffer, reservation count.
    * - ``ldn_event_dma``
-     - Burst buffer, AW, W and B channels, outstanding count.
+     - Burst buffer, burst cuts, AW, W and B channels, completion counts.
    * - ``ldn_event_regs``
      - Register window, ring indices, soft reset, sticky error.
 
@@ -84,46 +86,61 @@ merges only when every tier shows its oldest record or holds none, so a record
 still in a RAM is never overtaken. The reserved field leaves the unit as zero.
 
 The head record is dropped when the engine is disabled, stopped by an error or
-draining, or when the ring is full. Otherwise it is issued when the burst
-buffer has room and fewer than 32 bursts are outstanding. The ring is full
-when the records issued minus ``CONS_INDEX`` (32-bit) are ``RING_SIZE`` or
-more. In the cycle in which a register write takes effect nothing is issued or
+draining, or when the ring is full. Otherwise it is issued into the burst
+being filled, or it opens a new burst when a buffer half is free and fewer
+than 32 bursts are outstanding. The ring is full when the records issued
+minus ``CONS_INDEX`` (32-bit) are ``RING_SIZE`` or more. In the cycle in which a register write takes effect nothing is issued or
 dropped. At most one record is issued or dropped per cycle.
 
 Record ``i`` goes to ``RING_BASE + 32 * (i mod RING_SIZE)``, where ``i``
 counts records issued since reset or the last soft reset. The base is 4 KB
-aligned and a record is 32 bytes, so a record never crosses a 4 KB boundary.
+aligned and a record is 32 bytes, so a record never crosses a 4 KB boundary,
+and a 4 KB page or the ring ends after a record exactly when the next slot
+has ``((i + 1) mod RING_SIZE) mod 128 = 0``. The register block flags that
+record to the DMA, which cuts the burst after it. A ring of fewer than 128
+records has its wrap inside a page, and the same test cuts there.
 
 Write DMA
 ---------
 
-The burst buffer holds two whole records with their addresses. A record is
-offered on AW and W only after it is in the buffer, and the two channels run
-independently, so W may lead AW. Every burst has ``awlen`` 1, ``awsize`` 4,
-``awburst`` INCR, ``awcache`` 0011, ``awprot`` 000, ``awid`` 0 and
-``wstrb`` all ones. Beat 0 carries record bits 127:0. ``bready`` is high from
-the first cycle after reset, and ``bid`` is not used.
+The burst buffer has two halves of 8 records (2 x 16 x 128 bits in
+registers), each with its address and record count. One half fills while the
+other is sent. A burst is closed when it holds 8 records, when its last record
+was flagged as the end of a page or of the ring, when the head is dropped or
+the engine stops, or when the head register will be empty in the next cycle
+and the other half has no W beat left after this cycle. The last condition
+lets a burst grow while the W channel is busy, at no cost in latency, and
+closes a lone record's burst in the cycle in which the record is issued.
 
-Every B response completes its record and advances ``PROD_INDEX`` by one,
-whatever its code. A response of SLVERR or DECERR also sets the sticky error,
-which stops the engine. Records issued before the error is seen are still
-written and completed, and every later record is dropped. Software can read
-the records below ``PROD_INDEX`` but must treat the ring as suspect while
-``EVT_STATUS.error`` is set.
+A closed burst is offered on AW and W at once, and the two channels run
+independently, so W may lead AW. Beat ``2k`` carries bits 127:0 of the
+burst's record ``k``. W sends the halves in turn without a gap, so the
+channel carries one beat per cycle while ``wready`` is high and records are
+queued. A half is freed when both its AW and its last W beat are taken.
+``bready`` is high from the first cycle after reset, and ``bid`` is not used.
+
+Every closed burst pushes its record count into a 32-entry completion FIFO,
+which the B responses pop in order. An OKAY or EXOKAY response adds the count
+to ``PROD_INDEX``. A response of SLVERR or DECERR sets the sticky error, and
+from then on no response adds to ``PROD_INDEX`` until a soft reset. Bursts
+already in the buffer are still sent and answered, so the bus drains, and
+every later record is dropped. Software can read the records below
+``PROD_INDEX`` but must treat the ring as suspect while ``EVT_STATUS.error``
+is set.
 
 Soft reset and reset
 --------------------
 
 Writing 1 to ``EVT_CTRL.soft_reset`` starts a drain. From the next cycle no
-record is issued and every record that reaches the head is dropped. The
-records already in the burst buffer are sent in full, and the engine waits
-for every B response. Then it clears the error, the issued count,
-``PROD_INDEX`` and ``CONS_INDEX``, drops ``EVT_CTRL.soft_reset`` and sets
-``EVT_STATUS.soft_reset_done``. ``EVT_CTRL.enable``, the ring settings and
+record is issued and every record that reaches the head is dropped. The burst
+being filled is closed, every burst in the buffer is sent in full whatever its
+length, and the engine waits for every B response. Then it clears the error,
+the issued count, ``PROD_INDEX`` and ``CONS_INDEX``, drops
+``EVT_CTRL.soft_reset`` and sets ``EVT_STATUS.soft_reset_done``. ``EVT_CTRL.enable``, the ring settings and
 ``DROP_COUNT`` are kept. A new soft reset clears ``soft_reset_done``.
 
-``rst_n`` clears everything, abandons every burst and holds ``awvalid``,
-``wvalid`` and ``bready`` low. The interconnect must be reset with the block.
+``rst_n`` clears everything, abandons every burst, also one half sent, and
+holds ``awvalid``, ``wvalid`` and ``bready`` low. The interconnect must be reset with the block.
 The register window accepts an access in the first cycle after reset.
 
 Registers
@@ -147,8 +164,8 @@ holds answers an error.
    * - ``0x004``
      - ``EVT_STATUS``
      - 0
-     - [0] ``error``, [1] ``soft_reset_done``, [2] bursts buffered or
-       awaiting B.
+     - [0] ``error``, [1] ``soft_reset_done``, [2] records buffered or
+       bursts awaiting B.
    * - ``0x008``, ``0x00C``
      - ``RING_BASE_LO``, ``_HI``
      - 0
@@ -163,7 +180,7 @@ holds answers an error.
    * - ``0x014``
      - ``PROD_INDEX``
      - 0
-     - Records whose B response has returned.
+     - Records whose burst was answered OKAY, moved a burst at a time.
    * - ``0x018``
      - ``CONS_INDEX``
      - 0

@@ -489,24 +489,80 @@ record.
      - Key tag.
 
 Records of one request are written in tier order, and records leave in
-request order. Record ``i`` goes to ``RING_BASE + 32 * (i mod RING_SIZE)``.
-Each record is one burst of two 16-byte beats (``awlen`` 1, ``awsize`` 4,
-``awburst`` INCR, ``awid`` 0, ``awcache`` 0011, ``awprot`` 000, ``wstrb``
-all ones). A burst never crosses a 4 KB boundary. ``PROD_INDEX`` advances by
-one only after the record's B response has returned. The ring is full when the
-records issued (completed or not) minus ``CONS_INDEX`` (32-bit) is
-``RING_SIZE`` or more. Every B response completes its record and advances
-``PROD_INDEX``, an error response too. A record that finds the ring full, or the engine
-disabled, stopped or draining, is dropped and counted in ``DROP_COUNT``.
+request order. Record ``i`` goes to ``RING_BASE + 32 * (i mod RING_SIZE)``,
+where ``i`` counts the records issued since reset or the last soft reset. A
+record is issued when it enters the engine's burst buffer, and it is dropped
+and counted in ``DROP_COUNT`` when it finds the ring full, or the engine
+disabled, stopped or draining. The ring is full when the records issued
+(completed or not) minus ``CONS_INDEX`` (32-bit) is ``RING_SIZE`` or more.
 
-A B response of SLVERR or DECERR sets ``EVT_STATUS.error``, stops the engine
-and raises the event error interrupt. Records issued before are still
-completed. While stopped the engine drops every record. Writing
-``EVT_CTRL.soft_reset`` stops new bursts, finishes the beats already owed,
-waits for every B response, clears the error and the indices, and then sets
-``EVT_STATUS.soft_reset_done``. It keeps ``EVT_CTRL.enable``, the ring
-settings and ``DROP_COUNT``. Starting a soft reset clears
-``soft_reset_done``.
+Record bursts
+~~~~~~~~~~~~~
+
+Records are written in INCR bursts of 16-byte beats, two beats per record
+with record bits 127:0 in the first. Every burst has ``awsize`` 4, ``awburst``
+INCR, ``awid`` 0, ``awcache`` 0011, ``awprot`` 000 and ``wstrb`` all ones. A
+burst of ``n`` records (1 to 8) has ``awlen = 2n - 1`` and carries ``n``
+consecutive records, so its address is that of its first record. Bursts are
+written in issue order, on W as on AW, and W beats may be offered before
+their AW is accepted.
+
+A burst ends after its record when any of these holds:
+
+- it holds 8 records (16 beats, 256 bytes);
+- the record's last byte is the last byte of a 4 KB page;
+- the record is in the ring's last slot (``i mod RING_SIZE = RING_SIZE - 1``);
+- the next record is dropped, or the engine is disabled, stopped or draining;
+- no further record is ready to join it and the W channel has no beat of an
+  earlier burst left to send.
+
+The last rule keeps a burst from waiting for records that have not reached
+the engine. A lone record leaves as a two-beat burst, and a burst grows past
+one record only while records are already queued or while the W channel is
+busy with the burst before it. Where a burst ends apart from the first three
+rules depends on timing, so a model must accept any split into runs of 1 to
+8 consecutive records that keeps these rules. A burst is complete in the
+engine's buffer before its AW and its first W beat are offered, and its W
+beats then follow one per cycle while ``wready`` is high. At most 32 bursts
+are outstanding, counted from their first record to their B response.
+
+Completion and errors
+~~~~~~~~~~~~~~~~~~~~~
+
+A record completes when the B response of its burst returns. An OKAY or
+EXOKAY response advances ``PROD_INDEX`` by the burst's record count in the
+cycle after the response, and responses return in burst order because every
+burst has ID 0. ``bready`` is high at all times outside reset.
+
+A B response of SLVERR or DECERR sets ``EVT_STATUS.error`` in the next cycle,
+stops the engine and raises the event error interrupt. The failed burst's
+records never complete, so ``PROD_INDEX`` stays at the count of records
+before that burst. Bursts that are already in the buffer, including one still
+being filled, are sent in full and their B responses are accepted, but none
+of their records completes, whatever the response. From the cycle after the
+error response every record is dropped and counted in ``DROP_COUNT``.
+``EVT_STATUS`` bit 2 falls when the last of these bursts has been answered.
+The error and the stopped state last until a soft reset, and a later error
+response has no further effect.
+
+Soft reset and reset
+~~~~~~~~~~~~~~~~~~~~
+
+Writing 1 to ``EVT_CTRL.soft_reset`` starts a drain. From the next cycle every
+record is dropped and counted, the burst being filled is closed, and every
+burst in the buffer is sent in full whatever its length. The drain ends in the
+first cycle in which no record is buffered, no AW or W beat is owed and every
+B response has returned. Then the engine clears the error, the issued count,
+``PROD_INDEX`` and ``CONS_INDEX``, drops ``EVT_CTRL.soft_reset`` and sets
+``EVT_STATUS.soft_reset_done``, all in the same cycle. It keeps
+``EVT_CTRL.enable``, the ring settings and ``DROP_COUNT``. B responses that
+return during the drain complete their records as above. Starting a soft reset
+clears ``soft_reset_done``. The register window accepts an access in the
+first cycle after the drain ends.
+
+``rst_n`` abandons every burst, also one whose W beats are half sent, and
+every record held in the engine. While it is low ``awvalid``, ``wvalid`` and
+``bready`` are low, so the interconnect must be reset with the block.
 
 Statistics
 ----------
@@ -813,7 +869,8 @@ is low, otherwise SLVERR.
    * - ``0x004``
      - ``EVT_STATUS``
      - RO
-     - [0] ``error``, [1] ``soft_reset_done``, [2] bursts outstanding.
+     - [0] ``error``, [1] ``soft_reset_done``, [2] busy (records in the
+       burst buffer or bursts awaiting B).
    * - ``0x008``, ``0x00C``
      - ``RING_BASE_LO``, ``RING_BASE_HI``
      - RW
@@ -827,7 +884,8 @@ is low, otherwise SLVERR.
    * - ``0x014``
      - ``PROD_INDEX``
      - RO
-     - Records completed, free-running.
+     - Records completed, free-running. It moves by a whole burst at a
+       time.
    * - ``0x018``
      - ``CONS_INDEX``
      - RW
