@@ -117,7 +117,8 @@ independently, so W may lead AW. Beat ``2k`` carries bits 127:0 of the
 burst's record ``k``. W sends the halves in turn without a gap, so the
 channel carries one beat per cycle while ``wready`` is high and records are
 queued. A half is freed when both its AW and its last W beat are taken.
-``bready`` is high from the first cycle after reset, and ``bid`` is not used.
+``bready`` comes from a register, so it rises in the second cycle after
+reset, and ``bid`` is not used.
 
 Every closed burst pushes its record count into a 32-entry completion FIFO,
 which the B responses pop in order. An OKAY or EXOKAY response adds the count

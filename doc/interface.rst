@@ -532,7 +532,8 @@ Completion and errors
 A record completes when the B response of its burst returns. An OKAY or
 EXOKAY response advances ``PROD_INDEX`` by the burst's record count in the
 cycle after the response, and responses return in burst order because every
-burst has ID 0. ``bready`` is high at all times outside reset.
+burst has ID 0. ``bready`` is registered. It is low while ``rst_n`` is low
+and in the first cycle after reset, and high from the second cycle on.
 
 A B response of SLVERR or DECERR sets ``EVT_STATUS.error`` in the next cycle,
 stops the engine and raises the event error interrupt. The failed burst's
