@@ -19,9 +19,13 @@ module ldn_event
   // sequence numbers, and one more bit orders them across the wrap.
   localparam int unsigned LIVE_RECORDS = NUM_TIERS * (RECORD_QUEUE_DEPTH + 2) + 1;
   localparam int unsigned SEQ_W = $clog2(LIVE_RECORDS) + 1;
+  localparam int unsigned SEQ_LSB = RECORD_W - KEY_TAG_W - RECORD_RSVD_W;
 
   // One cycle of accept latency below, so one more record of hold slack
   localparam int unsigned HOLD_THRESHOLD = RESV_HOLD_MARGIN + 1;
+
+  localparam int unsigned BURST_RECORDS = 8;
+  localparam int unsigned TALLY_W = $clog2(BURST_RECORDS + 1);
 
   if (SEQ_W > RECORD_RSVD_W) begin : g_seq_too_wide
     $error("ldn_event: sequence number does not fit the record's reserved field");
@@ -57,8 +61,12 @@ module ldn_event
   logic                                ring_full;
   logic                                write_busy;
   logic    [AXI_ADDR_W-1:0]            record_addr;
+  logic                                record_cut;
+  logic                                head_full_next;
+  logic                                stop;
   logic                                push_ready;
   logic                                complete;
+  logic    [   TALLY_W-1:0]            complete_count;
   logic                                complete_error;
   logic                                dma_idle;
 
@@ -101,7 +109,9 @@ module ldn_event
 
     ldn_event_queue #(
         .DEPTH         (RECORD_QUEUE_DEPTH),
-        .HOLD_THRESHOLD(HOLD_THRESHOLD)
+        .HOLD_THRESHOLD(HOLD_THRESHOLD),
+        .SEQ_LSB       (SEQ_LSB),
+        .SEQ_W         (SEQ_W)
     ) u_queue (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -112,11 +122,10 @@ module ldn_event
         .pop         (pop[t]),
         .head_valid  (head_valid[t]),
         .head_record (head_record[t]),
+        .head_seq    (head_seq[t]),
         .settled     (settled[t]),
         .low         (low[t])
     );
-
-    assign head_seq[t] = head_record[t].reserved[SEQ_W-1:0];
   end
 
   // Registered hold: every tier keeps room for the slots in flight
@@ -169,7 +178,7 @@ module ldn_event
     end
   end
 
-  // Issue, drop or wait; a register write holds the ring still for a cycle
+  // Issue, drop or wait; a register write holds the ring still
   assign drop_now = head_full && !write_busy && (!open || ring_full);
   assign issue = head_full && !write_busy && open && !ring_full && push_ready;
   assign take = drop_now || issue;
@@ -179,30 +188,44 @@ module ldn_event
     outgoing.reserved = '0;
   end
 
-  ldn_event_regs u_regs (
+  // Tell the DMA whether a record follows, and when the burst must close
+  assign head_full_next = load || (head_full && !take);
+  assign stop = !open || drop_now;
+
+  ldn_event_regs #(
+      .TALLY_W(TALLY_W)
+  ) u_regs (
       .clk           (clk),
       .rst_n         (rst_n),
       .regs          (regs),
       .issue         (issue),
       .drop          (drop_now),
       .complete      (complete),
+      .complete_count(complete_count),
       .complete_error(complete_error),
       .dma_idle      (dma_idle),
       .open          (open),
       .ring_full     (ring_full),
       .write_busy    (write_busy),
       .record_addr   (record_addr),
+      .record_cut    (record_cut),
       .error         (error)
   );
 
-  ldn_event_dma u_dma (
+  ldn_event_dma #(
+      .BURST_RECORDS(BURST_RECORDS)
+  ) u_dma (
       .clk           (clk),
       .rst_n         (rst_n),
       .push          (issue),
       .push_addr     (record_addr),
       .push_record   (outgoing),
+      .push_cut      (record_cut),
       .push_ready    (push_ready),
+      .more          (head_full_next),
+      .stop          (stop),
       .complete      (complete),
+      .complete_count(complete_count),
       .complete_error(complete_error),
       .idle          (dma_idle),
       .axi           (axi)

@@ -4,7 +4,9 @@ module ldn_event_queue
   import ldn_pkg::*;
 #(
     parameter int unsigned DEPTH = RECORD_QUEUE_DEPTH,
-    parameter int unsigned HOLD_THRESHOLD = RESV_HOLD_MARGIN + 1
+    parameter int unsigned HOLD_THRESHOLD = RESV_HOLD_MARGIN + 1,
+    parameter int unsigned SEQ_LSB = 0,
+    parameter int unsigned SEQ_W = 1
 ) (
     input  logic                clk,
     input  logic                rst_n,
@@ -15,6 +17,7 @@ module ldn_event_queue
     input  logic                pop,
     output logic                head_valid,
     output logic [RECORD_W-1:0] head_record,
+    output logic [   SEQ_W-1:0] head_seq,
     output logic                settled,
     output logic                low
 );
@@ -35,6 +38,8 @@ module ldn_event_queue
   logic                       prefetch_full;
   logic                       prefetch_empty;
   logic [PREFETCH_FREE_W-1:0] prefetch_count;
+  logic [          SEQ_W-1:0] read_seq;
+  logic [          SEQ_W-1:0] second_seq;
 
   // Read ahead when the RAM is not being written
   assign read = !write && (stored != '0) && (read_pending ? (prefetch_count == '0) : !prefetch_full);
@@ -87,8 +92,23 @@ module ldn_event_queue
 
   assign head_valid = !prefetch_empty;
 
+  // Shadow the read-ahead buffer's sequence numbers in flops, head first, so that the
+  // merge compares them without the buffer's read mux in front
+  assign read_seq   = read_data[SEQ_LSB+:SEQ_W];
+
+  always_ff @(posedge clk) begin
+    if (read_pending && (pop ? prefetch_count == 1 : prefetch_count == 0)) begin
+      head_seq <= read_seq;
+    end else if (pop) begin
+      head_seq <= second_seq;
+    end
+    if (read_pending && (pop ? prefetch_count == 2 : prefetch_count == 1)) begin
+      second_seq <= read_seq;
+    end
+  end
+
   // A tier is settled when its oldest record is visible or it holds none
-  assign settled = !prefetch_empty || (stored == '0 && !read_pending);
+  assign settled   = !prefetch_empty || (stored == '0 && !read_pending);
 
   // Count records neither reserved nor stored in the RAM
   assign free_next = free - FREE_W'(reserve) + FREE_W'(release_slot) + FREE_W'(read);
