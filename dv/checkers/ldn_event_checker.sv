@@ -4,7 +4,8 @@ module ldn_event_checker
   import ldn_pkg::*;
 #(
     parameter int unsigned SEQ_W = 10,
-    parameter int unsigned MAX_OUTSTANDING = 32
+    parameter int unsigned MAX_OUTSTANDING = 32,
+    parameter int unsigned BURST_RECORDS = 8
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -41,6 +42,7 @@ module ldn_event_checker
 
   localparam int unsigned PAGE_BYTES = 4096;
   localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int unsigned MAX_BEATS = BURST_RECORDS * RECORD_BEATS;
 
   logic                    aw_fire;
   logic                    w_fire;
@@ -52,9 +54,11 @@ module ldn_event_checker
   logic        [SEQ_W-1:0] last_seq;
   logic                    seq_seen;
   logic        [SEQ_W-1:0] seq_step;
-  logic        [     31:0] aw_since_clear;
-  logic        [     31:0] w_since_clear;
-  logic        [     31:0] b_since_clear;
+  int unsigned             aw_beats    [$];
+  int unsigned             w_beats     [$];
+  int unsigned             aw_records  [$];
+  int unsigned             answered;
+  logic                    failed;
 
   assign aw_fire  = awvalid && awready;
   assign w_fire   = wvalid && wready;
@@ -74,6 +78,7 @@ module ldn_event_checker
       if (w_fire) begin
         beat <= wlast ? 0 : beat + 1;
       end
+
       aw_bursts <= aw_bursts + 32'(aw_fire);
       w_bursts <= w_bursts + 32'(w_fire && wlast);
       b_responses <= b_responses + 32'(b_fire);
@@ -96,14 +101,37 @@ module ldn_event_checker
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({awvalid, wvalid, bready}));
 
-  // Burst shape
-  a_wlast_position :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wvalid |-> wlast == (beat == RECORD_BEATS - 1));
+  // Burst shape: whole records, at most 16 beats, WLAST where AWLEN puts it
   a_burst_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      awvalid |-> awlen == AXI_LEN_W'(RECORD_BEATS - 1) && awsize == 3'd4 && awburst == 2'b01 &&
-      awid == '0 && wstrb == '1);
+      awvalid |-> awlen[0] && awlen < AXI_LEN_W'(MAX_BEATS) && awsize == 3'd4 &&
+      awburst == 2'b01 && awid == '0);
+  a_wstrb :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wstrb == '1);
+  a_wlast_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wlast || beat < MAX_BEATS - 1);
+
+  // Pair AW lengths with W bursts in order, since W may lead AW
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_beats.delete();
+      w_beats.delete();
+    end else begin
+      if (aw_fire) begin
+        aw_beats.push_back(int'(awlen) + 1);
+      end
+      if (w_fire && wlast) begin
+        w_beats.push_back(beat + 1);
+      end
+      if (aw_beats.size() != 0 && w_beats.size() != 0) begin
+        a_wlast_matches_awlen :
+        assert (aw_beats[0] == w_beats[0])
+        else $error("W burst of %0d beats for AWLEN %0d", w_beats[0], aw_beats[0] - 1);
+        void'(aw_beats.pop_front());
+        void'(w_beats.pop_front());
+      end
+    end
+  end
   a_no_4k_crossing :
   assert property (@(posedge clk) disable iff (!rst_n)
       awvalid |-> (int'(awaddr[11:0]) + (int'(awlen) + 1) * BEAT_BYTES) <= PAGE_BYTES);
@@ -117,30 +145,44 @@ module ldn_event_checker
   a_bid :
   assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> bid == '0);
 
-  // Count bursts and responses since reset or the end of a soft reset
+  // Count the records of every burst answered OKAY before the first error
   always_ff @(posedge clk) begin
+    int unsigned records;
     if (!rst_n || finish_drain) begin
-      aw_since_clear <= '0;
-      w_since_clear  <= '0;
-      b_since_clear  <= '0;
+      aw_records.delete();
+      answered <= 0;
+      failed   <= 1'b0;
     end else begin
-      aw_since_clear <= aw_since_clear + 32'(aw_fire);
-      w_since_clear  <= w_since_clear + 32'(w_fire && wlast);
-      b_since_clear  <= b_since_clear + 32'(b_fire);
+      if (aw_fire) begin
+        aw_records.push_back((int'(awlen) + 1) / RECORD_BEATS);
+      end
+      if (b_fire && aw_records.size() != 0) begin
+        records = aw_records.pop_front();
+        if (bresp[1]) begin
+          failed <= 1'b1;
+        end else if (!failed) begin
+          answered <= answered + records;
+        end
+      end
     end
   end
 
-  // Each B response completes exactly one record, and only a written one
-  a_prod_counts_b :
-  assert property (@(posedge clk) disable iff (!rst_n) prod_index == b_since_clear);
-  a_prod_behind_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aw_since_clear - prod_index <= MAX_OUTSTANDING &&
-      w_since_clear - prod_index <= MAX_OUTSTANDING);
+  // A record completes only with the last B response of its burst
+  a_prod_counts_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) prod_index == 32'(answered));
+  a_prod_moves_on_b :
+  assert property (@(posedge clk) disable iff (!rst_n) prod_index != $past(
+      prod_index
+  ) |-> $past(
+      b_fire
+  ) || $past(
+      finish_drain
+  ));
 
   // The producer index never passes the records issued
   a_prod_behind_issued :
-  assert property (@(posedge clk) disable iff (!rst_n) issued - prod_index <= MAX_OUTSTANDING);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issued - prod_index <= MAX_OUTSTANDING * BURST_RECORDS);
 
   // One decision per head, in slot order
   a_issue_or_drop :
@@ -166,6 +208,10 @@ module ldn_event_checker
   cover property (@(posedge clk) disable iff (!rst_n) drop_now && !error);
   c_aw_wait :
   cover property (@(posedge clk) disable iff (!rst_n) awvalid && !awready);
+  c_lone_record :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && awlen == 8'd1);
+  c_full_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && awlen == 8'(MAX_BEATS - 1));
 
 endmodule
 

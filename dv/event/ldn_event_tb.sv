@@ -164,16 +164,22 @@ module ldn_event_tb;
   typedef struct {
     longint unsigned due;
     logic [1:0]      resp;
+    int unsigned     records;
   } bresp_s;
+
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] addr;
+    int unsigned           beats;
+  } aw_s;
 
   int unsigned aw_ready_percent = 100;
   int unsigned w_ready_percent = 100;
   int unsigned b_min_delay = 1;
   int unsigned b_max_delay = 4;
   bit b_stall = 1'b0;
-  logic [AXI_ADDR_W-1:0] aw_addrs[$];
-  logic [RECORD_W-1:0] w_bursts[$];
-  logic [AXI_DATA_W-1:0] w_first;
+  aw_s aw_queue[$];
+  logic [AXI_DATA_W-1:0] w_data[$];
+  int unsigned w_lengths[$];
   int unsigned w_beat = 0;
   bresp_s b_queue[$];
   longint unsigned b_last_due = 0;
@@ -182,13 +188,23 @@ module ldn_event_tb;
 
   // Monitor state, kept per reset or soft reset of the engine
   int unsigned aw_count = 0;
-  int unsigned burst_count = 0;
+  int unsigned written = 0;
+  int unsigned bursts_written = 0;
   int unsigned b_count = 0;
+  int unsigned prod_model = 0;
+  bit error_model = 1'b0;
+  int unsigned burst_lengths[$];
   int unsigned drop_pulses = 0;
   int unsigned skipped = 0;
   int unsigned matched = 0;
   logic [AXI_ADDR_W-1:0] ring_base_model = '0;
   int unsigned ring_size_model = 1;
+
+  // W throughput over a measured window
+  bit w_measure = 1'b0;
+  int unsigned w_measured_beats = 0;
+  longint unsigned w_first_cycle = 0;
+  longint unsigned w_last_cycle = 0;
 
   // Match one written record against the records still expected
   function automatic void match_record(input logic [AXI_ADDR_W-1:0] addr,
@@ -196,10 +212,10 @@ module ldn_event_tb;
     logic [AXI_ADDR_W-1:0] want_addr;
     int unsigned ring_slot;
     bit found;
-    ring_slot = burst_count % ring_size_model;
+    ring_slot = written % ring_size_model;
     want_addr = ring_base_model + AXI_ADDR_W'(RECORD_BYTES * ring_slot);
     check(addr == want_addr, $sformatf(
-          "record %0d written at %h, expected %h", burst_count, addr, want_addr));
+          "record %0d written at %h, expected %h", written, addr, want_addr));
     found = 1'b0;
     while (expected.size() != 0 && !found) begin
       if (expected[0] == data) begin
@@ -210,14 +226,36 @@ module ldn_event_tb;
       end
       void'(expected.pop_front());
     end
-    check(found, $sformatf("record %0d (%h) is not among the records expected", burst_count, data));
-    burst_count++;
+    check(found, $sformatf("record %0d (%h) is not among the records expected", written, data));
+    written++;
+  endfunction
+
+  // Check one whole burst and split it into records
+  function automatic void match_burst(input aw_s aw, input int unsigned beats);
+    logic [RECORD_W-1:0] data;
+    int unsigned records;
+    check(beats == aw.beats, $sformatf(
+          "burst at %h has %0d W beats, AWLEN says %0d", aw.addr, beats, aw.beats));
+    check(beats % 2 == 0 && beats >= 2 && beats <= 16, $sformatf(
+          "burst at %h has %0d beats", aw.addr, beats));
+    check(int'(aw.addr[11:0]) + 16 * beats <= 4096, $sformatf(
+          "burst at %h of %0d beats crosses 4 KB", aw.addr, beats));
+    records = beats / 2;
+    for (int unsigned k = 0; k < records; k++) begin
+      data = {w_data[1], w_data[0]};
+      void'(w_data.pop_front());
+      void'(w_data.pop_front());
+      host_mem[aw.addr+32*k] = data[AXI_DATA_W-1:0];
+      host_mem[aw.addr+32*k+16] = data[RECORD_W-1:AXI_DATA_W];
+      match_record(aw.addr + AXI_ADDR_W'(32 * k), data);
+    end
+    burst_lengths.push_back(records);
   endfunction
 
   always @(posedge clk) begin
     bresp_s response;
-    logic [AXI_ADDR_W-1:0] addr;
-    logic [RECORD_W-1:0] data;
+    aw_s aw;
+    int unsigned beats;
     longint unsigned due;
     if (!rst_n) begin
       axi.awready <= 1'b0;
@@ -225,15 +263,16 @@ module ldn_event_tb;
       axi.bvalid <= 1'b0;
       axi.bresp <= '0;
       axi.bid <= '0;
-      aw_addrs.delete();
-      w_bursts.delete();
+      aw_queue.delete();
+      w_data.delete();
+      w_lengths.delete();
       b_queue.delete();
       w_beat = 0;
     end else begin
       // Address channel
       if (axi.awvalid && axi.awready) begin
         check(
-            axi.awlen == 8'd1 && axi.awsize == 3'd4 && axi.awburst == 2'b01 &&
+            axi.awlen[0] && axi.awlen <= 8'd15 && axi.awsize == 3'd4 && axi.awburst == 2'b01 &&
               axi.awcache == 4'b0011 && axi.awprot == 3'b000 && axi.awid == '0,
             $sformatf(
             "burst fields len %0d size %0d burst %0d cache %b prot %b id %0d",
@@ -244,47 +283,57 @@ module ldn_event_tb;
             axi.awprot,
             axi.awid
             ));
-        check((axi.awaddr[11:0] + 13'd32) <= 13'h1000, $sformatf(
-              "burst at %h crosses 4 KB", axi.awaddr));
-        aw_addrs.push_back(axi.awaddr);
+        aw.addr  = axi.awaddr;
+        aw.beats = int'(axi.awlen) + 1;
+        aw_queue.push_back(aw);
         aw_count++;
       end
 
       // Data channel
       if (axi.wvalid && axi.wready) begin
         check(axi.wstrb == '1, "partial strobes");
-        if (w_beat == 0) begin
-          check(!axi.wlast, "WLAST on the first beat");
-          w_first = axi.wdata;
-          w_beat  = 1;
-        end else begin
-          check(axi.wlast, "no WLAST on the second beat");
-          w_bursts.push_back({axi.wdata, w_first});
+        check(w_beat < 16, "burst longer than 16 beats");
+        w_data.push_back(axi.wdata);
+        w_beat++;
+        if (axi.wlast) begin
+          w_lengths.push_back(w_beat);
           w_beat = 0;
+        end
+        if (w_measure) begin
+          if (w_measured_beats == 0) begin
+            w_first_cycle = cycle;
+          end
+          w_last_cycle = cycle;
+          w_measured_beats++;
         end
       end
 
       // Store whole bursts and schedule their responses in order
-      while (aw_addrs.size() != 0 && w_bursts.size() != 0) begin
-        addr = aw_addrs.pop_front();
-        data = w_bursts.pop_front();
-        host_mem[addr] = data[AXI_DATA_W-1:0];
-        host_mem[addr+16] = data[RECORD_W-1:AXI_DATA_W];
-        match_record(addr, data);
+      while (aw_queue.size() != 0 && w_lengths.size() != 0) begin
+        aw = aw_queue.pop_front();
+        beats = w_lengths.pop_front();
+        match_burst(aw, beats);
         due = cycle + longint'($urandom_range(b_max_delay, b_min_delay));
         if (due < b_last_due) begin
           due = b_last_due;
         end
         b_last_due = due;
         response.due = due;
-        response.resp = inject_resp.exists(burst_count - 1) ? inject_resp[burst_count-1] : 2'b00;
+        response.resp = inject_resp.exists(bursts_written) ? inject_resp[bursts_written] : 2'b00;
+        response.records = beats / 2;
         b_queue.push_back(response);
+        bursts_written++;
       end
 
       // Response channel
       if (axi.bvalid && axi.bready) begin
-        void'(b_queue.pop_front());
+        response = b_queue.pop_front();
         b_count++;
+        if (response.resp[1]) begin
+          error_model = 1'b1;
+        end else if (!error_model) begin
+          prod_model += response.records;
+        end
       end
       if (axi.bvalid && !axi.bready) begin
         axi.bvalid <= 1'b1;
@@ -373,7 +422,8 @@ module ldn_event_tb;
         repeat (consumer_period) @(negedge clk);
         if (consumer_enable) begin
           reg_read(PROD_INDEX, prod);
-          check(prod <= b_count, $sformatf("PROD_INDEX %0d ahead of %0d responses", prod, b_count));
+          check(prod <= prod_model, $sformatf(
+                "PROD_INDEX %0d ahead of %0d records answered", prod, prod_model));
           reg_write(CONS_INDEX, prod);
         end
       end
@@ -383,6 +433,29 @@ module ldn_event_tb;
   // ---------------------------------------------------------------------
   // Sequences
   // ---------------------------------------------------------------------
+
+  // Forget the indices after a completed soft reset or a reset
+  task automatic clear_monitor();
+    aw_count = 0;
+    written = 0;
+    bursts_written = 0;
+    b_count = 0;
+    prod_model = 0;
+    error_model = 1'b0;
+    b_last_due = 0;
+    burst_lengths.delete();
+  endtask
+
+  // Forget the records too
+  task automatic clear_records();
+    clear_monitor();
+    expected.delete();
+    inject_resp.delete();
+    drop_pulses = 0;
+    skipped = 0;
+    matched = 0;
+    emitted = 0;
+  endtask
 
   task automatic reset_all();
     offer_enable = 1'b0;
@@ -395,26 +468,13 @@ module ldn_event_tb;
     rst_n = 1'b0;
     regs.req_valid = 1'b0;
     repeat (4) @(negedge clk);
-    expected.delete();
-    inject_resp.delete();
-    aw_count = 0;
-    burst_count = 0;
-    b_count = 0;
-    drop_pulses = 0;
-    skipped = 0;
-    matched = 0;
-    emitted = 0;
-    b_last_due = 0;
+    clear_records();
     b_stall = 1'b0;
+    aw_ready_percent = 100;
+    w_ready_percent = 100;
+    b_min_delay = 1;
+    b_max_delay = 4;
     rst_n = 1'b1;
-  endtask
-
-  // Forget the indices after a completed soft reset
-  task automatic clear_monitor();
-    aw_count = 0;
-    burst_count = 0;
-    b_count = 0;
-    b_last_due = 0;
   endtask
 
   task automatic configure(input logic [AXI_ADDR_W-1:0] base, input int unsigned size,
@@ -453,30 +513,64 @@ module ldn_event_tb;
     offer_enable = 1'b0;
   endtask
 
-  // Wait until every emitted record has been written or dropped
+  // Wait until every emitted record has been written or dropped and answered
   task automatic wait_settled();
     int unsigned waited = 0;
     wait_offered();
-    while ((burst_count + drop_pulses != emitted || b_queue.size() != 0 ||
-            aw_addrs.size() != 0) && waited < TIMEOUT_CYCLES) begin
+    while ((written + drop_pulses != emitted || b_queue.size() != 0 ||
+            aw_queue.size() != 0) && waited < TIMEOUT_CYCLES) begin
       @(negedge clk);
       waited++;
     end
     repeat (4) @(negedge clk);
     check(waited < TIMEOUT_CYCLES, $sformatf(
-          "timeout: %0d written, %0d dropped, %0d emitted", burst_count, drop_pulses, emitted));
+          "timeout: %0d written, %0d dropped, %0d emitted", written, drop_pulses, emitted));
   endtask
 
-  task automatic expect_counts(input string name, input int unsigned written,
+  // Offer records one per slot and let them reach the burst buffer
+  task automatic offer_queued(input int unsigned count);
+    offer(count, 100, 100, 0, 0);
+    wait_offered();
+    repeat (40) @(negedge clk);
+  endtask
+
+  // Hold W low from the next cycle on, or let it run at a given rate
+  task automatic set_wready(input int unsigned percent);
+    @(negedge clk);
+    w_ready_percent = percent;
+    @(negedge clk);
+  endtask
+
+  task automatic expect_counts(input string name, input int unsigned written_want,
                                input int unsigned dropped);
-    check(burst_count == written, $sformatf(
-          "%s: %0d records written, expected %0d", name, burst_count, written));
+    check(written == written_want, $sformatf(
+          "%s: %0d records written, expected %0d", name, written, written_want));
     check(drop_pulses == dropped, $sformatf(
           "%s: %0d records dropped, expected %0d", name, drop_pulses, dropped));
     check(expected.size() + skipped == dropped, $sformatf(
           "%s: %0d records left unmatched, expected %0d", name, expected.size() + skipped, dropped
           ));
   endtask
+
+  // Length of the burst that holds record index, or 0 when it starts no burst boundary
+  function automatic int unsigned burst_ending_at(input int unsigned index);
+    int unsigned end_index = 0;
+    foreach (burst_lengths[i]) begin
+      end_index += burst_lengths[i];
+      if (end_index == index + 1) begin
+        return burst_lengths[i];
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic string lengths_text();
+    string text = "";
+    foreach (burst_lengths[i]) begin
+      text = {text, $sformatf(" %0d", burst_lengths[i])};
+    end
+    return text;
+  endfunction
 
   // ---------------------------------------------------------------------
   // Tests
@@ -503,36 +597,40 @@ module ldn_event_tb;
     consumer_enable = 1'b0;
     expect_counts("random", emitted - drop_pulses, drop_pulses);
     reg_read(PROD_INDEX, value);
-    check(value == b_count, $sformatf("random: PROD_INDEX %0d, %0d responses", value, b_count));
+    check(value == prod_model, $sformatf(
+          "random: PROD_INDEX %0d, %0d records answered", value, prod_model));
+    check(prod_model == written, "random: not every written record completed");
     reg_read(DROP_COUNT, value);
     check(value == drop_pulses, $sformatf("random: DROP_COUNT %0d, %0d drops", value, drop_pulses));
-    $display("event random: %0d written, %0d dropped, %0d hold cycles", burst_count, drop_pulses,
-             hold_seen);
-    aw_ready_percent = 100;
-    w_ready_percent = 100;
-    b_min_delay = 1;
-    b_max_delay = 4;
+    $display("event random: %0d written in %0d bursts, %0d dropped, %0d hold cycles", written,
+             bursts_written, drop_pulses, hold_seen);
   endtask
 
-  // PROD_INDEX moves only when a response returns
+  // PROD_INDEX moves only when a response returns, by its burst's records
   task automatic test_prod_after_response();
     int unsigned waited;
+    int unsigned bursts;
     $display("event prod: PROD_INDEX waits for each B response");
     reset_all();
     configure(48'h0000_0010_0000, 16, 1'b1);
     b_stall = 1'b1;
-    offer(4, 100, 100, 0, 0);
-    wait_offered();
+    set_wready(0);
+    offer_queued(1);
+    offer_queued(5);
+    set_wready(100);
     waited = 0;
-    while (burst_count != 4 && waited < 1000) begin
+    while (written != 6 && waited < 1000) begin
       @(negedge clk);
       waited++;
     end
-    check(burst_count == 4, "prod: four bursts not written");
+    check(written == 6, "prod: six records not written");
     repeat (50) @(negedge clk);
     reg_expect(PROD_INDEX, 0);
     reg_expect(EVT_STATUS, STATUS_OUTSTANDING);
-    for (int unsigned i = 1; i <= 4; i++) begin
+    bursts = bursts_written;
+    $display("event prod: six records in %0d bursts:%s", bursts, lengths_text());
+    check(bursts == 2 && burst_lengths[1] == 5, "prod: five queued records not in one burst");
+    for (int unsigned i = 1; i <= bursts; i++) begin
       @(negedge clk);
       b_stall = 1'b0;
       while (b_count != i) begin
@@ -541,11 +639,102 @@ module ldn_event_tb;
       end
       b_stall = 1'b1;
       repeat (3) @(negedge clk);
-      reg_expect(PROD_INDEX, i);
+      reg_expect(PROD_INDEX, prod_model);
     end
+    reg_expect(PROD_INDEX, 6);
     reg_expect(EVT_STATUS, 0);
     b_stall = 1'b0;
-    expect_counts("prod", 4, 0);
+    expect_counts("prod", 6, 0);
+  endtask
+
+  // Every burst length from 1 to 8, built while W is held
+  task automatic test_lengths();
+    int unsigned last;
+    $display("event lengths: bursts of 1 to 8 records");
+    reset_all();
+    configure(48'h0000_0006_0000, 256, 1'b1);
+    for (int unsigned length = 1; length <= 8; length++) begin
+      set_wready(0);
+      offer_queued(1);
+      offer_queued(length);
+      set_wready(100);
+      wait_settled();
+      last = burst_lengths.size();
+      check(last >= 2 && burst_lengths[last-2] == 1 && burst_lengths[last-1] == length, $sformatf(
+            "lengths: %0d queued records gave bursts%s", length, lengths_text()));
+    end
+    $display("event lengths: bursts%s", lengths_text());
+    expect_counts("lengths", 44, 0);
+    reg_expect(PROD_INDEX, 44);
+
+    // A lone record on an idle bus leaves at once as a two-beat burst
+    offer(1, 100, 100, 0, 0);
+    wait_settled();
+    check(burst_lengths[burst_lengths.size()-1] == 1, "lengths: lone record not sent alone");
+    expect_counts("lone record", 45, 0);
+  endtask
+
+  // A burst stops at a 4 KB page
+  task automatic test_page_cut();
+    $display("event page cut: a burst stops at a 4 KB boundary");
+    reset_all();
+    configure(48'h0000_0007_0000, 256, 1'b1);
+    offer(123, 100, 100, 0, 0);
+    wait_settled();
+    set_wready(0);
+    offer_queued(1);
+    offer_queued(8);
+    set_wready(50);
+    wait_settled();
+    $display("event page cut: bursts%s", lengths_text());
+    check(burst_ending_at(127) == 4, "page cut: records 124 to 127 not one burst");
+    check(burst_ending_at(131) != 0, "page cut: record 131 not the end of a burst");
+    expect_counts("page cut", 132, 0);
+    reg_expect(PROD_INDEX, 132);
+    w_ready_percent = 100;
+  endtask
+
+  // A burst stops at the wrap of a four-record ring
+  task automatic test_wrap_cut();
+    $display("event wrap cut: a burst stops at the wrap of a 4-record ring");
+    reset_all();
+    configure(48'h0000_0008_0000, 4, 1'b1);
+    offer(2, 100, 100, 0, 0);
+    wait_settled();
+    reg_write(CONS_INDEX, 2);
+    set_wready(0);
+    offer_queued(1);
+    offer_queued(4);
+    set_wready(50);
+    wait_settled();
+    $display("event wrap cut: bursts%s", lengths_text());
+    check(burst_ending_at(2) == 1, "wrap cut: record 2 not alone");
+    check(burst_ending_at(3) == 1, "wrap cut: record 3 in the ring's last slot not cut");
+    check(burst_ending_at(5) != 0, "wrap cut: record 5 not the end of a burst");
+    expect_counts("wrap cut", 6, 1);
+    reg_expect(PROD_INDEX, 6);
+    reg_expect(DROP_COUNT, 1);
+    w_ready_percent = 100;
+  endtask
+
+  // A burst stops where the ring fills
+  task automatic test_ring_space();
+    $display("event ring space: the ring fills in the middle of a burst");
+    reset_all();
+    configure(48'h0000_0009_0000, 16, 1'b1);
+    offer(15, 100, 100, 0, 0);
+    wait_settled();
+    reg_write(CONS_INDEX, 3);
+    set_wready(0);
+    offer_queued(1);
+    offer_queued(6);
+    set_wready(100);
+    wait_settled();
+    $display("event ring space: bursts%s", lengths_text());
+    check(burst_ending_at(18) == 3, "ring space: records 16 to 18 not one burst");
+    expect_counts("ring space", 19, 3);
+    reg_expect(PROD_INDEX, 19);
+    reg_expect(DROP_COUNT, 3);
   endtask
 
   // A full ring drops and counts; consuming makes room again
@@ -580,42 +769,51 @@ module ldn_event_tb;
     reg_expect(PROD_INDEX, 0);
   endtask
 
-  // An error response sets the sticky error and stops the engine
+  // An error on a long burst with others outstanding stops the engine
   task automatic test_error_response(input logic [1:0] resp, input string name);
     int unsigned aw_before;
     int unsigned waited;
-    $display("event %s: sticky error, engine stops, soft reset recovers", name);
+    $display("event %s: error on an 8-record burst, later bursts drain without completing", name);
     reset_all();
     configure(48'h0000_0002_0000, 256, 1'b1);
-    inject_resp[5] = resp;
+    inject_resp[1] = resp;
 
-    // Issue ten records with every response held back
+    // Write a lone record, an 8-record burst and six more with every response held
     b_stall = 1'b1;
-    offer(10, 30, 100, 0, 0);
-    wait_offered();
+    set_wready(0);
+    offer_queued(1);
+    offer_queued(14);
+    set_wready(100);
     waited = 0;
-    while (burst_count != 10 && waited < 2000) begin
+    while (written != 15 && waited < 2000) begin
       @(negedge clk);
       waited++;
     end
-    check(burst_count == 10 && !error, $sformatf(
-          "%s: %0d records issued before the responses", name, burst_count));
+    check(written == 15 && !error, $sformatf(
+          "%s: %0d records written before the responses", name, written));
+    check(bursts_written >= 3 && burst_lengths[1] == 8, $sformatf(
+          "%s: bursts%s", name, lengths_text()));
+    reg_expect(EVT_STATUS, STATUS_OUTSTANDING);
 
-    // The error arrives sixth; the four issued after it still complete
+    // The second response fails; PROD_INDEX keeps the first burst only
     b_stall = 1'b0;
     wait_settled();
+    $display("event %s: bursts%s, PROD_INDEX model %0d", name, lengths_text(), prod_model);
     check(error, $sformatf("%s: error output low", name));
+    check(prod_model == 1, $sformatf("%s: model completed %0d records", name, prod_model));
     reg_expect(EVT_STATUS, STATUS_ERROR);
-    reg_expect(PROD_INDEX, 10);
-    check(b_count == 10, $sformatf("%s: %0d responses", name, b_count));
+    reg_expect(PROD_INDEX, 1);
+    check(b_count == bursts_written, $sformatf(
+          "%s: %0d responses for %0d bursts", name, b_count, bursts_written));
 
     // Stopped: later records are dropped and nothing is issued
     aw_before = aw_count;
     offer(10, 50, 100, 0, 0);
     wait_settled();
     check(aw_count == aw_before, $sformatf("%s: bursts issued while stopped", name));
-    expect_counts(name, 10, 10);
+    expect_counts(name, 15, 10);
     reg_expect(DROP_COUNT, 10);
+    reg_expect(PROD_INDEX, 1);
     check(error, $sformatf("%s: error not sticky", name));
 
     // Recover with a soft reset
@@ -625,33 +823,53 @@ module ldn_event_tb;
     reg_expect(EVT_CTRL, CTRL_ENABLE);
     reg_expect(PROD_INDEX, 0);
     check(!error, $sformatf("%s: error output still high after soft reset", name));
-    clear_monitor();
-    inject_resp.delete();
-    matched = 0;
-    skipped = 0;
-    emitted = 0;
-    drop_pulses = 0;
-    expected.delete();
+    clear_records();
     offer(6, 50, 100, 0, 0);
     wait_settled();
     expect_counts({name, " recovery"}, 6, 0);
     reg_expect(PROD_INDEX, 6);
   endtask
 
-  // Soft reset with bursts outstanding drains, then acknowledges
+  // Present a read in the first cycle after the soft reset acknowledges
+  task automatic read_after_drain(input logic [11:0] addr, input logic [31:0] want);
+    int unsigned waited = 0;
+    while (!u_dut.u_regs.finish_drain && waited < TIMEOUT_CYCLES) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < TIMEOUT_CYCLES, "soft reset: drain never ended");
+    @(negedge clk);
+    regs.req_valid = 1'b1;
+    regs.req_write = 1'b0;
+    regs.req_addr  = addr;
+    regs.req_wstrb = '1;
+    check(regs.req_ready, "soft reset: register access refused in the first cycle after");
+    @(negedge clk);
+    regs.req_valid = 1'b0;
+    while (!regs.rsp_valid) begin
+      @(negedge clk);
+    end
+    check(!regs.rsp_error && regs.rsp_rdata == want, $sformatf(
+          "soft reset: first read of %h gave %h, expected %h", addr, regs.rsp_rdata, want));
+  endtask
+
+  // Soft reset with long bursts outstanding drains, then acknowledges
   task automatic test_soft_reset();
     int unsigned aw_at_reset;
     int unsigned waited;
+    int unsigned longest;
     logic [31:0] value;
-    $display("event soft reset: drain with bursts outstanding, then acknowledge");
+    $display("event soft reset: drain with long bursts outstanding, then acknowledge");
     reset_all();
     configure(48'h0000_0003_0000, 64, 1'b1);
     aw_ready_percent = 50;
-    w_ready_percent = 40;
     b_stall = 1'b1;
+    set_wready(0);
     offer(40, 100, 100, 100, 100);
+    repeat (80) @(negedge clk);
+    set_wready(40);
     waited = 0;
-    while (aw_count < 4 && waited < 2000) begin
+    while (aw_count < 2 && waited < 2000) begin
       @(negedge clk);
       waited++;
     end
@@ -663,26 +881,27 @@ module ldn_event_tb;
     check(value == STATUS_OUTSTANDING, $sformatf("soft reset: status %h while draining", value));
     check(aw_count <= aw_at_reset + 2, $sformatf(
           "soft reset: %0d bursts started after the request", aw_count - aw_at_reset));
-    check(burst_count == aw_count && w_beat == 0, "soft reset: owed W beats not finished");
+    check(bursts_written == aw_count && w_beat == 0, "soft reset: owed W beats not finished");
     check(b_count == 0, "soft reset: responses while stalled");
-    $display("event soft reset: %0d bursts outstanding, %0d records dropped while draining",
-             aw_count, drop_pulses);
+    longest = 0;
+    foreach (burst_lengths[i]) begin
+      longest = (burst_lengths[i] > longest) ? burst_lengths[i] : longest;
+    end
+    check(longest == 8, $sformatf("soft reset: no 8-record burst outstanding:%s", lengths_text()));
+    $display("event soft reset: bursts%s outstanding, %0d records dropped while draining",
+             lengths_text(), drop_pulses);
     b_stall = 1'b0;
+    read_after_drain(EVT_STATUS, STATUS_RESET_DONE);
     wait_settled();
     reg_expect(EVT_STATUS, STATUS_RESET_DONE);
     reg_expect(EVT_CTRL, CTRL_ENABLE);
     reg_expect(PROD_INDEX, 0);
     reg_expect(CONS_INDEX, 0);
     check(b_count == aw_count, "soft reset: acknowledged before every response");
-    expect_counts("soft reset", burst_count, emitted - burst_count);
+    expect_counts("soft reset", written, emitted - written);
 
     // The ring starts again at its base
-    clear_monitor();
-    matched = 0;
-    skipped = 0;
-    emitted = 0;
-    drop_pulses = 0;
-    expected.delete();
+    clear_records();
     aw_ready_percent = 100;
     w_ready_percent  = 100;
     offer(5, 50, 100, 0, 0);
@@ -691,24 +910,27 @@ module ldn_event_tb;
     reg_expect(PROD_INDEX, 5);
   endtask
 
-  // Reset with bursts outstanding, then an access in the first cycle after it
+  // Reset with a long burst half sent, then an access in the first cycle after it
   task automatic test_reset();
     logic [31:0] rdata;
     bit err;
     int unsigned waited;
-    $display("event reset: bursts outstanding, register access in the first cycle after");
+    $display("event reset: long burst half sent, register access in the first cycle after");
     reset_all();
     configure(48'h0000_0004_0000, 32, 1'b1);
-    w_ready_percent = 30;
     b_stall = 1'b1;
+    set_wready(0);
     offer(30, 100, 100, 100, 0);
+    repeat (80) @(negedge clk);
+    set_wready(30);
     waited = 0;
-    while (aw_count < 3 && waited < 2000) begin
+    while (!(bursts_written >= 1 && w_beat >= 5) && waited < 2000) begin
       @(negedge clk);
       waited++;
     end
-    check(aw_count >= 3, "reset: no bursts outstanding");
-    $display("event reset: %0d bursts outstanding at reset", aw_count);
+    check(bursts_written >= 1 && w_beat >= 5, "reset: no long burst half sent");
+    $display("event reset: %0d beats of a burst sent, %0d bursts outstanding at reset", w_beat,
+             aw_count);
 
     // Hold reset and watch the manager outputs
     rst_n = 1'b0;
@@ -720,15 +942,7 @@ module ldn_event_tb;
     end
 
     // Release reset with a read already presented
-    expected.delete();
-    aw_count = 0;
-    burst_count = 0;
-    b_count = 0;
-    drop_pulses = 0;
-    skipped = 0;
-    matched = 0;
-    emitted = 0;
-    b_last_due = 0;
+    clear_records();
     b_stall = 1'b0;
     w_ready_percent = 100;
     rst_n = 1'b1;
@@ -754,13 +968,15 @@ module ldn_event_tb;
     reg_expect(PROD_INDEX, 10);
   endtask
 
-  // Three records per slot: intake slows and nothing is lost
+  // Denial storm: three records per slot, W must stay busy every cycle
   task automatic test_burst();
     longint unsigned start_cycle;
     int unsigned start_accepted;
     int unsigned burst_cycles;
     int unsigned slots;
-    $display("event burst: three records per slot, reservations hold intake");
+    int unsigned span;
+    int unsigned full_bursts;
+    $display("event burst: three records per slot, reservations hold intake, W never idles");
     reset_all();
     configure(48'h0000_0100_0000, 4096, 1'b1);
     consumer_period = 50;
@@ -769,6 +985,8 @@ module ldn_event_tb;
     start_accepted = accepted;
     hold_seen = 0;
     slots = 600;
+    w_measured_beats = 0;
+    w_measure = 1'b1;
     offer(slots, 100, 100, 100, 100);
     wait_offered();
     burst_cycles = int'(cycle - start_cycle);
@@ -777,7 +995,17 @@ module ldn_event_tb;
              100 * (accepted - start_accepted) / burst_cycles, hold_seen);
     check(hold_seen != 0, "burst: hold never rose");
     wait_settled();
+    w_measure = 1'b0;
     consumer_enable = 1'b0;
+    span = int'(w_last_cycle - w_first_cycle) + 1;
+    full_bursts = 0;
+    foreach (burst_lengths[i]) begin
+      full_bursts += int'(burst_lengths[i] == 8);
+    end
+    $display("event burst: %0d W beats in %0d cycles, %0d bursts, %0d of 8 records",
+             w_measured_beats, span, bursts_written, full_bursts);
+    check(w_measured_beats == span, $sformatf(
+          "burst: W idle for %0d cycles while records were queued", span - w_measured_beats));
     expect_counts("burst", 3 * slots, 0);
     reg_expect(DROP_COUNT, 0);
     reg_expect(PROD_INDEX, 3 * slots);
@@ -832,6 +1060,10 @@ module ldn_event_tb;
 
     if (test_name == "all" || test_name == "random") test_random();
     if (test_name == "all" || test_name == "prod") test_prod_after_response();
+    if (test_name == "all" || test_name == "lengths") test_lengths();
+    if (test_name == "all" || test_name == "page_cut") test_page_cut();
+    if (test_name == "all" || test_name == "wrap_cut") test_wrap_cut();
+    if (test_name == "all" || test_name == "ring_space") test_ring_space();
     if (test_name == "all" || test_name == "ring_full") test_ring_full();
     if (test_name == "all" || test_name == "disabled") test_disabled();
     if (test_name == "all" || test_name == "slverr") test_error_response(2'b10, "slverr");
