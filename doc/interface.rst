@@ -513,11 +513,12 @@ A burst ends after its record when any of these holds:
 - the record's last byte is the last byte of a 4 KB page;
 - the record is in the ring's last slot (``i mod RING_SIZE = RING_SIZE - 1``);
 - the next record is dropped, or the engine is disabled, stopped or draining;
-- no further record is ready to join it and the W channel has no beat of an
-  earlier burst left to send.
+- the W beats of the burst before it are about to run out;
+- no further record is ready to join it and no earlier burst has a W beat
+  left to send.
 
-The last rule keeps a burst from waiting for records that have not reached
-the engine. A lone record leaves as a two-beat burst, and a burst grows past
+The last two rules keep a burst from waiting for records that have not
+reached the engine, and keep the W channel busy. A lone record leaves as a two-beat burst, and a burst grows past
 one record only while records are already queued or while the W channel is
 busy with the burst before it. Where a burst ends apart from the first three
 rules depends on timing, so a model must accept any split into runs of 1 to
