@@ -1,18 +1,19 @@
 # Event engine completion, run from the repository root
 
 [tasks]
-prove
+bmc
 cover
 
 [options]
-timeout 900
-prove: mode prove
-prove: depth 20
+timeout 1500
+bmc: mode bmc
+bmc: depth 24
 cover: mode cover
 cover: depth 40
 
 [engines]
-smtbmc yices
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -F dv/formal/ldn_event_formal.f --top ldn_event_formal

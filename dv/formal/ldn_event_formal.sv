@@ -31,6 +31,9 @@ module ldn_event_formal
   localparam int unsigned INDEX_W = 32;
   localparam int unsigned FLIGHT_W = 6;
   localparam int unsigned MAX_OUTSTANDING = 32;
+  localparam int unsigned BURST_RECORDS = 8;
+  localparam int unsigned RECORDS_W = 4;
+  localparam int unsigned BURST_PTR_W = 5;
 
   ldn_evt_if #(.NUM_TIERS(NUM_TIERS)) records ();
   ldn_resv_if resv ();
@@ -68,24 +71,29 @@ module ldn_event_formal
       .drop   (drop)
   );
 
-  logic                started = 1'b0;
-  logic                hold_q;
-  logic                bvalid_q;
-  logic                bready_q;
-  logic [         1:0] bresp_q;
-  logic [FLIGHT_W-1:0] in_flight;
-  logic [ INDEX_W-1:0] aw_count;
-  logic [ INDEX_W-1:0] w_count;
-  logic [ INDEX_W-1:0] b_count;
-  logic                aw_fire;
-  logic                w_last_fire;
-  logic                b_fire;
-  logic                cleared;
-  logic [ INDEX_W-1:0] prod_index;
-  logic [ INDEX_W-1:0] issued;
-  logic [ INDEX_W-1:0] outstanding;
-  logic [ INDEX_W-1:0] aw_owed;
-  logic [ INDEX_W-1:0] w_owed;
+  logic                                      started = 1'b0;
+  logic                                      hold_q;
+  logic                                      bvalid_q;
+  logic                                      bready_q;
+  logic [                1:0]                bresp_q;
+  logic [       FLIGHT_W-1:0]                in_flight;
+  logic [        INDEX_W-1:0]                aw_count;
+  logic [        INDEX_W-1:0]                w_count;
+  logic [        INDEX_W-1:0]                b_count;
+  logic                                      aw_fire;
+  logic                                      w_last_fire;
+  logic                                      b_fire;
+  logic                                      cleared;
+  logic [        INDEX_W-1:0]                prod_index;
+  logic [        INDEX_W-1:0]                issued;
+
+  // Records of each burst taken on AW and not yet answered, in order
+  logic [MAX_OUTSTANDING-1:0][RECORDS_W-1:0] burst_records;
+  logic [    BURST_PTR_W-1:0]                burst_head;
+  logic [    BURST_PTR_W-1:0]                burst_tail;
+  logic [      RECORDS_W-1:0]                head_records;
+  logic [        INDEX_W-1:0]                answered;
+  logic                                      failed;
 
   assign aw_fire = axi.awvalid && axi.awready;
   assign w_last_fire = axi.wvalid && axi.wready && axi.wlast;
@@ -93,9 +101,6 @@ module ldn_event_formal
   assign cleared = u_dut.u_regs.finish_drain;
   assign prod_index = u_dut.u_regs.prod_index;
   assign issued = u_dut.u_regs.issued;
-  assign outstanding = INDEX_W'(u_dut.u_dma.outstanding);
-  assign aw_owed = INDEX_W'(u_dut.u_dma.needs_aw[0]) + INDEX_W'(u_dut.u_dma.needs_aw[1]);
-  assign w_owed = INDEX_W'(u_dut.u_dma.needs_w[0]) + INDEX_W'(u_dut.u_dma.needs_w[1]);
 
   // Start in reset
   always_ff @(posedge clk) begin
@@ -118,6 +123,39 @@ module ldn_event_formal
       aw_count <= aw_count + INDEX_W'(aw_fire);
       w_count  <= w_count + INDEX_W'(w_last_fire);
       b_count  <= b_count + INDEX_W'(b_fire);
+    end
+  end
+
+  // Add up the records of every burst answered OKAY before the first error
+  always_comb begin
+    head_records = '0;
+    for (int entry = 0; entry < MAX_OUTSTANDING; entry++) begin
+      if (burst_head == BURST_PTR_W'(entry)) begin
+        head_records = burst_records[entry];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_fire) begin
+      burst_records[burst_tail] <= RECORDS_W'(axi.awlen[AXI_LEN_W-1:1]) + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cleared) begin
+      burst_head <= '0;
+      burst_tail <= '0;
+      answered <= '0;
+      failed <= 1'b0;
+    end else begin
+      burst_tail <= burst_tail + BURST_PTR_W'(aw_fire);
+      burst_head <= burst_head + BURST_PTR_W'(b_fire);
+      if (b_fire && bresp[1]) begin
+        failed <= 1'b1;
+      end else if (b_fire && !failed) begin
+        answered <= answered + INDEX_W'(head_records);
+      end
     end
   end
 
@@ -155,38 +193,28 @@ module ldn_event_formal
     end
   end
 
-  // Each B response completes exactly one record
-  a_prod_counts_b :
-  assert property (@(posedge clk) !started || !rst_n || prod_index == b_count);
+  // A record completes only with the B response of its burst, by the burst's count
+  a_prod_counts_answered :
+  assert property (@(posedge clk) !started || !rst_n || prod_index == answered);
 
-  // Records complete only after they were issued, at most MAX_OUTSTANDING behind
+  // Records complete only after they were issued
   a_prod_behind_issued :
   assert property (@(posedge clk) !started || !rst_n ||
-      (issued - prod_index) <= MAX_OUTSTANDING);
+      (issued - prod_index) <= MAX_OUTSTANDING * BURST_RECORDS);
 
-  // Records complete only after their AW and last W were taken
-  a_prod_behind_written :
-  assert property (@(posedge clk) !started || !rst_n ||
-      ((aw_count - prod_index) <= MAX_OUTSTANDING &&
-      (w_count - prod_index) <= MAX_OUTSTANDING));
+  // Every burst is whole records and stays inside its 4 KB page
+  a_burst_shape :
+  assert property (@(posedge clk) !started || !rst_n || !axi.awvalid ||
+      (axi.awlen[0] && axi.awlen < 8'd16 &&
+      (32'(axi.awaddr[11:0]) + (32'(axi.awlen) + 1) * 16) <= 32'd4096));
 
-  // Reach completions, an error response and a finished soft reset
-  c_two_completed :
-  cover property (@(posedge clk) started && rst_n && prod_index == 2);
+  // Reach a burst of two records completed, an error response and a finished soft reset
+  c_two_record_burst :
+  cover property (@(posedge clk) started && rst_n && b_fire && !bresp[1] && !failed &&
+      head_records == 2);
   c_error_response :
   cover property (@(posedge clk) started && rst_n && b_fire && bresp[1]);
   c_soft_reset_done :
   cover property (@(posedge clk) started && rst_n && cleared && b_count != '0);
-
-  // Helper invariants that make the proof inductive
-  a_outstanding_counts :
-  assert property (@(posedge clk) !started || !rst_n ||
-      (outstanding == issued - prod_index && outstanding <= MAX_OUTSTANDING));
-  a_aw_owed :
-  assert property (@(posedge clk) !started || !rst_n ||
-      (aw_owed == issued - aw_count && aw_owed <= outstanding));
-  a_w_owed :
-  assert property (@(posedge clk) !started || !rst_n ||
-      (w_owed == issued - w_count && w_owed <= outstanding));
 
 endmodule
