@@ -83,14 +83,24 @@ record carries in its reserved field while it is queued (10 bits for three
 tiers, enough for the 391 records that can be held at once). The merge takes
 the oldest head over the tiers, the lowest tier first within one slot. It
 merges only when every tier shows its oldest record or holds none, so a record
-still in a RAM is never overtaken. The reserved field leaves the unit as zero.
+still in a RAM is never overtaken. Each queue also keeps the sequence numbers
+of its read-ahead buffer in flops, so the comparison does not wait for the
+buffer's read mux. The reserved field leaves the unit as zero.
 
 The head record is dropped when the engine is disabled, stopped by an error or
 draining, or when the ring is full. Otherwise it is issued into the burst
 being filled, or it opens a new burst when a buffer half is free and fewer
 than 32 bursts are outstanding. The ring is full when the records issued
-minus ``CONS_INDEX`` (32-bit) are ``RING_SIZE`` or more. In the cycle in which a register write takes effect nothing is issued or
-dropped. At most one record is issued or dropped per cycle.
+minus ``CONS_INDEX`` (32-bit) are ``RING_SIZE`` or more. At most one record is
+issued or dropped per cycle.
+
+The register block keeps the free room of the ring as a signed count, so that
+full is a sign and zero test, and it keeps the page address of the next record
+as a carry-split sum, so that no wide add sits in front of the DMA. Reset, the
+end of a soft reset and a write of ``CONS_INDEX``, ``RING_SIZE`` or
+``RING_BASE`` recompute both from the indices over three cycles. Nothing is
+issued or dropped in the cycle in which a register write takes effect, nor
+while this recomputation runs.
 
 Record ``i`` goes to ``RING_BASE + 32 * (i mod RING_SIZE)``, where ``i``
 counts records issued since reset or the last soft reset. The base is 4 KB
@@ -107,22 +117,26 @@ The burst buffer has two halves of 8 records (2 x 16 x 128 bits in
 registers), each with its address and record count. One half fills while the
 other is sent. A burst is closed when it holds 8 records, when its last record
 was flagged as the end of a page or of the ring, when the head is dropped or
-the engine stops, or when the head register will be empty in the next cycle
-and the other half has no W beat left after this cycle. The last condition
-lets a burst grow while the W channel is busy, at no cost in latency, and
-closes a lone record's burst in the cycle in which the record is issued.
+the engine stops, or when the W channel is about to run dry. The channel runs
+dry when the other half hands its last beat to the W register, and, if the
+other half has nothing left to send, when the head register will be empty in
+the next cycle. A burst therefore grows while the W channel is busy, at no
+cost in latency, and a lone record's burst closes in the cycle in which the
+record is issued.
 
-A closed burst is offered on AW and W at once, and the two channels run
-independently, so W may lead AW. Beat ``2k`` carries bits 127:0 of the
-burst's record ``k``. W sends the halves in turn without a gap, so the
-channel carries one beat per cycle while ``wready`` is high and records are
-queued. A half is freed when both its AW and its last W beat are taken.
+A closed burst is offered on AW in the next cycle. W is driven from a
+register that is loaded one beat ahead, so the first beat follows a cycle
+later, and the two channels run independently, so W may lead AW. Beat ``2k``
+carries bits 127:0 of the burst's record ``k``. The W register takes the
+halves in turn without a gap, so the channel carries one beat per cycle while
+``wready`` is high and records are queued. A half is freed when its AW has
+been taken and its last beat has moved to the W register.
 ``bready`` comes from a register, so it rises in the second cycle after
 reset, and ``bid`` is not used.
 
 Every closed burst pushes its record count into a 32-entry completion FIFO,
-which the B responses pop in order. An OKAY or EXOKAY response adds the count
-to ``PROD_INDEX``. A response of SLVERR or DECERR sets the sticky error, and
+which the B responses pop in order. The oldest count is held in a register,
+and an OKAY or EXOKAY response adds it to ``PROD_INDEX`` in the next cycle. A response of SLVERR or DECERR sets the sticky error, and
 from then on no response adds to ``PROD_INDEX`` until a soft reset. Bursts
 already in the buffer are still sent and answered, so the bus drains, and
 every later record is dropped. Software can read the records below
@@ -198,9 +212,13 @@ The unit testbench ``ldn_event_tb`` plays the pipeline, software and a host
 memory behind an AXI4 write subordinate with random AWREADY and WREADY and a
 random B latency. Its pipeline model accepts a slot only when ``hold`` was low
 in the cycle before, as the registered TREADY does, and delivers the slot's
-records 25 cycles later. Every burst is checked for its fields, its 4 KB
-boundary and its address, and its data must be the next record expected in
-request and tier order, skipping only records that were dropped. The test
+records 25 cycles later. Every burst is checked for its fields, its length
+against AWLEN and its 4 KB boundary, and it is split into records. Each record
+must sit at its ring address and be the next record expected in request and
+tier order, skipping only records that were dropped. The host model adds the
+records of every burst answered OKAY before the first error, and
+``PROD_INDEX`` is compared with that sum. Most phases hold ``wready`` low
+while records queue, so that the length of the next burst is known. The test
 runs these phases, and you can run one alone with ``+TEST=NAME``.
 
 .. list-table::
@@ -209,31 +227,49 @@ runs these phases, and you can run one alone with ``+TEST=NAME``.
    * - Phase
      - What it checks
    * - ``random``
-     - 5,000 slots, a 256-record ring that wraps across bit 47, a slow
-       consumer that makes the ring fill, written plus dropped equal to
-       emitted, ``PROD_INDEX`` never ahead of the B responses.
+     - 5,000 slots, a 256-record ring that wraps across bit 47, AWREADY 60 %,
+       WREADY 70 %, B latency 1 to 40 cycles, a slow consumer that makes the
+       ring fill, written plus dropped equal to emitted.
    * - ``prod``
-     - With B responses held, four records are written but ``PROD_INDEX``
-       stays 0. Released one at a time, it follows each response.
+     - A lone record and a 5-record burst with B held. ``PROD_INDEX`` stays 0,
+       then follows each released response by the burst's record count.
+   * - ``lengths``
+     - Bursts of every length from 1 to 8 records, then a lone record on an
+       idle bus as a two-beat burst.
+   * - ``page_cut``
+     - Records 124 to 131 queued behind a held W channel. The burst ends at
+       record 127, the last of the 4 KB page.
+   * - ``wrap_cut``
+     - A 4-record ring. A burst that starts in the ring's last slot holds one
+       record, the next burst starts at the base, and the record that finds
+       the ring full is dropped.
+   * - ``ring_space``
+     - A 16-record ring with 4 slots free after the wrap. The burst of records
+       16 to 18 ends where the ring fills, and 3 records are dropped.
    * - ``ring_full``
      - An 8-record ring with no consumer takes 8 of 20 records and drops 12.
        After ``CONS_INDEX`` moves, the next records reuse the ring.
    * - ``disabled``
      - Every record is dropped and counted, and no burst is issued.
    * - ``slverr``, ``decerr``
-     - Ten records are issued with their responses held, the sixth answers
-       with the error. All ten complete, the error is sticky, ten later
-       records are dropped, and a soft reset recovers.
+     - Bursts of 1, 8 and 6 records with B held, the second answers with the
+       error. ``PROD_INDEX`` stays at 1, every response is still taken,
+       ``EVT_STATUS`` shows the error alone, ten later records are dropped,
+       and a soft reset recovers.
    * - ``soft_reset``
-     - Soft reset with bursts buffered and responses held. At most two bursts
-       start after it, owed W beats finish, the acknowledge waits for every
-       response, and the ring restarts at its base.
+     - Soft reset with two 8-record bursts outstanding and B held. At most two
+       bursts start after it, owed W beats finish, the acknowledge waits for
+       every response, a read in the first cycle after it sees
+       ``soft_reset_done``, and the ring restarts at its base.
    * - ``reset``
-     - Reset with bursts outstanding, manager outputs idle during reset, a
-       register read in the first cycle after it, then normal traffic.
+     - Reset with a long burst half sent and others outstanding, manager
+       outputs idle during reset, a register read in the first cycle after
+       it, then normal traffic.
    * - ``burst``
-     - 600 slots of three records each at full offer rate. Hold must rise,
-       and all 1,800 records are written in order with no drop.
+     - Denial storm of 600 slots of three records each at full offer rate,
+       with the host ready on every cycle. Hold must rise, all 1,800 records
+       are written in order with no drop, and W carries a beat in every cycle
+       from its first beat to its last.
    * - ``config``
      - Bad base, bad sizes and ring writes while enabled answer SLVERR and
        change nothing, and unmapped offsets answer an error.
@@ -249,13 +285,17 @@ assert these properties in every run.
    * - Channel stability
      - AW and W hold their valid and payload until taken.
    * - Burst shape
-     - WLAST on the second beat only, the burst fields above, 32-byte
-       alignment, no burst across a 4 KB boundary.
+     - ``awlen`` odd and at most 15, the burst fields above, full strobes,
+       32-byte alignment, no burst across a 4 KB boundary.
+   * - WLAST
+     - Every W burst has exactly the beats its AW announced, paired in order.
    * - Responses
      - A B response only for a burst whose AW and last W were taken, with
        ID 0.
-   * - Producer index
-     - ``PROD_INDEX`` trails the records issued by at most 32.
+   * - Completion
+     - ``PROD_INDEX`` equals the records of the bursts answered OKAY before
+       the first error since reset or soft reset, and it moves only in the
+       cycle after a B response or at the end of a soft reset.
    * - Order
      - Each merged record is no older than the one before, and a record is
        either issued or dropped.
@@ -266,18 +306,34 @@ assert these properties in every run.
        release or write always has a reservation, and nothing is read from
        an empty RAM or buffer.
 
-The test passes in the simulator and under Verilator on seeds 1 to 3, and
-from a random initial state of the unit in the simulator. These figures come
-from seed 1.
+The formal harness ``ldn_event_formal`` (``make formal-ldn_event``) drives the
+unit with one tier, a free register window and a host that answers only after
+a burst's AW and last W. It checks by bounded model checking, 24 cycles deep
+from reset, that ``PROD_INDEX`` equals the records of the bursts answered OKAY
+before the first error, so a record completes only with the B response of its
+burst. It also checks the burst shape and the 4 KB rule, and its cover task
+reaches a completed two-record burst (cycle 17), an error response and a
+finished soft reset within 40 cycles. The check is bounded, so it says nothing
+about states deeper than 24 cycles, such as a full ring or 32 bursts
+outstanding, which only the testbench reaches.
+
+Results
+-------
+
+The unit test passes in the simulator and under Verilator on seeds 1 to 3
+(``make test-sim-ldn_event test-verilator-ldn_event``). These figures come
+from seed 1 in the simulator.
 
 .. list-table::
    :header-rows: 1
 
    * - Measure
      - Result
-   * - Intake during the ``burst`` phase
-     - 600 slots in 3,014 cycles, 0.60 records per cycle while the queues
-       fill. The DMA sustains 0.5 records per cycle, one W beat per cycle.
-   * - Hold margin
-     - With a hold threshold one record lower, the queue checker fails in the
-       ``burst`` phase.
+   * - Denial storm (``burst`` phase)
+     - 600 slots in 3,001 cycles, 0.60 records per cycle offered. W carries
+       3,600 beats in 3,600 cycles, in 225 bursts of 8 records.
+   * - Random traffic (``random`` phase)
+     - 3,096 records written in 825 bursts, 575 dropped on a full ring.
+   * - Timing of the unit alone at 575 MHz
+     - 158 ps of slack in the layout estimate and 142 ps in the netlist
+       (``make synth-unit UNIT=ldn_event``).
