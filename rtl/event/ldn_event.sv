@@ -178,7 +178,7 @@ module ldn_event
     end
   end
 
-  // Issue, drop or wait; a register write holds the ring still
+  // Issue, drop or wait while a register write settles
   assign drop_now = head_full && !write_busy && (!open || ring_full);
   assign issue = head_full && !write_busy && open && !ring_full && push_ready;
   assign take = drop_now || issue;

@@ -118,7 +118,7 @@ module ldn_event_dma
   assign w_busy = needs_w[!fill_ptr];
   assign w_busy_after = w_busy && !w_load_last;
 
-  // Close on a cut, or when W would go idle; keep filling while W is busy
+  // Close on a cut or when W would run dry
   always_comb begin
     close = 1'b0;
     if (!fill_closed && fill_count_next != '0) begin
@@ -130,8 +130,8 @@ module ldn_event_dma
     end
   end
 
-  // Write the offered record into the next entry every cycle, so the wide
-  // enables do not wait for the issue decision; the count says whether it was taken.
+  // Write the offered record into the next entry every cycle, so that the wide enables
+  // do not wait for the issue decision. The count says whether it was taken.
   always_ff @(posedge clk) begin
     if (!fill_closed) begin
       buffer[fill_ptr][fill_count[ENTRY_W-1:0]] <= push_record;
