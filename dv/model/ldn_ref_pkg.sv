@@ -134,6 +134,8 @@ package ldn_ref_pkg;
     record_t     record;
     logic [31:0] index;
     logic [47:0] address;
+    bit          after_drop;
+    bit          burst_end;
   } expected_record_t;
 
   // Cover points
@@ -363,7 +365,9 @@ package ldn_ref_pkg;
     logic [31:0] issued;
     logic [31:0] drop_count;
     logic [1:0] irq_status;
+    bit drop_pending;
     expected_record_t records[$];
+    record_t ring_image[longint unsigned];
 
     // Accuracy bookkeeping
     real max_error;
@@ -383,6 +387,7 @@ package ldn_ref_pkg;
     logic [31:0] saved_issued;
     logic [31:0] saved_drop_count;
     logic [1:0] saved_irq_status;
+    bit saved_drop_pending;
     int saved_records;
     longint unsigned saved_hits[COVER_COUNT];
     real saved_max_error;
@@ -448,7 +453,9 @@ package ldn_ref_pkg;
       issued = '0;
       drop_count = '0;
       irq_status = '0;
+      drop_pending = 1'b0;
       records.delete();
+      ring_image.delete();
     endfunction
 
     // Start recording every change so that it can be taken back
@@ -462,6 +469,7 @@ package ldn_ref_pkg;
       saved_issued = issued;
       saved_drop_count = drop_count;
       saved_irq_status = irq_status;
+      saved_drop_pending = drop_pending;
       saved_records = records.size();
       saved_hits = hits;
       saved_max_error = max_error;
@@ -511,6 +519,7 @@ package ldn_ref_pkg;
       issued = saved_issued;
       drop_count = saved_drop_count;
       irq_status = saved_irq_status;
+      drop_pending = saved_drop_pending;
       while (records.size() > saved_records) void'(records.pop_back());
       hits = saved_hits;
       max_error = saved_max_error;
@@ -1015,13 +1024,25 @@ package ldn_ref_pkg;
       if (!evt_enable || evt_error || evt_draining || issued - cons_index >= ring_size) begin
         drop_count++;
         irq_status[1] = 1'b1;
+        drop_pending  = 1'b1;
         hits[COVER_RECORD_DROP]++;
         return;
       end
-      expected.index   = issued;
+      expected.index = issued;
       expected.address = ring_base + 48'(32 * (issued & (ring_size - 1)));
+      expected.after_drop = drop_pending;
+      drop_pending = 1'b0;
+
+      // A burst must end at a page end and in the ring's last slot
+      expected.burst_end = expected.address[11:5] == 7'h7F
+          || (issued & (ring_size - 1)) == ring_size - 1;
       issued++;
       records.push_back(expected);
+    endfunction
+
+    // Record seen in host memory
+    function void record_written(input expected_record_t expected);
+      ring_image[64'(expected.address)] = expected.record;
     endfunction
 
     // Counter read or clear by key, at now
@@ -1077,6 +1098,7 @@ package ldn_ref_pkg;
       evt_error = 1'b0;
       issued = '0;
       cons_index = '0;
+      drop_pending = 1'b0;
       records.delete();
     endfunction
 

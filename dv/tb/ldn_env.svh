@@ -26,7 +26,8 @@ class ldn_env;
     req = new(vif);
     dec = new(vif);
     axil = new(vif);
-    mem = new(vif);
+    mem = new(vif, model);
+    mem.sb = sb;
     next_tag = 32'h1000_0000;
     ts = 64'd0;
   endfunction
@@ -489,32 +490,63 @@ class ldn_env;
     sb.check(done <= now, $sformatf("TDONE %0d beyond NOW %0d", done, now));
   endtask
 
-  // Event engine registers once every record has been answered
-  task check_events();
-    logic [31:0] value;
+  // Wait until the host has answered every burst and each record was compared
+  task wait_host_idle(input int limit = 20000);
     int waited;
-    if (!model.events_present) return;
     wait_settled();
     waited = 0;
-    while ((mem.responses_sent < mem.bursts_accepted || sb.host_addrs.size() != 0
-            || sb.host_records.size() != 0
-            || (!sb.evt_uncertain && model.records.size() != 0)) && waited < 20000) begin
+    while ((!mem.idle() || sb.host_addrs.size() != 0 || sb.host_records.size() != 0
+            || (!sb.evt_uncertain && model.records.size() != 0)) && waited < limit) begin
       @(posedge vif.clk);
       waited++;
     end
     wait_cycles(20);
-    if (sb.evt_uncertain) begin
-      // Records the stopped engine never wrote count as dropped
-      model.drop_count += model.records.size();
-      if (model.records.size() != 0) model.irq_status[IRQ_DROP_BIT] = 1'b1;
-      model.records.delete();
+    sb.check(mem.idle(), $sformatf(
+             "host port not idle: %0d bursts accepted, %0d written, %0d answered",
+             mem.bursts_accepted,
+             mem.bursts_written,
+             mem.responses_sent
+             ));
+  endtask
+
+  // Records that the engine never wrote count as dropped once it stopped or drained
+  function void settle_unwritten();
+    if (model.records.size() != 0) model.irq_status[IRQ_DROP_BIT] = 1'b1;
+    model.drop_count += model.records.size();
+    model.records.delete();
+  endfunction
+
+  // Ring slots in host memory hold the last record written to each
+  function void check_ring();
+    int unsigned wrong;
+    wrong = 0;
+    foreach (model.ring_image[address]) begin
+      logic [255:0] seen;
+      seen[127:0]   = mem.memory.exists(address) ? mem.memory[address] : 'x;
+      seen[255:128] = mem.memory.exists(address + 16) ? mem.memory[address+16] : 'x;
+      if (seen !== 256'(model.ring_image[address])) wrong++;
     end
+    sb.check(wrong == 0, $sformatf(
+             "%0d of %0d ring slots in host memory differ from the records written",
+             wrong,
+             model.ring_image.size()
+             ));
+  endfunction
+
+  // Event engine registers once every record has been answered
+  task check_events();
+    logic [31:0] value;
+    if (!model.events_present) return;
+    wait_host_idle();
+    if (sb.evt_uncertain) settle_unwritten();
     sb.check(model.records.size() == 0, $sformatf("%0d records never written", model.records.size()
              ));
+    check_ring();
     read(REG_PROD_INDEX, value);
-    sb.check(value == sb.responses_ok + sb.responses_error, $sformatf(
-             "PROD_INDEX %0d, %0d records answered OKAY and %0d with an error",
+    sb.check(value == sb.prod_expected, $sformatf(
+             "PROD_INDEX %0d, expected %0d from %0d OKAY and %0d error responses",
              value,
+             sb.prod_expected,
              sb.responses_ok,
              sb.responses_error
              ));
@@ -534,6 +566,7 @@ class ldn_env;
   task event_soft_reset(input bit enable_after);
     logic [31:0] value;
     int polls;
+    sb.evt_uncertain = 1'b1;
     write(REG_EVT_CTRL, 32'h2);
     polls = 0;
     do begin
@@ -541,20 +574,26 @@ class ldn_env;
       polls++;
     end while (value[EVT_CTRL_SOFT_RESET_BIT] && polls < 1000);
     sb.check(!value[EVT_CTRL_SOFT_RESET_BIT], "soft reset did not finish");
+    sb.check(mem.outstanding() == 0 && !vif.m_axi_awvalid && !vif.m_axi_wvalid, $sformatf(
+             "soft reset done with %0d bursts outstanding on the host port", mem.outstanding()));
     read(REG_EVT_STATUS, value);
     sb.check(value[EVT_STATUS_SOFT_RESET_DONE_BIT] && !value[EVT_STATUS_ERROR_BIT], $sformatf(
              "EVT_STATUS %b after soft reset", value[2:0]));
-    model.evt_soft_reset();
-    model.evt_draining = 1'b0;
-    sb.error_cycle = -1;
-    sb.evt_uncertain = 1'b0;
-    sb.responses_ok = 0;
-    sb.responses_error = 0;
+    finish_soft_reset();
     read(REG_PROD_INDEX, value);
     sb.check(value == 0, $sformatf("PROD_INDEX %0d after soft reset", value));
     read(REG_CONS_INDEX, value);
     sb.check(value == 0, $sformatf("CONS_INDEX %0d after soft reset", value));
     if (enable_after) write(REG_EVT_CTRL, 32'h1);
+  endtask
+
+  // Model side of a finished soft reset: unwritten records were dropped by the drain
+  task finish_soft_reset();
+    wait_host_idle();
+    settle_unwritten();
+    model.evt_soft_reset();
+    model.evt_draining = 1'b0;
+    sb.evt_restart();
   endtask
 
   // Summary, cover points and the closing line

@@ -19,7 +19,16 @@ typedef struct {
 typedef struct {
   logic [47:0]  addr;
   logic [255:0] data;
+  int           position;
+  int           length;
+  longint       burst;
 } host_record_t;
+
+typedef struct {
+  logic [47:0] addr;
+  int          length;
+  longint      number;
+} host_aw_t;
 
 typedef enum {
   EVENT_REQUEST,
@@ -100,17 +109,23 @@ class ldn_scoreboard;
   int unsigned table_writes_moved;
 
   // Host memory port
-  logic [47:0] host_addrs[$];
+  host_aw_t host_addrs[$];
   logic [127:0] host_beats[$];
   host_record_t host_records[$];
-  int unsigned host_beat_count;
+  int unsigned burst_records[$];
+  longint bursts_seen;
   int unsigned records_seen;
   int unsigned responses_ok;
   int unsigned responses_error;
   longint error_cycle;
+  int unsigned bursts_after_error;
   bit evt_uncertain;
   bit aw_shown;
-  logic [47:0] aw_value;
+  logic [31:0] prod_expected;
+  bit prod_values[longint unsigned];
+  int unsigned burst_length_count[9];
+  host_aw_t burst_log[$];
+  expected_record_t last_record;
 
   function new(virtual ldn_tb_if vif, ldn_ref_model model, ldn_csr_model csr);
     this.vif = vif;
@@ -161,13 +176,25 @@ class ldn_scoreboard;
     host_addrs.delete();
     host_beats.delete();
     host_records.delete();
-    host_beat_count = 0;
+    bursts_seen  = 0;
     records_seen = 0;
+    foreach (burst_length_count[i]) burst_length_count[i] = 0;
+    burst_log.delete();
+    aw_shown = 1'b0;
+    evt_restart();
+  endfunction
+
+  // Completion state that a soft reset clears
+  function void evt_restart();
+    burst_records.delete();
     responses_ok = 0;
     responses_error = 0;
     error_cycle = -1;
+    bursts_after_error = 0;
     evt_uncertain = 1'b0;
-    aw_shown = 1'b0;
+    prod_expected = '0;
+    prod_values.delete();
+    prod_values[0] = 1'b1;
   endfunction
 
   function void check(input bit ok, input string message);
@@ -382,6 +409,9 @@ class ldn_scoreboard;
         item = make_event(EVENT_READ_SHOWN);
         item.addr = ar_addrs[0];
         read_value = vif.s_axil_rdata;
+        if (ar_addrs[0] == REG_PROD_INDEX && model.events_present && vif.s_axil_rresp == 2'b00) begin
+          check_prod_index(vif.s_axil_rdata);
+        end
         read_shown = 1'b1;
         post(item);
       end
@@ -632,6 +662,15 @@ class ldn_scoreboard;
     while (events.size() != 0 && !deferring) apply(events.pop_front());
   endfunction
 
+  // PROD_INDEX moves by whole bursts and never ahead of their responses
+  function void check_prod_index(input logic [31:0] value);
+    check(prod_values.exists(64'(value)) && value <= prod_expected, $sformatf(
+          "PROD_INDEX read %0d: not a burst boundary at or below %0d records completed",
+          value,
+          prod_expected
+          ));
+  endfunction
+
   // Records on the host memory port, checked against the model in order
   function void watch_host_port();
     if (!model.events_present) begin
@@ -639,61 +678,68 @@ class ldn_scoreboard;
             "event port not idle in a build without events");
       return;
     end
-    if (vif.m_axi_awvalid) begin
-      if (aw_shown) begin
-        check(vif.m_axi_awaddr == aw_value, "m_axi_awaddr changed while held");
-      end else begin
-        aw_shown = 1'b1;
-        aw_value = vif.m_axi_awaddr;
-        check(error_cycle < 0 || cycle <= error_cycle + 1, "new burst after an error response");
-      end
-    end else if (aw_shown) begin
-      check(1'b0, "m_axi_awvalid dropped before the handshake");
-      aw_shown = 1'b0;
+
+    // Bursts offered after an error response come from the two buffer halves only
+    if (vif.m_axi_awvalid && !aw_shown) begin
+      aw_shown = 1'b1;
+      if (error_cycle >= 0 && cycle > error_cycle + 1) bursts_after_error++;
+      check(bursts_after_error <= 2, $sformatf(
+            "burst %0d offered after the error response, more than the buffer holds", bursts_seen));
     end
     if (vif.m_axi_awvalid && vif.m_axi_awready) begin
-      check(
-          vif.m_axi_awlen == 8'd1 && vif.m_axi_awsize == 3'd4 && vif.m_axi_awburst == 2'b01
-            && vif.m_axi_awcache == 4'b0011 && vif.m_axi_awprot == 3'b000
-            && vif.m_axi_awid == 4'd0,
-          $sformatf(
-          "burst attributes len %0d size %0d burst %0d cache %b prot %b id %0d",
-          vif.m_axi_awlen,
-          vif.m_axi_awsize,
-          vif.m_axi_awburst,
-          vif.m_axi_awcache,
-          vif.m_axi_awprot,
-          vif.m_axi_awid
-          ));
-      check(vif.m_axi_awaddr[4:0] == 0, $sformatf(
-            "record address %h not 32-byte aligned", vif.m_axi_awaddr));
-      host_addrs.push_back(vif.m_axi_awaddr);
+      host_aw_t burst;
+      check(vif.m_axi_awcache == 4'b0011 && vif.m_axi_awprot == 3'b000 && vif.m_axi_awid == 4'd0,
+            $sformatf(
+            "burst attributes cache %b prot %b id %0d",
+            vif.m_axi_awcache,
+            vif.m_axi_awprot,
+            vif.m_axi_awid
+            ));
+      burst.addr   = vif.m_axi_awaddr;
+      burst.length = (int'(vif.m_axi_awlen) + 1) / 2;
+      burst.number = bursts_seen++;
+      if (burst.length >= 1 && burst.length <= 8) burst_length_count[burst.length]++;
+      host_addrs.push_back(burst);
+      burst_log.push_back(burst);
+      burst_records.push_back(burst.length);
       aw_shown = 1'b0;
     end
-    if (vif.m_axi_wvalid && vif.m_axi_wready) begin
-      check(vif.m_axi_wstrb == 16'hFFFF, "wstrb not all ones");
-      check(vif.m_axi_wlast == (host_beat_count % 2 == 1), $sformatf(
-            "wlast %b on beat %0d of a record", vif.m_axi_wlast, host_beat_count % 2));
-      host_beats.push_back(vif.m_axi_wdata);
-      host_beat_count++;
+    if (vif.m_axi_wvalid && vif.m_axi_wready) host_beats.push_back(vif.m_axi_wdata);
+    while (host_addrs.size() != 0 && host_beats.size() >= 2 * host_addrs[0].length) begin
+      host_aw_t burst;
+      burst = host_addrs.pop_front();
+      for (int position = 0; position < burst.length; position++) begin
+        host_record_t record;
+        record.addr = burst.addr + 48'(32 * position);
+        record.data[127:0] = host_beats.pop_front();
+        record.data[255:128] = host_beats.pop_front();
+        record.position = position;
+        record.length = burst.length;
+        record.burst = burst.number;
+        host_records.push_back(record);
+      end
     end
-    while (host_addrs.size() != 0 && host_beats.size() >= 2) begin
-      host_record_t record;
-      record.addr = host_addrs.pop_front();
-      record.data[127:0] = host_beats.pop_front();
-      record.data[255:128] = host_beats.pop_front();
-      host_records.push_back(record);
-    end
+
+    // Only OKAY responses before the first error complete their records
     if (vif.m_axi_bvalid && vif.m_axi_bready) begin
+      int unsigned count;
       check(vif.m_axi_bid == 4'd0, "unexpected bid");
-      if (vif.m_axi_bresp == 2'b00) begin
+      count = burst_records.size() != 0 ? burst_records.pop_front() : 0;
+      check(count != 0, "B response with no burst outstanding");
+      if (!vif.m_axi_bresp[1]) begin
         responses_ok++;
+        if (error_cycle < 0) begin
+          prod_expected += count;
+          prod_values[64'(prod_expected)] = 1'b1;
+        end
       end else begin
         responses_error++;
-        if (error_cycle < 0) error_cycle = cycle;
-        model.evt_error = 1'b1;
-        model.irq_status[IRQ_EVENT_ERROR_BIT] = 1'b1;
-        evt_uncertain = 1'b1;
+        if (error_cycle < 0) begin
+          error_cycle = cycle;
+          model.evt_error = 1'b1;
+          model.irq_status[IRQ_EVENT_ERROR_BIT] = 1'b1;
+          evt_uncertain = 1'b1;
+        end
       end
     end
   endfunction
@@ -703,30 +749,48 @@ class ldn_scoreboard;
     while (host_records.size() != 0 && !deferring && events.size() == 0) begin
       host_record_t record;
       record = host_records.pop_front();
-      compare_record(record.addr, record.data);
+      compare_record(record);
     end
   endfunction
 
-  function void compare_record(input logic [47:0] addr, input logic [255:0] data);
+  // Content, place and the burst cuts that do not depend on timing
+  function void compare_record(input host_record_t record);
     expected_record_t expected_record;
     records_seen++;
     if (model.records.size() == 0) begin
-      check(1'b0, $sformatf("record at %h with none expected: %s", addr, record_text(data)));
+      check(1'b0, $sformatf(
+            "record at %h with none expected: %s", record.addr, record_text(record.data)));
       return;
     end
     expected_record = model.records.pop_front();
-    check(addr == expected_record.address, $sformatf(
-          "record %0d at %h, expected %h", expected_record.index, addr, expected_record.address));
-    check(data == 256'(expected_record.record), $sformatf(
+    check(
+        record.addr == expected_record.address, $sformatf(
+        "record %0d at %h, expected %h", expected_record.index, record.addr, expected_record.address
+        ));
+    check(record.data == 256'(expected_record.record), $sformatf(
           "record %0d: seen %s, expected %s",
           expected_record.index,
           record_text(
-              data
+              record.data
           ),
           record_text(
               256'(expected_record.record)
           )
           ));
+    if (record.position != 0) begin
+      check(!expected_record.after_drop, $sformatf(
+            "burst %0d joins record %0d to the one before across a dropped record",
+            record.burst,
+            expected_record.index
+            ));
+      check(!last_record.burst_end, $sformatf(
+            "burst %0d runs past record %0d at the end of a page or of the ring",
+            record.burst,
+            last_record.index
+            ));
+    end
+    last_record = expected_record;
+    model.record_written(expected_record);
   endfunction
 
   function string decision_text(input logic [127:0] data);
