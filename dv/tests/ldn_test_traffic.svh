@@ -1,6 +1,6 @@
 // Random traffic and measured targets
 
-class ldn_tests extends ldn_test_system;
+class ldn_tests extends ldn_test_bursts;
 
   localparam int THROUGHPUT_REQUESTS = 100000;
   localparam int WARM_UP_REQUESTS = 2000;
@@ -295,6 +295,14 @@ class ldn_tests extends ldn_test_system;
       "throughput_random": test_throughput_random();
       "throughput_hot": test_throughput_hot();
       "one_bank": test_one_bank();
+      "burst_lengths": test_burst_lengths();
+      "burst_page_cut": test_burst_page_cut();
+      "burst_ring_wrap": test_burst_ring_wrap();
+      "burst_ring_fill": test_burst_ring_fill();
+      "burst_error": test_burst_error();
+      "burst_soft_reset": test_burst_soft_reset();
+      "burst_reset": test_burst_reset();
+      "burst_storm": test_burst_storm();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
