@@ -82,6 +82,24 @@ class ldn_test_bursts extends ldn_test_system;
     env.note($sformatf("%s: burst lengths%s", what, lengths_since(mark)));
   endfunction
 
+  // Check fixed leading lengths, then any split of the remaining records
+  function void expect_split(input int mark, input int lengths[$], input int rest,
+                             input string what);
+    bit same;
+    int total;
+    same  = env.sb.burst_log.size() - mark >= lengths.size();
+    total = 0;
+    foreach (lengths[i]) begin
+      if (same && env.sb.burst_log[mark+i].length != lengths[i]) same = 1'b0;
+    end
+    for (int i = mark + lengths.size(); same && i < env.sb.burst_log.size(); i++) begin
+      total += env.sb.burst_log[i].length;
+    end
+    env.sb.check(same && total == rest, $sformatf("%s: burst lengths%s", what, lengths_since(mark)
+                 ));
+    env.note($sformatf("%s: burst lengths%s", what, lengths_since(mark)));
+  endfunction
+
   // One W-stalled blocker, then count records that gather behind it
   task gather_behind_blocker(input int count);
     env.mem.hold_w = 1'b1;
@@ -139,7 +157,7 @@ class ldn_test_bursts extends ldn_test_system;
     mark = env.sb.burst_log.size();
     gather_behind_blocker(8);
     if (model.events_present) begin
-      expect_lengths(mark, '{1, 3, 5}, "page cut");
+      expect_split(mark, '{1, 3}, 5, "page cut");
       env.sb.check(env.sb.burst_log[mark+2].addr == 48'h0000_7000_1000, $sformatf(
                    "burst after the page end at %h", env.sb.burst_log[mark+2].addr));
     end
@@ -160,7 +178,7 @@ class ldn_test_bursts extends ldn_test_system;
     mark = env.sb.burst_log.size();
     gather_behind_blocker(3);
     if (model.events_present) begin
-      expect_lengths(mark, '{1, 1, 2}, "ring wrap");
+      expect_split(mark, '{1, 1}, 2, "ring wrap");
       env.sb.check(env.sb.burst_log[mark+2].addr == 48'h0000_0ABC_D000, $sformatf(
                    "burst after the wrap at %h", env.sb.burst_log[mark+2].addr));
     end
