@@ -457,6 +457,7 @@ class ldn_test_bursts extends ldn_test_system;
     longint last;
     longint beats;
     longint expected_beats;
+    longint holds;
     int requests;
     int waited;
     real rate;
@@ -470,6 +471,7 @@ class ldn_test_bursts extends ldn_test_system;
     first = -1;
     last = -1;
     beats = 0;
+    holds = 0;
     waited = 0;
     while ((!env.req.idle() || beats < expected_beats) && waited < 50 * requests) begin
       @(posedge env.vif.clk);
@@ -479,6 +481,7 @@ class ldn_test_bursts extends ldn_test_system;
         last = env.sb.cycle;
         beats++;
       end
+      if (first >= 0 && env.vif.s_req_tvalid && !env.vif.s_req_tready) holds++;
     end
     env.drain();
     env.check_events();
@@ -487,10 +490,11 @@ class ldn_test_bursts extends ldn_test_system;
                  "%0d W beats for %0d records", beats, expected_beats / 2));
     rate = last > first ? real'(beats) / real'(last - first + 1) : 0.0;
     env.figure($sformatf(
-               "W beats per cycle in a denial storm: %.4f (%0d beats in %0d cycles)",
+               "W beats per cycle in a denial storm: %.4f (%0d beats in %0d cycles, intake held %0d)",
                rate,
                beats,
-               last - first + 1
+               last - first + 1,
+               holds
                ));
     env.note($sformatf(
              "bursts of 1 to 8 records:%0d %0d %0d %0d %0d %0d %0d %0d",
