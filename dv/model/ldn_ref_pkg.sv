@@ -11,6 +11,7 @@ package ldn_ref_pkg;
   localparam int NUM_WAYS = 4;
   localparam int DECISION_LATENCY = 26;
   localparam int DECISION_QUEUE_DEPTH = 64;
+  localparam int RECORD_QUEUE_DEPTH = 128;
   localparam int unsigned COUNT_MAX = 24'hFF_FFFF;
   localparam int unsigned REMAINING_NONE = 24'hFF_FFFF;
   localparam longint unsigned WINDOW_MIN = 64'd1_000_000;

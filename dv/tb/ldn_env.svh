@@ -509,6 +509,11 @@ class ldn_env;
              ));
   endtask
 
+  // Let a stopped or disabled engine drop what its queues still hold, one record a cycle
+  task wait_queues_dropped();
+    wait_cycles(MAX_TIERS * RECORD_QUEUE_DEPTH + 100);
+  endtask
+
   // Records that the engine never wrote count as dropped once it stopped or drained
   function void settle_unwritten();
     if (model.records.size() != 0) model.irq_status[IRQ_DROP_BIT] = 1'b1;
@@ -538,7 +543,10 @@ class ldn_env;
     logic [31:0] value;
     if (!model.events_present) return;
     wait_host_idle();
-    if (sb.evt_uncertain) settle_unwritten();
+    if (sb.evt_uncertain) begin
+      wait_queues_dropped();
+      settle_unwritten();
+    end
     sb.check(model.records.size() == 0, $sformatf("%0d records never written", model.records.size()
              ));
     check_ring();
@@ -590,6 +598,7 @@ class ldn_env;
   // Model side of a finished soft reset: unwritten records were dropped by the drain
   task finish_soft_reset();
     wait_host_idle();
+    wait_queues_dropped();
     settle_unwritten();
     model.evt_soft_reset();
     model.evt_draining = 1'b0;
@@ -616,6 +625,13 @@ class ldn_env;
         $display("[%0d] %s: cover %s %0d", sb.cycle, test_name, model.cover_name(point),
                  model.hits[point]);
       end
+    end
+    if (mem.bursts_accepted != 0) begin
+      $display(
+          "[%0d] %s: host saw bursts of 1 to 8 records %0d %0d %0d %0d %0d %0d %0d %0d, %0d beats ahead of their AW, up to %0d bursts outstanding",
+          sb.cycle, test_name, mem.length_count[1], mem.length_count[2], mem.length_count[3],
+          mem.length_count[4], mem.length_count[5], mem.length_count[6], mem.length_count[7],
+          mem.length_count[8], mem.beats_ahead, mem.outstanding_max);
     end
     foreach (figures[i]) $display("[%0d] %s: figure %s", sb.cycle, test_name, figures[i]);
     $display("%0d passed, %0d failed", sb.passed, sb.failed);
