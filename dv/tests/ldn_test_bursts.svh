@@ -219,10 +219,20 @@ class ldn_test_bursts extends ldn_test_system;
 
   // Queue enough denials for long bursts while responses are held
   task long_bursts_outstanding(input int requests);
+    int quiet;
+    int waited;
     env.mem.hold_responses = 1'b1;
     send_denials(requests);
     env.drain();
-    env.wait_cycles(200);
+
+    // Wait until the engine stops opening bursts
+    quiet  = 0;
+    waited = 0;
+    while (quiet < 200 && waited < 20000) begin
+      @(posedge env.vif.clk);
+      quiet = env.vif.m_axi_awvalid || env.vif.m_axi_wvalid ? 0 : quiet + 1;
+      waited++;
+    end
     env.note($sformatf("%0d bursts outstanding, lengths%s", env.mem.outstanding(), lengths_since(0)
              ));
   endtask
@@ -237,7 +247,7 @@ class ldn_test_bursts extends ldn_test_system;
     env.mem.error_resp = resp;
     env.mem.error_number = -1;
     env.mem.error_outstanding = 0;
-    long_bursts_outstanding(40);
+    long_bursts_outstanding(120);
     env.read(REG_PROD_INDEX, value);
     env.sb.check(
         value == env.sb.prod_expected || !model.events_present, $sformatf(
@@ -308,7 +318,7 @@ class ldn_test_bursts extends ldn_test_system;
         read_done = 1'b1;
       end
       begin
-        env.write(REG_EVT_CTRL, 32'h1);
+        env.write(REG_EVT_CTRL, 32'h0);
         write_done = 1'b1;
       end
     join_none
@@ -373,6 +383,7 @@ class ldn_test_bursts extends ldn_test_system;
     access_after_drain(bursts);
 
     finish_drain();
+    env.write(REG_EVT_CTRL, 32'h1);
     env.note("records again from the ring base");
     send_records(6);
     env.drain();
@@ -383,7 +394,7 @@ class ldn_test_bursts extends ldn_test_system;
   task finish_drain();
     logic [31:0] value;
     env.read(REG_EVT_CTRL, value);
-    env.sb.check(value == 32'h1, $sformatf("EVT_CTRL %h after the drain", value));
+    env.sb.check(value == 32'h0, $sformatf("EVT_CTRL %h after the drain", value));
     env.finish_soft_reset();
     env.read(REG_PROD_INDEX, value);
     env.sb.check(value == 0, $sformatf("PROD_INDEX %0d after soft reset", value));
