@@ -17,8 +17,6 @@ typedef struct {
 typedef struct {
   longint unsigned due;
   logic [1:0]      resp;
-  int unsigned     records;
-  longint          number;
 } host_response_t;
 
 class ldn_host_mem;
@@ -32,7 +30,6 @@ class ldn_host_mem;
   int unsigned stretch_max;
   int unsigned response_delay_min;
   int unsigned response_delay_max;
-  bit hold_aw;
   bit hold_w;
   bit hold_responses;
   int unsigned aw_stretch;
@@ -83,7 +80,6 @@ class ldn_host_mem;
     state = seed ^ 64'h6A09_E667_F3BC_C909;
     $display("host memory: seed %0d", seed);
     slow();
-    hold_aw = 1'b0;
     hold_w = 1'b0;
     hold_responses = 1'b0;
     error_burst = -1;
@@ -217,8 +213,6 @@ class ldn_host_mem;
     int unsigned records;
     records = burst.beats / 2;
     bursts_written++;
-    response.number = burst.number;
-    response.records = records;
     response.due = cycle + range(response_delay_min, response_delay_max);
     if (response.due < last_due) response.due = last_due;
     last_due = response.due;
@@ -338,7 +332,7 @@ class ldn_host_mem;
       response_on = 1'b1;
       if (responses[0].resp[1]) error_outstanding = outstanding() - 1;
     end
-    vif.m_axi_awready = vif.rst_n && aw_ready && !hold_aw;
+    vif.m_axi_awready = vif.rst_n && aw_ready;
     vif.m_axi_wready  = vif.rst_n && w_ready && !hold_w;
     vif.m_axi_bvalid  = response_on;
     vif.m_axi_bresp   = response_on ? responses[0].resp : 2'(next());
