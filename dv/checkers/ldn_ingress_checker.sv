@@ -46,6 +46,7 @@ module ldn_ingress_checker
   localparam logic [$clog2(EGRESS_DEPTH+1)-1:0] CREDITS_FULL = EGRESS_DEPTH;
 
   req_beat_t beat;
+  logic      after_gate;
 
   assign beat = s_req_tdata;
 
@@ -128,8 +129,6 @@ module ldn_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       ctl_slot || scrub_slot || cls_gnt || pol_gnt |=> !gate_req [* STAGE_TIER + 1]);
   // Track a beat held through a gate pass until it is taken
-  logic after_gate;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       after_gate <= 1'b0;

@@ -2,3 +2,4 @@
 -F ldn_tb.f
 -F ../../rtl/ldn_no_stats.f
 -F ../../rtl/ldn_sim.f
+-F ../checkers/ldn_checkers.f
