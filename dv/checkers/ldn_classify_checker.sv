@@ -19,7 +19,11 @@ module ldn_classify_checker (
     input logic              s4_valid,
     input logic              cmd_exec,
     input logic              init_busy,
-    input ldn_pkg::profile_t profile
+    input ldn_pkg::profile_t profile,
+
+    // Where a lookup found its profile
+    input logic       stash_hit,
+    input logic [1:0] way_hit
 );
 
   int unsigned outstanding;
@@ -83,6 +87,20 @@ module ldn_classify_checker (
   c_lookup_beside_cmd :
   cover property (@(posedge clk) disable iff (!rst_n) cmd_exec && s4_valid);
 
+  // Lookup outcomes at stage 4
+  logic stash_hit_q;
+
+  always_ff @(posedge clk) stash_hit_q <= stash_hit;
+
+  c_way0_hit :
+  cover property (@(posedge clk) disable iff (!rst_n) s4_valid && way_hit[0]);
+  c_way1_hit :
+  cover property (@(posedge clk) disable iff (!rst_n) s4_valid && !way_hit[0] && way_hit[1]);
+  c_stash_hit :
+  cover property (@(posedge clk) disable iff (!rst_n) s4_valid && way_hit == '0 && stash_hit_q);
+  c_default_entry :
+  cover property (@(posedge clk) disable iff (!rst_n) s4_valid && way_hit == '0 && !stash_hit_q);
+
 endmodule
 
 bind ldn_classify ldn_classify_checker u_checker (
@@ -98,5 +116,7 @@ bind ldn_classify ldn_classify_checker u_checker (
     .s4_valid    (s4_valid),
     .cmd_exec    (cmd_exec),
     .init_busy   (init_busy),
-    .profile     (cls.profile)
+    .profile     (cls.profile),
+    .stash_hit   (s3_stash_hit),
+    .way_hit     (way_hit)
 );
