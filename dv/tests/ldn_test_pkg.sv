@@ -8,6 +8,7 @@ package ldn_test_pkg;
   `include "ldn_test_base.svh"
   `include "ldn_test_directed.svh"
   `include "ldn_test_system.svh"
+  `include "ldn_test_cover.svh"
   `include "ldn_test_traffic.svh"
 
 endpackage

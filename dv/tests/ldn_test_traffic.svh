@@ -1,6 +1,6 @@
 // Random traffic and measured targets
 
-class ldn_tests extends ldn_test_system;
+class ldn_tests extends ldn_test_cover;
 
   localparam int THROUGHPUT_REQUESTS = 100000;
   localparam int WARM_UP_REQUESTS = 2000;
@@ -295,6 +295,9 @@ class ldn_tests extends ldn_test_system;
       "throughput_random": test_throughput_random();
       "throughput_hot": test_throughput_hot();
       "one_bank": test_one_bank();
+      "stall": test_stall();
+      "host_errors": test_host_errors();
+      "gate_commands": test_gate_commands();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
