@@ -44,21 +44,28 @@ test: $(SIM_RUNS) $(VERILATOR_RUNS) test-top-sim test-top-verilator
 # Top-level tests of dv/tests/tests.list, each build compiled once per simulator
 TOP_JOBS ?= $(shell nproc)
 TOP_RUNNER := python3 dv/tests/run_tests.py --jobs $(TOP_JOBS)
-.PHONY: test-top-sim test-top-verilator
+.PHONY: test-top-sim test-top-verilator test-verilator coverage-stamp
 
 test-top-sim: | fresh-test
 	@$(TOP_RUNNER) --out build/dv/sim $(TOP_SIM_ARGS) --results build/results/test/top.sim.res || \
 		test -s build/results/test/top.sim.res || echo "FAIL test top-runner sim" >build/results/test/top.sim.res
 
-test-top-verilator: | fresh-test
-	@$(TOP_RUNNER) --out build/dv/verilator --build-jobs $(TOP_JOBS) \
+# The Verilator runs always collect coverage, so make coverage needs no runs of its own
+test-top-verilator: | fresh-test coverage-stamp
+	@$(TOP_RUNNER) --out build/coverage/top --build-jobs $(TOP_JOBS) --coverage \
 		--results build/results/test/top.verilator.res || test -s build/results/test/top.verilator.res || \
 		echo "FAIL test top-runner verilator" >build/results/test/top.verilator.res
+
+test-verilator: $(VERILATOR_RUNS) test-top-verilator
+	@$(SUMMARY) test
+
+coverage-stamp:
+	@mkdir -p build/coverage && touch build/coverage/sources.stamp
 
 $(SIM_RUNS): test-sim-%: | fresh-test
 	@dv/scripts/run_test.sh sim $* $(TEST.$*)
 
-$(VERILATOR_RUNS): test-verilator-%: | fresh-test
+$(VERILATOR_RUNS): test-verilator-%: | fresh-test coverage-stamp
 	@dv/scripts/run_test.sh verilator $* $(TEST.$*)
 
 # Synthesis lint of every shipped build, macros as black boxes
@@ -95,24 +102,20 @@ fresh-formal:
 mutants:
 	@dv/mutants/run.sh
 
-# Measure line and branch coverage of every registered test under Verilator
-COVERAGE_RUNS := $(TESTS:%=coverage-%)
+# Line and branch coverage and cover points of every registered test under Verilator
 COVERAGE_INVENTORIES := $(BUILDS:%=coverage-inventory-%)
 COVERAGE_CTR_ENTRIES := 8192
-.PHONY: coverage coverage-top fresh-coverage $(COVERAGE_RUNS) $(COVERAGE_INVENTORIES)
+.PHONY: coverage coverage-databases fresh-coverage $(COVERAGE_INVENTORIES)
 
-coverage: $(COVERAGE_RUNS) $(COVERAGE_INVENTORIES) coverage-top
+coverage: coverage-databases $(COVERAGE_INVENTORIES)
 	@$(CHECK) coverage report -- python3 dv/scripts/coverage.py build/coverage
 	@cat build/coverage/report.txt; $(SUMMARY) coverage
 
-$(COVERAGE_RUNS): coverage-%: | fresh-coverage
-	@dv/scripts/run_test.sh coverage $* $(TEST.$*)
-
-# Run the top-level tests of dv/tests/tests.list with coverage
-coverage-top: | fresh-coverage
-	@$(TOP_RUNNER) --out build/coverage/top --build-jobs $(TOP_JOBS) --coverage \
-		--results build/results/coverage/top.res || test -s build/results/coverage/top.res || \
-		echo "FAIL test top-runner coverage" >build/results/coverage/top.res
+# Take the databases of make test, and run the Verilator tests again only when they are
+# missing or a source changed since
+coverage-databases: | fresh-coverage
+	@if dv/scripts/coverage_fresh.sh $(TESTS); then echo "coverage: databases of make test are current"; \
+	else $(MAKE) --no-print-directory test-verilator; fi
 
 # Each shipped build runs to time zero without a testbench, so that code no test reaches still
 # counts. The report discards its counts, which lets the build skip optimization and full tables.
@@ -126,14 +129,13 @@ $(COVERAGE_INVENTORIES): coverage-inventory-%: | fresh-coverage
 		build/coverage/inventory/$*/$(TOP) +verilator+coverage+file+build/coverage/inventory/$*.dat'
 
 fresh-coverage:
-	@rm -rf build/results/coverage build/coverage/*/seed*.dat build/coverage/inventory/*.dat \
-		build/coverage/top/coverage
+	@rm -rf build/results/coverage build/coverage/inventory/*.dat
 
 $(FRESH): fresh-%:
 	@rm -rf build/results/$*
 
 check-tools:
-	@missing=0; for tool in verilator slang eqy yosys python3 $(TOOL_COMMANDS); do \
+	@missing=0; for tool in verilator verilator_coverage slang sby eqy yosys python3 $(TOOL_COMMANDS); do \
 		command -v $$tool >/dev/null || { echo "missing: $$tool"; missing=1; }; done; exit $$missing
 
 # Synthesis and layout, outside CI

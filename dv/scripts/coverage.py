@@ -11,6 +11,8 @@ from pathlib import Path
 TARGET = 90.0
 ROOT = Path(__file__).resolve().parents[2]
 WAIVERS = ROOT / "dv/coverage_waivers.vlt"
+COVER_WAIVERS = ROOT / "dv/cover_waivers.txt"
+KNOWN_ISSUES = ROOT / "dv/known_issues.txt"
 
 
 def read_points(path):
@@ -30,6 +32,21 @@ def read_waivers():
             last = int(match.group(3) or match.group(2) or 1 << 30)
             waivers.append((match.group(1), first, last))
     return waivers
+
+
+def read_reasons(path):
+    reasons = {}
+    for text in path.read_text().splitlines():
+        text = text.strip()
+        if text and not text.startswith("#"):
+            name, _, reason = text.partition(" ")
+            reasons[name] = reason.strip()
+    return reasons
+
+
+def cover_name(name, line, label):
+    stem = Path(name).stem
+    return f"{stem}.{label}" if label and label != "cover" else f"{stem}:{line}"
 
 
 def source_lines(keys):
@@ -63,11 +80,14 @@ def main():
         print("FAIL no coverage database from any test")
         return 1
 
-    # Leave out failed top-level runs, because their runner keeps every database
-    verdicts = out.parent / "results/coverage/top.res"
-    failed_top = set(re.findall(r"^FAIL test top_(\S+)", verdicts.read_text(), re.M)
-                     if verdicts.exists() else [])
-    runs = [path for path in runs if not (path.parent.parent.name == "top" and path.stem in failed_top)]
+    # Count the Verilator runs that failed, whose databases the runners discard
+    known = read_reasons(KNOWN_ISSUES)
+    failed_runs = []
+    for verdicts in sorted((out.parent / "results/test").glob("*.verilator.res")):
+        for text in verdicts.read_text().splitlines():
+            fields = text.split()
+            if len(fields) >= 3 and fields[0] == "FAIL" and fields[2] not in known:
+                failed_runs.append(" ".join(fields[2:]))
     print(f"merging {len(runs)} test databases and {len(inventories)} build inventories")
 
     # Zero the counts of the inventories, which only list the points of each shipped build
@@ -139,10 +159,23 @@ def main():
         if lines or arms:
             report.append(f"{name}\n  lines: {ranges(lines) or '-'}\n  branches: {', '.join(arms) or '-'}")
 
-    # List cover points of the testbenches and checkers
-    missed_covers = [key for key, count in sorted(cover_count.items()) if count == 0]
-    report.append(f"\nCover points: {len(cover_count) - len(missed_covers)} of {len(cover_count)} hit")
-    report += [f"  never hit: {name}:{line} {label}" for name, line, label in missed_covers]
+    # List every cover point with its count, folding instances and builds together
+    waived = read_reasons(COVER_WAIVERS)
+    points = defaultdict(int)
+    for (name, line, label), count in cover_count.items():
+        points[cover_name(name, line, label)] += count
+    missed_covers = [point for point, count in sorted(points.items()) if count == 0 and point not in waived]
+    unknown_waivers = sorted(set(waived) - set(points))
+    hit = sum(1 for count in points.values() if count > 0)
+    report.append(f"\nCover points: {hit} of {len(points)} hit, {len(waived)} waived")
+    for point, count in sorted(points.items()):
+        note = ""
+        if point in waived:
+            note = f"  waived: {waived[point]}" + (" (hit anyway)" if count else "")
+        elif count == 0:
+            note = "  never hit"
+        report.append(f"  {point:48} {count:>10}{note}")
+    report += [f"  waiver names no cover point: {point}" for point in unknown_waivers]
     (out / "report.txt").write_text("\n".join(report) + "\n")
 
     # Judge the totals against the target
@@ -155,7 +188,15 @@ def main():
               f"target {TARGET:.0f}%")
     if missed_covers:
         failed += 1
-        print(f"FAIL {len(missed_covers)} cover points never hit")
+        print(f"FAIL {len(missed_covers)} cover points never hit and not waived: {', '.join(missed_covers)}")
+    else:
+        print(f"PASS cover points: {hit} of {len(points)} hit, the rest waived")
+    if unknown_waivers:
+        failed += 1
+        print(f"FAIL cover waivers name no cover point: {', '.join(unknown_waivers)}")
+    if failed_runs:
+        failed += 1
+        print(f"FAIL {len(failed_runs)} Verilator runs failed: {', '.join(failed_runs[:10])}")
     return 1 if failed else 0
 
 

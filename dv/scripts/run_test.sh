@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
 # Run one registered test in one simulator, once per seed
 #
-# Usage: dv/scripts/run_test.sh sim|verilator|coverage NAME FILE_LIST TOP SEED...
-# Coverage mode is a Verilator run that also writes a coverage database for every seed.
+# Usage: dv/scripts/run_test.sh sim|verilator NAME FILE_LIST TOP SEED...
+# A Verilator run also writes a coverage database for every seed that passes, under
+# build/coverage/NAME.
 # A run passes when it exits 0 and its last summary line reads "N passed, 0 failed" with N above 0.
 # STOP_ON_FAIL=1 skips the seeds after a failure, TEST_TIMEOUT limits each run (seconds).
 set -uo pipefail
@@ -14,11 +15,12 @@ top=$4
 shift 4
 dir=build/test/$name/$mode
 results=build/results/test/$name.$mode.res
+databases=build/coverage/$name
 coverage=()
-if [ "$mode" = coverage ]; then
-  dir=build/coverage/$name
-  results=build/results/coverage/$name.$mode.res
+if [ "$mode" = verilator ]; then
   coverage=(--coverage-line --coverage-user dv/coverage_waivers.vlt)
+  mkdir -p "$databases"
+  rm -f "$databases"/seed*.dat
 fi
 timeout_s=${TEST_TIMEOUT:-600}
 mkdir -p "$dir" "$(dirname "$results")"
@@ -63,10 +65,7 @@ for seed in "$@"; do
   start=$SECONDS
   if [ "$mode" = verilator ]; then
     timeout "$timeout_s" "$dir/obj_dir/$top" "+verilator+seed+$seed" +verilator+rand+reset+2 \
-      >"$log" 2>&1
-  elif [ "$mode" = coverage ]; then
-    timeout "$timeout_s" "$dir/obj_dir/$top" "+verilator+seed+$seed" +verilator+rand+reset+2 \
-      "+verilator+coverage+file+$dir/seed$seed.dat" >"$log" 2>&1
+      "+verilator+coverage+file+$databases/seed$seed.dat" >"$log" 2>&1
   else
     timeout "$timeout_s" tools/sim.sh run "$file_list" "$top" "$seed" >"$log" 2>&1
   fi
@@ -75,7 +74,7 @@ for seed in "$@"; do
     record PASS "$seed" "($((SECONDS - start)) s)"
   else
     record FAIL "$seed" "($((SECONDS - start)) s, exit $status, see $log)"
-    rm -f "$dir/seed$seed.dat"
+    rm -f "$databases/seed$seed.dat"
     [ "${STOP_ON_FAIL:-0}" = 1 ] && break
   fi
 done

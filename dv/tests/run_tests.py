@@ -3,9 +3,12 @@
 
 import argparse
 import concurrent.futures
+import json
+import os
 import pathlib
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -54,13 +57,17 @@ def fill(template, values):
     return template.format(**values)
 
 
-def build_verilator(args, build, out):
+def run_name(entry):
+    return f"{entry['test']}_{entry['build']}_{entry['seed']}"
+
+
+def build_verilator(args, build, out, jobs):
     # Build every variant with unique X so that a random start state can be asked for at run time
     folder = out / f"verilator_{build}"
     command = [
         "verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
         "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
-        "--top-module", "ldn_tb", "--Mdir", str(folder), "-j", str(args.build_jobs),
+        "--top-module", "ldn_tb", "--Mdir", str(folder), "-j", str(jobs),
         "-CFLAGS", "-O1", "-F", file_list(args, build, out),
     ]
     if args.coverage:
@@ -69,7 +76,7 @@ def build_verilator(args, build, out):
 
 
 def run_one(args, entry, out, binaries):
-    name = f"{entry['test']}_{entry['build']}_{entry['seed']}"
+    name = run_name(entry)
     log = out / "logs" / f"{name}.log"
     values = {
         "test": entry["test"],
@@ -102,6 +109,8 @@ def run_one(args, entry, out, binaries):
     text = log.read_text(errors="replace")
     closing = CLOSING_LINE.findall(text)
     passed = code == 0 and bool(closing) and closing[-1][1] == "0"
+    if not passed:
+        (out / "coverage" / f"{name}.dat").unlink(missing_ok=True)
     return entry, name, passed, code, time.time() - started, log
 
 
@@ -135,23 +144,51 @@ def main():
     (out / "logs").mkdir(parents=True, exist_ok=True)
     (out / "coverage").mkdir(parents=True, exist_ok=True)
 
+    # Drop the databases of an earlier run
+    for stale in (out / "coverage").glob("*.dat"):
+        stale.unlink()
+
     for build in {entry["build"] for entry in entries}:
         file_list(args, build, out, write=True)
 
     binaries = {}
     failures = []
     if args.simulator == "verilator":
-        for build in sorted({entry["build"] for entry in entries}):
-            command, binary = build_verilator(args, build, out)
-            print(f"building {build} with Verilator", flush=True)
+        builds = sorted({entry["build"] for entry in entries})
+        workers = max(1, min(len(builds), args.build_jobs))
+        per_build = max(1, min(args.build_jobs, (2 * args.build_jobs) // workers))
+
+        # Compile through ccache where it is installed
+        environment = dict(os.environ)
+        if shutil.which("ccache"):
+            environment.setdefault("OBJCACHE", "ccache")
+            environment.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))
+
+        def build_one(build):
+            command, binary = build_verilator(args, build, out, per_build)
             log = out / "logs" / f"build_{build}.log"
+            started = time.time()
             with open(log, "w") as handle:
-                result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
-            if result.returncode != 0:
-                print(f"FAIL build {build}, see {log}", flush=True)
-                failures.append(f"build {build}")
-            binaries[build] = binary
+                result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
+                                        env=environment)
+            return build, binary, result.returncode, time.time() - started, log
+
+        # Build the variants side by side, sharing the build jobs
+        print(f"building {', '.join(builds)} with Verilator, {per_build} jobs each", flush=True)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+            for build, binary, code, seconds, log in pool.map(build_one, builds):
+                if code != 0:
+                    print(f"FAIL build {build} ({seconds:.0f} s), see {log}", flush=True)
+                    failures.append(f"build {build}")
+                else:
+                    print(f"built {build} ({seconds:.0f} s)", flush=True)
+                binaries[build] = binary
         entries = [entry for entry in entries if f"build {entry['build']}" not in failures]
+
+    # Start the longest runs first, by the times of the last run
+    timings_file = out / "timings.json"
+    timings = json.loads(timings_file.read_text()) if timings_file.exists() else {}
+    entries.sort(key=lambda entry: -timings.get(run_name(entry), 0.0))
 
     passed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -161,10 +198,12 @@ def main():
             status = "PASS" if ok else "FAIL"
             print(f"[{done}/{len(jobs)}] {status} {name} ({seconds:.1f} s)"
                   + ("" if ok else f" exit {code}, see {log}"), flush=True)
+            timings[name] = round(seconds, 1)
             if ok:
                 passed += 1
             else:
                 failures.append(name)
+    timings_file.write_text(json.dumps(timings, indent=1, sort_keys=True) + "\n")
 
     if args.results:
         kind = "verilator" if args.simulator == "verilator" else "sim"
