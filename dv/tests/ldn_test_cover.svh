@@ -99,6 +99,18 @@ class ldn_test_cover extends ldn_test_system;
                  START_TS + 9000 + 64'(i) * 100, 1);
     env.drain();
     env.check_events();
+
+    // The record queue of a tier holds 128, so 200 records fill it while the host waits
+    env.note("the host takes no address while 200 records queue up");
+    env.mem.aw_ready_percent = 0;
+    for (int i = 0; i < 200; i++)
+      send_burst(env.random_digest(), TENANT_A, ROUTE_A, METHOD_GET, 2,
+                 START_TS + 20000 + 64'(i) * 100, 1);
+    env.wait_cycles(2000);
+    env.sb.check(!env.req.idle(), "the record queue never held the request stream");
+    env.mem.aw_ready_percent = 100;
+    env.drain();
+    env.check_events();
   endtask
 
   // A policy write and a counter read arrive while a beat waits at the time gate
@@ -135,6 +147,13 @@ class ldn_test_cover extends ldn_test_system;
     join
     env.drain();
     env.counter_request(key, TENANT_A, ROUTE_A, METHOD_GET, 1'b0);
+
+    env.note("a DECERR write between two writes that succeed");
+    fork
+      access (REG_IRQ_ENABLE, 1'b1, 32'h3);
+      access (16'h9000, 1'b1, 32'h0);
+      access (REG_IRQ_ENABLE, 1'b1, 32'h3);
+    join
   endtask
 
 endclass
