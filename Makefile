@@ -37,8 +37,8 @@ $(SLANG_LINT): lint-slang-%: | fresh-lint
 	@$(CHECK) lint slang-$* -- slang -Wextra -Werror -F syn/lint_waivers_slang.f \
 		-F rtl/ldn_sim.f -F rtl/$*.f --top $(TOP)
 
-# Run every registered test in the simulator and under Verilator
-test: $(SIM_RUNS) $(VERILATOR_RUNS) test-top-sim test-top-verilator
+# Run every registered test in the simulator and under Verilator, the long top-level runs first
+test: test-top-verilator test-top-sim $(VERILATOR_RUNS) $(SIM_RUNS)
 	@$(SUMMARY) test
 
 # Top-level tests of dv/tests/tests.list, each build compiled once per simulator
@@ -56,7 +56,7 @@ test-top-verilator: | fresh-test coverage-stamp
 		--results build/results/test/top.verilator.res || test -s build/results/test/top.verilator.res || \
 		echo "FAIL test top-runner verilator" >build/results/test/top.verilator.res
 
-test-verilator: $(VERILATOR_RUNS) test-top-verilator
+test-verilator: test-top-verilator $(VERILATOR_RUNS)
 	@$(SUMMARY) test
 
 coverage-stamp:
