@@ -17,7 +17,7 @@ You run every proof with::
 The target runs each ``.sby`` file in ``dv/formal/`` with all its tasks,
 keeps the work folders in ``build/formal/``, and ends with ``N passed, M
 failed``. A proof that fails, times out or stays undecided counts as failed.
-The proofs are not part of CI.
+Each ``.sby`` file sets the time limit of its tasks, and CI runs the target.
 
 Method
 ------

@@ -116,6 +116,19 @@ The scoreboard applies these checks in every test, whatever the test does.
 A run ends with ``N passed, M failed``, counting individual checks, and exits
 through ``$fatal`` when any check failed.
 
+Bound checkers
+~~~~~~~~~~~~~~
+
+Every checker module of ``dv/checkers/`` is also bound into every top-level
+build. Each checker file holds its own ``bind`` statement, and
+``dv/checkers/ldn_checkers.f`` lists them all together with the cover modules
+described below. The four testbench file lists (``dv/tb/ldn_tb_default.f``,
+``ldn_tb_1tier.f``, ``ldn_tb_no_event.f`` and ``ldn_tb_no_stats.f``) read it
+after the design, so the design's own file lists stay free of verification
+code. Assertions are on in every run, under Verilator through ``--assert``
+and in the simulator by default. A failing assertion ends the run with an
+error, so the run fails whatever the scoreboard counted.
+
 Reference model
 ---------------
 
@@ -179,12 +192,19 @@ You run the list under Verilator with::
 
    python3 dv/tests/run_tests.py --jobs 2
 
-The runner builds each build once into ``build/dv``, runs every entry, prints
-one line per run and closes with ``N passed, M failed``. A run passes only
-when it exits 0 and its log closes with ``N passed, 0 failed``. Use
-``--only REGEX`` to select runs and ``--coverage`` to collect line coverage.
-For the team simulator the runner takes a run template
-(``--simulator command --run-cmd ...``), which ``tools/`` supplies.
+The runner compiles the builds side by side into ``build/dv``, sharing
+``--build-jobs`` among them, runs every entry, prints one line per run and
+closes with ``N passed, M failed``. A run passes only when it exits 0 and its
+log closes with ``N passed, 0 failed``. The runs start longest first, using
+the times of the previous run kept in ``timings.json`` of the output folder.
+Use ``--only REGEX`` to select runs and ``--coverage`` to collect line,
+branch and cover point counts. For the team simulator the runner takes a run
+template (``--simulator command --run-cmd ...``), which ``tools/`` supplies.
+
+``make test`` runs every unit test of ``dv/tests.mk`` and every entry of
+``dv/tests/tests.list`` in both simulators. Its Verilator runs are built with
+coverage on and leave one coverage database for each run that passes, so
+``make coverage`` reads them and builds no testbench of its own.
 
 .. list-table:: Plusargs
    :header-rows: 1
@@ -197,6 +217,51 @@ For the team simulator the runner takes a run template
      - Watchdog limit in cycles.
    * - ``+requests=N``
      - Requests of the random and throughput tests.
+
+Continuous integration
+~~~~~~~~~~~~~~~~~~~~~~
+
+``.ci/run`` installs any missing base package, checks that every tool is on
+the path, and then runs these targets in order with ``make -j`` and the
+machine's core count. It runs every target even after a failure, prints the
+time of each, and closes with ``N passed, M failed`` over all of them. The
+aim is thirty minutes on eight cores. The job is stopped after two hours.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Target
+     - What it runs
+     - Time measured
+   * - ``make lint``
+     - Verilator and slang lint of the four shipped builds.
+     - 24 s (``-j2``)
+   * - ``make test``
+     - Every unit test of ``dv/tests.mk`` on its seeds and every entry of
+       ``dv/tests/tests.list``, each in the simulator and under Verilator
+       with assertions and coverage on. Every checker is bound in every run.
+     - 2,308 s (``-j4``, 4 top-level jobs)
+   * - ``make elab``
+     - Synthesis lint of the four shipped builds.
+     - 2 s (``-j2``)
+   * - ``make coverage``
+     - Inventories of the four builds, then the merged report of the
+       databases of ``make test``.
+     - 174 s (``-j4``)
+   * - ``make formal``
+     - Every task of every ``.sby`` file in ``dv/formal/``.
+     - 855 s (``-j3``)
+   * - ``make mutants``
+     - Every row of ``dv/mutants/mutants.tsv``.
+     - @@MUTANTS@@
+
+The times were measured on an eight-core machine that other jobs loaded
+heavily throughout (a load average between 7 and 50), with at most four jobs
+for builds, and ``make formal`` ran beside ``make test``. They are not the
+times of ``.ci/run`` on an idle machine. Most of ``make test`` was the
+compilation of the Verilator testbenches, the four top-level builds above
+all, whose class code alone takes minutes to compile.
 
 Tests
 -----
@@ -324,6 +389,21 @@ fails.
        1 to 5 ms jumps, back-pressure on every port, and policy rewrites and
        control requests alongside.
      - DENY, MARK, ROLL_ONE
+   * - ``stall``
+     - Beats presented during initialization, then 300 requests while the
+       decision sink takes nothing, so that credits run out and the egress
+       queue fills, and a drain at half and full rate.
+     -
+   * - ``host_errors``
+     - A soft reset with record bursts still owed a response, a DECERR on the
+       third record of the next ten, a soft reset that clears it, and 200
+       records queued behind a host that takes no address.
+     -
+   * - ``gate_commands``
+     - A policy write and a counter read issued while a beat holds the time
+       gate, counter reads of a hot key while its requests are in flight, and
+       a DECERR write between two writes that succeed.
+     -
    * - ``throughput_random``, ``throughput_hot``, ``one_bank``
      - Measured targets, below.
      -
@@ -377,45 +457,266 @@ warm-up.
 Cover points
 ------------
 
-The model counts these events, and every test prints the counts that are not
-zero.
+The cover points of the test plan are SVA ``cover property`` statements in
+modules bound to the design, so every Verilator run counts them and ``make
+coverage`` reads their counts from the coverage database. They watch the
+block's ports and the interfaces between units, apart from a few that need a
+unit's own state (the classification way, the restart of a policy, the ring
+slot). ``ldn_ctr_cover`` keeps a copy of every way written to its bank and
+compares each write with the way it replaces. ``ldn_top_cover`` follows the
+tier-0 key of every request for the 13 cycles between the counter path's
+entry and the decision, which is the time a request is in flight there.
+
+The reference model counts the same events under the upper-case names. Every
+test prints the model's counts that are not zero, and a directed test fails
+when the model never saw its scenario (the last column of the test table).
+
+The hit counts below are the totals of one ``make coverage`` run over every
+unit test and every top-level run, all instances and builds together.
 
 .. list-table::
    :header-rows: 1
+   :widths: 24 22 42 12
 
-   * - Cover point
+   * - Point
+     - Written in
      - Event
-   * - ``ALLOW``, ``MARK``, ``DENY``
-     - Verdict of a request.
-   * - ``LATE``
-     - Timestamp below ``now``.
-   * - ``TABLE_FULL``, ``FULL_ALLOW``, ``FULL_MARK``, ``FULL_DENY``
-     - A tier found its set full, and the overflow action it took.
-   * - ``NO_TIER``, ``DEFAULT_ENTRY``, ``STASH_HIT``, ``WAY1_HIT``
-     - Classification outcome.
-   * - ``BOUNDARY``
-     - ``elapsed`` of zero.
-   * - ``ROLL_ONE``, ``ROLL_STALE``, ``EXPIRED_MATCH``
-     - Roll-forward of a matching way by one window, by two or more, or
-       because it expired.
-   * - ``ALLOCATE``, ``ALLOCATE_EXPIRED``, ``ALLOCATE_STALE``
-     - Allocation of a free way, of an expired way, of a stale way of the
-       same policy.
-   * - ``RESTART``
-     - A policy restarted by the restart rule.
-   * - ``SATURATE``, ``COUNT_DENIED``, ``COST_ABOVE_LIMIT``, ``SOFT_MARK``
-     - Decision rules exercised.
-   * - ``RECORD``, ``RECORD_DROP``
-     - Record placed in the ring, or dropped.
-   * - ``STRADDLE``
-     - Roll by one window of a way written by a request still in flight.
-   * - ``KEY_HAZARD``, ``ROW_HAZARD``
-     - A request whose way, or another way of whose row, was written by a
-       request still in flight.
-   * - ``SHARED_ROW``
-     - A miss in a row that holds another live key.
-   * - ``PREV_NONZERO``
-     - An estimate with a non-zero previous count.
+     - Hits
+   * - ``c_allow``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - ``ALLOW``: a decision with verdict allow leaves the block.
+     - 155,700
+   * - ``c_mark``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - ``MARK``: a decision with verdict mark leaves.
+     - 17,150
+   * - ``c_deny``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - ``DENY``: a decision with verdict deny leaves.
+     - 127,416
+   * - ``c_late``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - ``LATE``: a decision carries the ``late_ts`` flag.
+     - 35,968
+   * - ``c_full_allow``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - ``TABLE_FULL`` and ``FULL_ALLOW``: a decision with ``table_full`` and verdict allow.
+     - 12,560
+   * - ``c_full_mark``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - ``FULL_MARK``: ``table_full`` with verdict mark.
+     - 15
+   * - ``c_full_deny``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - ``FULL_DENY``: ``table_full`` with verdict deny.
+     - 93
+   * - ``c_soft_mark``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - ``SOFT_MARK``: a mark without ``table_full`` and with quota remaining.
+     - 14,088
+   * - ``c_count_denied``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - ``COUNT_DENIED``: a denied request of which a ``count_denied`` tier took part.
+     - 17,338
+   * - ``c_no_tier``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - ``NO_TIER``: a request enters the counter path with no tier enabled.
+     - 3,649
+   * - ``c_boundary``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - ``BOUNDARY``: an enabled tier has ``elapsed`` 0.
+     - 415
+   * - ``c_cost_above_limit``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - ``COST_ABOVE_LIMIT``: the cost is above the limit of an enabled tier.
+     - 2,018
+   * - ``c_way0_hit``
+     - ``dv/checkers/ldn_classify_checker.sv``
+     - The classification finds the key in way 0.
+     - 1,382,190
+   * - ``c_way1_hit``
+     - ``dv/checkers/ldn_classify_checker.sv``
+     - ``WAY1_HIT``: the key is found in way 1 only.
+     - 25,285
+   * - ``c_stash_hit``
+     - ``dv/checkers/ldn_classify_checker.sv``
+     - ``STASH_HIT``: the key is found in the stash only.
+     - 229
+   * - ``c_default_entry``
+     - ``dv/checkers/ldn_classify_checker.sv``
+     - ``DEFAULT_ENTRY``: no entry matches.
+     - 292,073
+   * - ``c_allocate``
+     - ``dv/checkers/ldn_ctr_cover.sv``
+     - ``ALLOCATE``: a way is written for a key that did not hold it.
+     - 47,831
+   * - ``c_allocate_expired``
+     - ``dv/checkers/ldn_ctr_cover.sv``
+     - ``ALLOCATE_EXPIRED``: the way taken was live and could only be expired.
+     - 2,735
+   * - ``c_allocate_stale``
+     - ``dv/checkers/ldn_ctr_cover.sv``
+     - ``ALLOCATE_STALE``: the way taken was a stale way of the same policy.
+     - 196
+   * - ``c_shared_row``
+     - ``dv/checkers/ldn_ctr_cover.sv``
+     - ``SHARED_ROW``: the allocation lands in a row with another valid way.
+     - 18,274
+   * - ``c_roll_one``
+     - ``dv/checkers/ldn_ctr_cover.sv``
+     - ``ROLL_ONE``: a key's way moves on one window, ``curr`` becoming ``prev``.
+     - 18,825
+   * - ``c_roll_stale``
+     - ``dv/checkers/ldn_ctr_cover.sv``
+     - ``ROLL_STALE``: a key's way moves on two or more windows.
+     - 6,923
+   * - ``c_expired_match``
+     - ``dv/checkers/ldn_ctr_cover.sv``
+     - ``EXPIRED_MATCH``: a key's way moves on one window but its count is dropped, because it expired.
+     - 0
+   * - ``c_straddle``
+     - ``dv/checkers/ldn_ctr_cover.sv``
+     - ``STRADDLE``: a one-window roll of a way written less than 26 cycles before.
+     - 168
+   * - ``c_key_hazard``
+     - ``dv/checkers/ldn_ctr_cover.sv``
+     - ``KEY_HAZARD``: a key's way is written twice less than 26 cycles apart.
+     - 546,764
+   * - ``c_row_hazard``
+     - ``dv/checkers/ldn_ctr_cover.sv``
+     - ``ROW_HAZARD``: another way of the row was written less than 26 cycles before.
+     - 3,313
+   * - ``c_saturate``
+     - ``dv/checkers/ldn_ctr_cover.sv``
+     - ``SATURATE``: a way is written with ``curr`` at 16,777,215.
+     - 132
+   * - ``c_prev_nonzero``
+     - ``dv/checkers/ldn_ctr_cover.sv``
+     - ``PREV_NONZERO``: a way is written with a non-zero ``prev``.
+     - 245,652
+   * - ``c_restart``
+     - ``dv/checkers/ldn_policy_cover.sv``
+     - ``RESTART``: the time gate restarts a policy.
+     - 444,601
+   * - ``c_record``
+     - ``dv/checkers/ldn_event_cover.sv``
+     - ``RECORD``: a record is issued to the ring.
+     - 1,378
+   * - ``c_record_drop``
+     - ``dv/checkers/ldn_event_cover.sv``
+     - ``RECORD_DROP``: a record is dropped.
+     - 4
+   * - ``c_ring_wrap``
+     - ``dv/checkers/ldn_event_cover.sv``
+     - A record is issued to slot 0 after earlier records, so the ring wraps.
+     - 1
+   * - ``c_soft_reset_owed``
+     - ``dv/checkers/ldn_event_cover.sv``
+     - A soft reset starts with host bursts owed a response.
+     - 1
+   * - ``c_hold_credits``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - TVALID waits with no decision credit left.
+     - 14,312
+   * - ``c_hold_pool``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - TVALID waits on a hold of a counter bank's write-back pool.
+     - 8,109
+   * - ``c_hold_stats``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - TVALID waits on a hold of the statistics.
+     - 0
+   * - ``c_hold_events``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - TVALID waits on a hold of the event queue.
+     - 0
+   * - ``c_hold_stolen``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - TVALID waits on a slot taken by a control request, the scrubber or a table command.
+     - 717
+   * - ``c_hold_init``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - TVALID waits during initialization.
+     - 8,192
+   * - ``c_hold_disable``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - TVALID waits while the block is disabled.
+     - 2,766
+   * - ``c_hold_gate``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - TVALID waits during a time-gate pass.
+     - 1,192,392
+   * - ``c_egress_full_stall``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - ``m_dec_tready`` is low with the egress queue full.
+     - 622
+   * - ``c_aw_before_w``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - The register port has accepted more AW than W beats.
+     - 4,013
+   * - ``c_w_before_aw``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - The register port has accepted more W than AW beats.
+     - 4,039
+   * - ``c_b_decerr_between_okay``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - Three B responses in a row read OKAY, DECERR, OKAY.
+     - 0
+   * - ``c_r_decerr_between_okay``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - Three R responses in a row read OKAY, DECERR, OKAY.
+     - 9
+   * - ``c_host_okay``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - A host B response of OKAY.
+     - 1,372
+   * - ``c_host_exokay``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - A host B response of EXOKAY (waived).
+     - 0
+   * - ``c_host_slverr``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - A host B response of SLVERR.
+     - 1
+   * - ``c_host_decerr``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - A host B response of DECERR.
+     - 1
+   * - ``c_reset_host_owed``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - ``rst_n`` falls with host bursts owed a response.
+     - 1
+   * - ``c_counter_key_in_flight``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - A counter read or clear enters the counter path less than 13 cycles behind a request of the same tier-0 key.
+     - 7
+   * - ``c_policy_write_in_gate``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - A policy table write reaches the policy unit during a time-gate pass.
+     - 62
+   * - ``c_hot_key_crosses_window``
+     - ``dv/checkers/ldn_top_cover.sv``
+     - A request enters the counter path less than 13 cycles behind a request of the same tier-0 key in another window.
+     - 252
+
+The checkers hold 49 further cover points on the units' own
+handshakes, pools and queues. ``make coverage`` lists them in
+``build/coverage/report.txt`` with their counts, and every one of them was hit
+in the same run.
+
+Four points of the plan were not hit in that run, so ``make coverage`` fails
+on them:
+
+- ``c_b_decerr_between_okay``. The writes of ``csr_map`` that surround its
+  DECERR answer SLVERR and OKAY. ``gate_commands`` now ends with an OKAY,
+  DECERR, OKAY write sequence, which was added after the measured run.
+- ``c_hold_events``. No test filled a record queue while the block was
+  running. ``host_errors`` now queues 200 records behind a host that takes no
+  address, which was also added after the measured run.
+- ``c_hold_stats``. No top-level test fills the statistics merge pool. The
+  statistics unit test reaches the pool's own hold (``ldn_stats_checker``).
+- ``c_expired_match``. No test lets a key's way expire and then sends the
+  key in the next window.
 
 Accuracy against a sliding log
 ------------------------------
@@ -450,20 +751,24 @@ The testbench reads the specification as follows where the text leaves room.
 Coverage
 --------
 
-Line and branch coverage is measured under Verilator on every unit test
-registered in ``dv/tests.mk`` and every top-level run of
+Line and branch coverage and the cover points are measured under Verilator on
+every unit test registered in ``dv/tests.mk`` and every top-level run of
 ``dv/tests/tests.list``. You run it with::
 
    make -j8 coverage
 
-Each unit test is built with ``--coverage-line --coverage-user`` and run on
-its seeds, and the top-level runner builds each build once with the same
-options. Every run writes its own database under ``build/coverage/``. A
-failing run fails the target, as it fails ``make test``, and its database is
-left out. Each shipped build (``ldn``, ``ldn_1tier``, ``ldn_no_event``,
-``ldn_no_stats``) is also built without a testbench and stopped at time zero. Its counts are discarded, so it adds every line and
-branch of the design to the total, and code that no test elaborates counts as
-missed.
+The Verilator runs of ``make test`` are already built with ``--coverage-line
+--coverage-user`` and ``--assert``, so the target takes their databases
+(``build/coverage/NAME/seedN.dat`` for the unit tests and
+``build/coverage/top/coverage/`` for the top-level runs) and compiles no
+testbench again. It runs the Verilator tests itself only when a test has no
+verdict or a source file changed after the last run started
+(``dv/scripts/coverage_fresh.sh``). A run that fails leaves no database and
+fails the target, unless ``dv/known_issues.txt`` lists it. Each shipped build
+(``ldn``, ``ldn_1tier``, ``ldn_no_event``, ``ldn_no_stats``) is also built
+without a testbench and stopped at time zero. Its counts are discarded, so it
+adds every line and branch of the design to the total, and code that no test
+elaborates counts as missed.
 
 ``dv/scripts/coverage.py`` merges the databases with ``verilator_coverage`` and
 counts the files under ``rtl/`` only. The instances and parameter sets of one
@@ -488,7 +793,9 @@ it in any run.
        Verilator.
 
 The target fails when the total of lines or of branches is below 90%, when a
-cover point was never hit, or when a run fails.
+cover point was never hit and ``dv/cover_waivers.txt`` gives no reason for it,
+when a waiver names no cover point, or when a run fails. The report lists
+every cover point with its hit count, instances and builds folded together.
 
 .. list-table::
    :header-rows: 1
@@ -506,22 +813,35 @@ cover point was never hit, or when a run fails.
 Waivers
 ~~~~~~~
 
-Every exclusion is in ``dv/coverage_waivers.vlt``, a Verilator configuration
-file, and each carries its reason in the comment above it. The unit and inventory builds read it, and the
-report applies it again to every database, because the top-level runner
-builds without it. The only
-waiver removes the simulation models of the PDK RAM macros (``rtl/sim/``),
-which synthesis keeps as black boxes. The ``default`` items of fully decoded
-state machines cannot be reached and are not waived, so they count as missed
-lines.
+Every line and branch exclusion is in ``dv/coverage_waivers.vlt``, a Verilator
+configuration file, and each carries its reason in the comment above it. The
+unit and inventory builds read it, and the report applies it again to every
+database, because the top-level runner builds without it. The only waiver
+removes the simulation models of the PDK RAM macros (``rtl/sim/``), which
+synthesis keeps as black boxes. The ``default`` items of fully decoded state
+machines cannot be reached and are not waived, so they count as missed lines.
+
+A cover point that no test can reach is listed in ``dv/cover_waivers.txt``,
+one a line, as its name in the report followed by the reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Reason
+   * - ``ldn_top_cover.c_host_exokay``
+     - The block never issues an exclusive write (the host port has no
+       ``awlock``), so EXOKAY is not a legal response and the host memory
+       model never sends it.
 
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-These figures were measured by ``make coverage`` on the 16 unit tests
-(42 runs), the 45 top-level runs and the four build inventories. Every run
-passed and all 49 cover points were hit. The top-level runs reached no line or
-branch that the unit tests had missed.
+These figures were measured by ``make coverage`` on the databases of one
+``make test`` run: the 16 unit tests (42 runs), the 50 top-level runs and the
+four build inventories. Every run passed. 98 of the 103 cover points were hit,
+one is waived and four were not hit (see `Cover points`_). The top-level runs
+reached no line or branch that the unit tests had missed.
 
 .. list-table::
    :header-rows: 1
@@ -565,7 +885,6 @@ branch points, so the report has no row for it. The simulator counts no
 coverage, so its runs are not part of the figures. Toggle, expression and FSM
 coverage are not collected.
 
-From an empty build folder and compiler cache the target took 17 minutes on
-eight cores shared with other jobs, most of it compiling the testbenches of the
-counter bank and the four top-level builds. With the cache warm and the
-sources unchanged it takes about five minutes, most of it the top-level runs.
+With the databases of ``make test`` current, the target only builds the four
+inventories and merges, which took 174 s with ``make -j4`` on a machine shared
+with other jobs.
