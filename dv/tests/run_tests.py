@@ -19,6 +19,9 @@ BUILDS = ("default", "1tier", "no_event", "no_stats")
 
 CLOSING_LINE = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
 
+# The error limit lets a run go on past a failed assertion and exit 0, so the log decides
+ASSERTION_FAILED = re.compile(r"%Error|Assertion failed")
+
 
 def read_list(path, only):
     entries = []
@@ -108,7 +111,8 @@ def run_one(args, entry, out, binaries):
         code = "timeout"
     text = log.read_text(errors="replace")
     closing = CLOSING_LINE.findall(text)
-    passed = code == 0 and bool(closing) and closing[-1][1] == "0"
+    passed = (code == 0 and bool(closing) and closing[-1][1] == "0"
+              and not ASSERTION_FAILED.search(text))
     if not passed:
         (out / "coverage" / f"{name}.dat").unlink(missing_ok=True)
     return entry, name, passed, code, time.time() - started, log
