@@ -126,8 +126,10 @@ described below. The four testbench file lists (``dv/tb/ldn_tb_default.f``,
 ``ldn_tb_1tier.f``, ``ldn_tb_no_event.f`` and ``ldn_tb_no_stats.f``) read it
 after the design, so the design's own file lists stay free of verification
 code. Assertions are on in every run, under Verilator through ``--assert``
-and in the simulator by default. A failing assertion ends the run with an
-error, so the run fails whatever the scoreboard counted.
+and in the simulator by default. A run in which an assertion fails counts as
+failed whatever the scoreboard counted. The simulator exits with an error,
+and the runner reads the Verilator log for the failure, because the error
+limit given to the Verilator runs lets such a run finish with exit 0.
 
 Reference model
 ---------------
@@ -254,7 +256,7 @@ aim is thirty minutes on eight cores. The job is stopped after two hours.
      - 855 s (``-j3``)
    * - ``make mutants``
      - Every row of ``dv/mutants/mutants.tsv``.
-     - @@MUTANTS@@
+     - 529 s (4 jobs)
 
 The times were measured on an eight-core machine that other jobs loaded
 heavily throughout (a load average between 7 and 50), with at most four jobs
@@ -709,10 +711,12 @@ on them:
 
 - ``c_b_decerr_between_okay``. The writes of ``csr_map`` that surround its
   DECERR answer SLVERR and OKAY. ``gate_commands`` now ends with an OKAY,
-  DECERR, OKAY write sequence, which was added after the measured run.
+  DECERR, OKAY write sequence, added after the measured run. Run alone with
+  ``run_tests.py --coverage``, it hit the point once.
 - ``c_hold_events``. No test filled a record queue while the block was
   running. ``host_errors`` now queues 200 records behind a host that takes no
-  address, which was also added after the measured run.
+  address, also added after the measured run. Run alone, it hit the point
+  1,766 times.
 - ``c_hold_stats``. No top-level test fills the statistics merge pool. The
   statistics unit test reaches the pool's own hold (``ldn_stats_checker``).
 - ``c_expired_match``. No test lets a key's way expire and then sends the
