@@ -1,6 +1,6 @@
 // Random traffic and measured targets
 
-class ldn_tests extends ldn_test_bursts;
+class ldn_tests extends ldn_test_cover;
 
   localparam int THROUGHPUT_REQUESTS = 100000;
   localparam int WARM_UP_REQUESTS = 2000;
@@ -303,6 +303,9 @@ class ldn_tests extends ldn_test_bursts;
       "burst_soft_reset": test_burst_soft_reset();
       "burst_reset": test_burst_reset();
       "burst_storm": test_burst_storm();
+      "stall": test_stall();
+      "host_errors": test_host_errors();
+      "gate_commands": test_gate_commands();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
