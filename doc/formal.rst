@@ -52,12 +52,13 @@ Results
      - Depth
      - Status
      - Time
-   * - ``ldn_event`` prove
-     - An exhaustion record completes only after its B response
-     - smtbmc yices, k-induction
-     - unbounded (k = 20)
+   * - ``ldn_event`` bmc
+     - An exhaustion record completes only after the B response of its
+       burst
+     - abc bmc3
+     - 24 cycles
      - pass
-     - 5 s
+     - 45 s
    * - ``ldn_ctr_bank`` prove
      - Forwarding returns the youngest value
      - smtbmc yices, k-induction
@@ -90,12 +91,13 @@ Results
      - pass
      - 315 s
 
-Every cover task passes as well (``ldn_event`` 6 s to 40 cycles,
+Every cover task passes as well (``ldn_event`` 26 s to 40 cycles,
 ``ldn_ctr_bank`` 38 s to 20, ``ldn_ctr_path_order`` 4 s to 20,
 ``ldn_ctr_path_count`` 121 s to 24, ``ldn_csr_decoder`` 36 s to 24). The
 times are the wall-clock times of each task in one run of ``make -j5
 formal`` on an eight-core machine, where the whole run took 5 minutes 16
-seconds.
+seconds. The ``ldn_event`` times come from a later run of ``make
+formal-ldn_event`` alone, after the change to coalesced bursts.
 
 A depth of 24 cycles decides every slot that enters the counter path in the
 first 11 cycles after reset, more than the six slots ahead that the hazard
@@ -108,30 +110,30 @@ The harness drives ``ldn_event`` with one tier, a free register window (soft
 reset and error responses included), free AWREADY and WREADY, and a host that
 answers a burst only after its AW and last W beat and holds each B response
 until it is taken. ``rst_n`` is free after the first cycle, and the host is
-reset with the block.
+reset with the block. The harness counts the records of every burst from its
+AW length and adds them to its own completion count when an OKAY response
+returns, until the first error response.
 
 .. list-table::
    :header-rows: 1
 
    * - Assertion
      - Meaning
-   * - ``a_prod_counts_b``
-     - ``PROD_INDEX`` equals the B responses taken since reset or the end of
-       the last soft reset, so it never passes them and never moves without
-       one.
+   * - ``a_prod_counts_answered``
+     - ``PROD_INDEX`` equals the records of the bursts answered OKAY before
+       the first error response, so it never passes a B response and moves
+       by a whole burst.
    * - ``a_prod_behind_issued``
-     - ``PROD_INDEX`` trails the records issued by at most 32.
-   * - ``a_prod_behind_written``
-     - ``PROD_INDEX`` trails the bursts whose AW, and whose last W beat, were
-       taken, by at most 32.
-   * - ``a_outstanding_counts``, ``a_aw_owed``, ``a_w_owed``
-     - Helpers. The DMA's outstanding count equals the records issued less
-       ``PROD_INDEX``, and the AW and W bursts still owed match the burst
-       buffer.
+     - ``PROD_INDEX`` trails the records issued by at most 32 bursts of
+       eight records.
+   * - ``a_burst_shape``
+     - Every burst is whole records, at most 16 beats, and stays inside its
+       4 KB page.
 
-A record is one burst, so its B response is its last. The record queues are
-in the harness, but no assertion depends on their contents, so the proof
-covers them only as a source of records.
+The proof is bounded at 24 cycles, which is long enough for two bursts of
+two records to be issued, sent and answered (the cover task reaches a
+completed burst of two records at cycle 17). A full ring, 32 outstanding
+bursts and bursts of eight records are reached only by the testbenches.
 
 Counter bank forwarding
 -----------------------
@@ -250,8 +252,8 @@ Simulation forms
    * - Proof
      - Checker and assertion
    * - ``ldn_event``
-     - ``ldn_event_checker``: ``a_prod_counts_b``, ``a_prod_behind_written``,
-       ``a_prod_behind_issued``
+     - ``ldn_event_checker``: ``a_prod_counts_answered``,
+       ``a_prod_moves_on_b``
    * - ``ldn_ctr_bank``
      - ``ldn_ctr_bank_checker``: ``a_youngest``, against a shadow of every
        way written
@@ -291,5 +293,6 @@ What is not proved
   looking at it. At the shipped depth of four, PDR had not finished after
   50 minutes and BMC reached only 11 cycles in two minutes, so that depth is
   checked in simulation only.
-- The event proof uses one tier. The merge of several tiers' queues into
-  request order is checked in simulation only.
+- The event proof uses one tier and is bounded at 24 cycles. The merge of
+  several tiers' queues into request order, long bursts and the ring limits
+  are checked in simulation only.
