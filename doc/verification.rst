@@ -42,8 +42,10 @@ rising edge, so the two never race.
        A reset abandons every access in flight.
    * - Host memory
      - ``dv/tb/ldn_host_mem.svh``
-     - AXI4 write subordinate with random ready, random B latency and an
-       error response on a chosen burst.
+     - AXI4 write subordinate. AW and W ready fall for random stretches and
+       each B response waits 0 to 40 cycles, in order, from a generator
+       seeded by the run's seed or ``+host_seed``. It can answer an error on
+       a chosen burst, and a fast host accepts every beat.
    * - Register model
      - ``dv/tb/ldn_csr_model.svh``
      - Predicts the response and data of every register access.
@@ -97,11 +99,14 @@ The scoreboard applies these checks in every test, whatever the test does.
        requests accepted between its W beat and its response, and the
        decisions agree with that place.
    * - Records
-     - Every burst on ``m_axi`` has ``awlen`` 1, ``awsize`` 4, INCR,
-       ``awcache`` 0011, ``awprot`` 0, ``awid`` 0, full strobes and
-       ``wlast`` on its second beat, and its address and 32 bytes equal the
-       model's next record. No new burst starts more than one cycle after an
-       error response.
+     - Every burst on ``m_axi`` has an odd ``awlen`` up to 15, ``awsize`` 4,
+       INCR, ``awcache`` 0011, ``awprot`` 0, ``awid`` 0, full strobes,
+       ``wlast`` on its last beat only, no gap inside its W beats, no 4 KB
+       crossing and an address inside the ring. Its records equal the
+       model's next records, and no burst joins records across a dropped
+       record, a page end or the ring's last slot. At most 32 bursts are
+       outstanding. ``PROD_INDEX`` moves only on OKAY responses before the
+       first error, and every read of it falls on a burst boundary.
    * - Event port
      - In a build without events, ``awvalid`` and ``wvalid`` stay low and
        ``bready`` stays high.
@@ -406,6 +411,35 @@ fails.
        gate, counter reads of a hot key while its requests are in flight, and
        a DECERR write between two writes that succeed.
      -
+   * - ``burst_lengths``
+     - Bursts of exactly one to eight records, and a lone record that
+       leaves at once as a two-beat burst.
+     -
+   * - ``burst_page_cut``
+     - Bursts cut at the end of a 4 KB page.
+     -
+   * - ``burst_ring_wrap``
+     - A ring of four records: a burst cut at the wrap, then a drop.
+     -
+   * - ``burst_ring_fill``
+     - The ring fills in the middle of a burst.
+     -
+   * - ``burst_error``
+     - SLVERR, then after a soft reset DECERR, on a multi-record burst with
+       every outstanding burst slot in use.
+     -
+   * - ``burst_soft_reset``
+     - A soft reset with W beats half sent, and a read and a write accepted
+       in the first cycle after the drain.
+     -
+   * - ``burst_reset``
+     - ``rst_n`` with W beats half sent, and a read and a write accepted in
+       the first cycle after reset.
+     -
+   * - ``burst_storm``
+     - A denial storm with a host that accepts every beat. Measured target,
+       below.
+     -
    * - ``throughput_random``, ``throughput_hot``, ``one_bank``
      - Measured targets, below.
      -
@@ -451,6 +485,12 @@ closing report.
      - Exact integer comparison of each estimate with the real formula, and
        the largest excess in real arithmetic.
      - Never below, always under 1/64
+   * - Record throughput in a denial storm
+     - ``burst_storm``
+     - Every request denied, so every tier emits a record, with a host that
+       accepts every beat. W beats per cycle from the first beat to the
+       last.
+     - At least 1.0
 
 The throughput tests start from ``ts`` 100 ms and advance about 20 ns a
 request, so the time gate closes once at the start and never after the
