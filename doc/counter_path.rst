@@ -104,15 +104,16 @@ Stage map
      -
    * - 16
      - Way choice over the overlaid row, count expressions
-     - Products ``c_k * q`` in 8 x 16 parts, four slots ahead
+     - Products ``-c_k * w`` by bytes of ``c_k``, four slots ahead
      -
    * - 17
      - ``ldn_hz_if`` valid
-     - Products ``base * q`` in 8 x 16 parts, terms ``-c_k * w``
+     - Products ``-base * w`` by bytes of ``base``, terms ``-c_k * w``, slot
+       four ahead applied
      -
    * - 18
      -
-     - Sum, slots four and three ahead folded
+     - Sum, slot three ahead folded
      -
    * - 19
      -
@@ -158,10 +159,12 @@ estimate"). With ``W`` in ``[2^p, 2^(p+1))``, ``s = 41 - p`` (the policy's
    pw_int = ceil(prev * w / 2^32) = prev - floor(prev * q / 2^32)
 
 Because ``elapsed < W``, ``elapsed << s`` fits in 42 bits and ``q`` in 32. The
-product is cut into 16 x 8 partial products. The products with ``q`` are cut
-into 8 x 16 parts and summed in the next stage. The pending costs are
-multiplied a stage before ``prev``, so that their terms reach the sum of
-stage 18 as single operands.
+product is cut into 16 x 8 partial products. The products with the weight
+use ``q - 2^32``, which is ``-w`` as a 34-bit signed number, and are taken one
+byte of ``base`` or ``c_k`` at a time. The subtraction of ``base`` and of each
+cost is then part of the products and needs no operand in the sum. The
+pending costs are multiplied a stage before ``prev``, so that their terms
+reach the sum of stage 18 as single operands.
 
 The tier allows when ``curr + c + pw_int <= limit``, that is when
 ``curr <= h`` with the headroom
@@ -174,8 +177,9 @@ The tier allows when ``curr + c + pw_int <= limit``, that is when
 in which ``P`` is the rolled ``prev``. ``X`` is a 60-bit signed number and
 ``h`` its upper 28 bits, so ``pw_int`` is rounded up exactly once. When ``P``
 is made of a final base and the costs of slots still in flight (see
-`Pending previous-window slots`_), ``X`` is summed from ``(limit - c - base)
-* 2^32``, ``base * q`` and one term ``-c_k * w`` for each slot that counts.
+`Pending previous-window slots`_), ``X`` is summed from ``(limit - c) *
+2^32``, the three byte products of ``-base * w`` and one term ``-c_k * w`` for
+each slot that counts.
 When that sum of counts exceeds ``2^24 - 1``, ``prev`` saturates and ``h``
 becomes ``limit - c - (2^24 - 1) + floor((2^24 - 1) * q / 2^32)``, which the
 unit computes beside the others.
@@ -311,7 +315,7 @@ become known at these stages of the slot:
      - Folded in
    * - 4
      - Stage 17
-     - Stage 18, term added to the sum
+     - Stage 17, term cleared before its register when the slot does not count
    * - 3
      - Stage 18
      - Stage 18, late select between the sums with and without the term

@@ -19,6 +19,8 @@ module ldn_interp
   localparam int unsigned HALF = 16;
   localparam int unsigned BYTE = 8;
   localparam int unsigned PROD_W = HALF + BYTE;
+  localparam int unsigned WEIGHT_W = FRAC_W + 2;
+  localparam int unsigned WIDE_W = BYTE + 1 + WEIGHT_W;
   localparam int unsigned BASE_BYTES = COUNT_W / BYTE;
   localparam int unsigned COST_BYTES = COST_W / BYTE;
   localparam int unsigned TOP_W = WINDOW_W - 2 * HALF;
@@ -32,11 +34,15 @@ module ldn_interp
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic [PREV_SUM_W-1:0] prev_sum_t;
+  typedef logic signed [WEIGHT_W-1:0] weight_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
+
+  localparam weight_t WHOLE = weight_t'({1'b1, FRAC_W'(0)});
 
   // Products of elapsed and the reciprocal
   logic        [      WINDOW_W-1:0]             scaled_q;
   logic        [       RECIP_W-1:0]             recip_q;
-  logic        [        PROD_W-1:0]             prod_q        [          3] [         4];
+  logic        [        PROD_W-1:0]             prod_q             [          3] [         4];
   logic        [        2*HALF-1:0]             part00;
   logic        [        2*HALF-1:0]             part01;
   logic        [        2*HALF-1:0]             part10;
@@ -51,28 +57,31 @@ module ldn_interp
   logic        [       Q_SHIFT-1:0]             low_unused;
   logic        [        FRAC_W-1:0]             frac_early_q;
   logic        [        FRAC_W-1:0]             frac_q;
+  weight_t                                      early_minus_weight;
+  weight_t                                      minus_weight;
 
   // Limit less cost, carried to the products
   logic        [       COUNT_W-1:0]             limit_q;
-  logic signed [        LEFT_W-1:0]             left_q        [          5];
-  logic        [        COST_W-1:0]             cost_q        [COST_STAGES];
+  logic signed [        LEFT_W-1:0]             left_q             [          5];
+  logic        [        COST_W-1:0]             cost_q             [COST_STAGES];
 
-  // Products of prev and of each pending cost with the fraction
+  // Products of prev and of each pending cost with minus the weight
   logic        [          PEND-1:0]             pend_q;
-  logic        [       COUNT_W-1:0]             base_q;
   logic signed [        LEFT_W-1:0]             left_max_q;
-  logic        [        PROD_W-1:0]             base_prod_q   [ BASE_BYTES] [         2];
+  wide_t                                        base_prod_q        [ BASE_BYTES];
   logic        [COUNT_W+FRAC_W-1:0]             max_frac_q;
-  logic        [            PEND:1][COST_W-1:0] ahead_cost_q;
-  logic        [        PROD_W-1:0]             cost_prod_q   [     1:PEND] [COST_BYTES] [2];
+  logic        [          PEND-1:1][COST_W-1:0] ahead_cost_q;
+  wide_t                                        cost_prod_q        [     1:PEND] [COST_BYTES];
 
   // Sums as increments of the slots ahead become known
-  term_t       [            PEND:1]             term_q;
-  logic                                         fold4_q;
+  term_t       [            PEND:1]             term;
+  term_t       [          PEND-1:1]             term_q;
+  term_t                                        term4_q;
+  prev_sum_t                                    prev_base_q;
+  logic                                         fold4;
   logic                                         fold3;
   logic                                         fold2;
   acc_t                                         acc_base;
-  prev_sum_t                                    prev_base_sum;
   acc_t                                         acc_q;
   term_t                                        term2_q;
   term_t                                        term1_q;
@@ -82,8 +91,8 @@ module ldn_interp
   logic        [        COST_W-1:0]             cost1_q;
   logic                                         pend2_q;
 
-  logic signed [        HEAD_W-1:0]             head_cand     [          4];
-  logic        [       COUNT_W-1:0]             prev_cand     [          4];
+  logic signed [        HEAD_W-1:0]             head_cand          [          4];
+  logic        [       COUNT_W-1:0]             prev_cand          [          4];
   logic signed [        HEAD_W-1:0]             head_a_q;
   logic signed [        HEAD_W-1:0]             head_b_q;
   logic        [       COUNT_W-1:0]             prev_a_q;
@@ -145,65 +154,64 @@ module ldn_interp
     end
   end
 
-  // Multiply prev by the fraction, 8 x 16 at a time
+  // Negate the weight
+  assign early_minus_weight = weight_t'(frac_early_q) - WHOLE;
+  assign minus_weight = weight_t'(frac_q) - WHOLE;
+
+  // Multiply prev by minus the weight, a byte at a time. This takes prev off the
+  // headroom inside the products and leaves fewer operands for the sum.
   always_ff @(posedge clk) begin
     pend_q <= hz.prev_pend;
-    base_q <= hz.prev_base;
     left_max_q <= left_q[3] - LEFT_W'(COUNT_MAX);
     for (int b = 0; b < BASE_BYTES; b++) begin
-      for (int h = 0; h < 2; h++) begin
-        base_prod_q[b][h] <= PROD_W'(hz.prev_base[b*BYTE+:BYTE]) * PROD_W'(frac_q[h*HALF+:HALF]);
-      end
+      base_prod_q[b] <= $signed({1'b0, hz.prev_base[b*BYTE+:BYTE]}) * minus_weight;
     end
     max_frac_q <= {frac_q, COUNT_W'(0)} - (COUNT_W + FRAC_W)'(frac_q);
-    fold4_q <= hz.prev_pend[PEND-1] && ip.done_inc;
-    for (int k = 1; k <= PEND; k++) begin
+    for (int k = 1; k < PEND; k++) begin
       ahead_cost_q[k] <= cost_q[PEND+k];
     end
   end
 
-  // Multiply the pending costs by the fraction a stage ahead of prev
+  // Multiply the pending costs a stage ahead of prev
   always_ff @(posedge clk) begin
     for (int k = 1; k <= PEND; k++) begin
       for (int b = 0; b < COST_BYTES; b++) begin
-        for (int h = 0; h < 2; h++) begin
-          cost_prod_q[k][b][h] <=
-              PROD_W'(cost_q[PEND-1+k][b*BYTE+:BYTE]) * PROD_W'(frac_early_q[h*HALF+:HALF]);
-        end
+        cost_prod_q[k][b] <= $signed({1'b0, cost_q[PEND-1+k][b*BYTE+:BYTE]}) * early_minus_weight;
       end
     end
   end
 
-  // Form minus cost times weight for each pending slot
-  always_ff @(posedge clk) begin
-    for (int k = 1; k <= PEND; k++) begin
-      term_q[k] <= -(TERM_W'(cost_q[PEND+k]) <<< FRAC_W) +
-          (TERM_W'(cost_prod_q[k][0][0])) + (TERM_W'(cost_prod_q[k][1][0]) <<< BYTE) +
-          (TERM_W'(cost_prod_q[k][0][1]) <<< HALF) + (TERM_W'(cost_prod_q[k][1][1]) <<< (BYTE + HALF));
-    end
-  end
-
-  // Fold the slot four ahead, whose increment came a stage early
+  // Join the byte products of each pending cost
   always_comb begin
-    acc_base = (ACC_W'(left_q[4]) <<< FRAC_W) - (ACC_W'(base_q) <<< FRAC_W);
-    for (int b = 0; b < BASE_BYTES; b++) begin
-      for (int h = 0; h < 2; h++) begin
-        acc_base += ACC_W'(base_prod_q[b][h]) <<< (b * BYTE + h * HALF);
-      end
-    end
-    if (fold4_q) begin
-      acc_base += ACC_W'(term_q[4]);
+    for (int k = 1; k <= PEND; k++) begin
+      term[k] = TERM_W'(cost_prod_q[k][0]) + (TERM_W'(cost_prod_q[k][1]) <<< BYTE);
     end
   end
 
-  assign prev_base_sum = PREV_SUM_W'(base_q) + (fold4_q ? PREV_SUM_W'(ahead_cost_q[4]) : '0);
+  // Apply the slot four ahead here, since its increment is known a stage early. The
+  // registered mask keeps the select off the accumulate.
+  assign fold4 = hz.prev_pend[PEND-1] && ip.done_inc;
+
+  always_ff @(posedge clk) begin
+    term_q <= term[PEND-1:1];
+    term4_q <= fold4 ? term[PEND] : '0;
+    prev_base_q <= PREV_SUM_W'(hz.prev_base) + (fold4 ? PREV_SUM_W'(cost_q[2*PEND]) : '0);
+  end
+
+  // Sum limit less cost with the products
+  always_comb begin
+    acc_base = (ACC_W'(left_q[4]) <<< FRAC_W) + ACC_W'(term4_q);
+    for (int b = 0; b < BASE_BYTES; b++) begin
+      acc_base += ACC_W'(base_prod_q[b]) <<< (b * BYTE);
+    end
+  end
 
   // Select the slot three ahead late, because its increment arrives with the stage
   assign fold3 = pend_q[2] && ip.done_inc;
 
   always_ff @(posedge clk) begin
     acc_q <= fold3 ? acc_base + ACC_W'(term_q[3]) : acc_base;
-    prev_sum_q <= fold3 ? prev_base_sum + PREV_SUM_W'(ahead_cost_q[3]) : prev_base_sum;
+    prev_sum_q <= fold3 ? prev_base_q + PREV_SUM_W'(ahead_cost_q[3]) : prev_base_q;
     term2_q <= term_q[2];
     term1_q <= term_q[1];
     head_max_q <= HEAD_W'(left_max_q) + HEAD_W'(max_frac_q[COUNT_W+FRAC_W-1:FRAC_W]);
