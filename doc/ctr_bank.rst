@@ -193,9 +193,11 @@ an all-zero (invalid) way. ``init_busy`` is high from reset for
 256 at 8,192 entries). No read, write or accept may arrive while it is high.
 
 The clear writes the pool's write data without a gate. The pool stages
-nothing during the pass, so that data is zero. ``init_active`` then drives
-only the addresses and write enables of the macros and ``init_busy``, which
-keeps its buffer tree small for the output that crosses the die.
+nothing during the pass, so that data is zero. ``init_active`` drives the
+addresses and write enables of the macros. ``init_busy`` is driven by a copy
+register (``init_busy_q``) with no logic after it, because the output crosses
+the die. The copy is marked ``keep`` to avoid synthesis merging it with
+``init_active``.
 
 ``scrub.way``, ``scrub.bank`` and ``scrub.row`` name the next way the
 scrubber checks. Each ``take`` advances the way, then the bank, then the row,
@@ -252,23 +254,26 @@ includes that repair.
      - Netlist, register to register
      - Layout estimate
    * - 8,192
-     - 74,383
-     - 12,562
-     - -26 ps (pool address to the round-robin pointer)
-     - -26 ps
-     - +20 ps (``wr`` to ``rd_data``)
+     - 74,076
+     - 12,563
+     - -64 ps (pool address to the round-robin pointer)
+     - -64 ps
+     - +2 ps (pool forward match to ``rd_data``)
    * - 65,536
-     - 75,069
-     - 12,775
-     - -176 ps (pool entry state to the round-robin pointer)
-     - -176 ps
-     - +1 ps (pool forward match to ``rd_data``)
+     - 75,026
+     - 12,776
+     - -127 ps (pool entry state to the round-robin pointer)
+     - -127 ps
+     - +7 ps (``wr`` to ``rd_data``)
 
 The ``wr`` to ``rd_data`` path assumes 522 ps of input delay. The commit
 stage drives ``wr`` from registers, so the margin on that path in the full
-design is larger. The path from ``init_active`` to the ``init_busy`` output
-has 453 ps of slack in the estimate at 8,192 entries and 410 ps at 65,536.
-No layout of the unit alone was run.
+design is larger. The ``init_busy`` output is not among the four latest
+register-to-port paths of the estimate, the fourth of which has 770 ps of
+slack at 8,192 entries and 747 ps at 65,536. In the estimate of the whole
+design (``make synth`` and ``make synth SYNTH_CTR_ENTRIES=8192``), the four
+latest register-to-register paths lie outside the bank at both sizes. No
+layout of the unit alone was run.
 
 Verification
 ------------

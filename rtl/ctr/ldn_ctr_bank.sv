@@ -35,6 +35,8 @@ module ldn_ctr_bank
   typedef logic [ROW_W-1:0] row_t;
 
   logic                                    init_active;
+  (* keep *)
+  logic                                    init_busy_q;
   row_t                                    init_row;
 
   logic                                    look_valid;
@@ -92,7 +94,17 @@ module ldn_ctr_bank
     end
   end
 
-  assign init_busy = init_active;
+  // Drive init_busy from a copy of init_active. The copy is marked keep so that synthesis
+  // does not merge it with the register that fans out to every macro.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_busy_q <= 1'b1;
+    end else if (init_active && init_row == LAST_ROW) begin
+      init_busy_q <= 1'b0;
+    end
+  end
+
+  assign init_busy = init_busy_q;
 
   // Register the read for its SRAM cycle
   always_ff @(posedge clk) begin
@@ -201,9 +213,8 @@ module ldn_ctr_bank
     assign bank_write[b] = wb_write[PORT] && (wb_bank[PORT] == bank_t'(b));
     assign bank_addr = init_active ? init_row : bank_read[b] ? look_row : wb_row[PORT];
 
-    // Write the pool's data as is, also during the initialization pass. The pool stages
-    // nothing then, so its data is zero, and init_active keeps a fanout small enough to
-    // drive init_busy across the die.
+    // Write the pool data as is, also during the initialization pass. The pool stages
+    // nothing then, so its data is zero.
     assign bank_wdata = wb_data[PORT];
 
     for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
