@@ -424,6 +424,37 @@ Interfaces inside the path
      - commit to interp
      - Increment of the slot at stage 21.
 
+Timing
+------
+
+The estimate of the whole design, with its longer wires and less repair than
+a unit synthesis, is what the stages are shaped for. Deep adder trees and
+selects with a high fanout fail there first. The sum of stage 18 therefore
+has five operands: ``(limit - c) * 2^32``, the three byte products of ``-base
+* w`` and the term of the slot four ahead, which is cleared at stage 17 when
+that slot does not count. Only the select of the slot three ahead remains at
+the end of the stage.
+
+With this structure no register path of the counter path is among the four
+latest register-to-register paths of the whole-design estimate. The
+remaining latest paths lie in the policy unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Estimate
+     - Latest path
+     - Fourth latest path
+   * - ``make synth SYNTH_CTR_ENTRIES=8192``
+     - -20 ps
+     - Policy divider, ``divisor`` to ``remainder``
+     - +3.7 ps, policy sweeper
+   * - ``make synth`` (65,536 entries)
+     - +16 ps
+     - Policy divider, ``divisor`` to ``remainder``
+     - +23.9 ps, policy divider
+
 Verification
 ------------
 
