@@ -455,6 +455,23 @@ remaining latest paths lie in the policy unit.
      - Policy divider, ``divisor`` to ``remainder``
      - +23.9 ps, policy divider
 
+A layout of the unit alone (``make pnr UNIT=ldn_ctr_path``, 82,645 cells)
+routed without violations, and the routed netlist was proved equal to the
+RTL. Its worst slacks at the two corners are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Setup
+     - Hold
+   * - WC
+     - +111.4 ps
+     - +38.3 ps
+   * - BC
+     - +449.8 ps
+     - +13.1 ps
+
 Verification
 ------------
 
