@@ -27,8 +27,10 @@ memory.
 
 - One decision per clock, fixed latency of 26 cycles from acceptance to
   decision, in request order. The only stall is `s_req_tready`.
-- Pipelined for 575 MHz in ASAP7. Every unit laid out alone meets the clock
-  at both corners, and the full design does not yet (see the results).
+- The request port has no skid stage. `s_req_tready` comes from a register
+  and the time gate of the presented timestamp, so that latency counts from
+  the handshake itself and stays fixed.
+- Pipelined for 575 MHz in ASAP7 (see the results for what meets it).
 - Up to three tiers (key, tenant, route), each a four-way set-associative
   counter table of 65,536 entries in eight single-port banks with a
   write-back pool that forwards.
@@ -41,7 +43,9 @@ memory.
   an option to count denied calls; an 8K-entry cuckoo classification table
   with a stash and a default entry; 16 key templates and keyed hashes.
 - Exhaustion records (one per key, tier and window) written to a host ring
-  by an AXI4 write DMA; per-policy 64-bit statistics with read-and-clear.
+  by an AXI4 write DMA in store-and-forward bursts of up to eight records,
+  never across a 4 KB page or the ring's end. Per-policy 64-bit statistics
+  with read-and-clear.
 - AXI4-Lite register port with ordered responses and indirect access to
   every table. The C register header is `include/ldn_regs.h`.
 
@@ -52,15 +56,19 @@ memory.
 
 | Command | What it does |
 |---|---|
-| `bash .ci/run` | The CI run: installs what it needs, then `make lint test elab mutants`. |
+| `bash .ci/run` | The CI run: installs what it needs, then `make lint test elab coverage formal mutants`. |
 | `make lint` | Verilator and slang on every shipped build. |
-| `make test` | Unit and top-level tests in the simulator and under Verilator. |
+| `make test` | Unit and top-level tests in the simulator and under Verilator, every checker bound. |
 | `make elab` | Synthesis lint of every shipped build. |
+| `make coverage` | Line and branch coverage and the cover points, from the Verilator runs of `make test`. |
+| `make formal` | The SymbiYosys proofs. |
 | `make mutants` | The mutant table, each row against its test. |
 | `make model` | The Murphi models (outside CI). |
-| `make coverage` | Line and branch coverage under Verilator (outside CI). |
-| `make formal` | The SymbiYosys proofs (outside CI). |
-| `make synth`, `make pnr` | Synthesis at full size, and synthesis and layout at 8,192 entries (outside CI). |
+| `make accuracy` | Over-admission against an exact sliding log (outside CI). |
+| `make synth` | Synthesis of the default build at 65,536 entries (outside CI). |
+| `make pnr` | Sign-off layout unit by unit at 8,192 entries, with equivalence of each routed netlist (outside CI). |
+| `make pnr-full` | Layout of the whole design at 8,192 entries (outside CI). |
+| `make gate` | The `smoke` test on the synthesized netlist, from zero and from X (outside CI). |
 
 The tool commands, their versions and which tool runs each step are in
 `tools/README.rst`.
