@@ -10,6 +10,8 @@ module ldn_event_queue_checker #(
     input logic              release_slot,
     input logic              write,
     input logic              read,
+    input logic [       1:0] bank_write,
+    input logic [       1:0] bank_read,
     input logic              pop,
     input logic              head_valid,
     input logic [FREE_W-1:0] free,
@@ -45,7 +47,16 @@ module ldn_event_queue_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(free) + int'(stored) + int'(reserved) == DEPTH);
   a_read_stored :
-  assert property (@(posedge clk) disable iff (!rst_n) read |-> stored != 0 && !write);
+  assert property (@(posedge clk) disable iff (!rst_n) read |-> stored != 0);
+
+  // One access per bank, one bank per request
+  a_bank_port :
+  assert property (@(posedge clk) disable iff (!rst_n) (bank_write & bank_read) == '0);
+  a_bank_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_write) && $onehot0(bank_read));
+  a_bank_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bank_write != '0) == write && (bank_read != '0) == read);
   a_pop_head :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
 
@@ -64,6 +75,8 @@ bind ldn_event_queue ldn_event_queue_checker #(
     .release_slot(release_slot),
     .write       (write),
     .read        (read),
+    .bank_write  (bank_write),
+    .bank_read   (bank_read),
     .pop         (pop),
     .head_valid  (head_valid),
     .free        (free),

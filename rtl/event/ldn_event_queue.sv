@@ -26,6 +26,7 @@ module ldn_event_queue
   localparam int unsigned FREE_W = $clog2(DEPTH + 1);
   localparam int unsigned PREFETCH_DEPTH = 2;
   localparam int unsigned PREFETCH_FREE_W = $clog2(PREFETCH_DEPTH + 1);
+  localparam int unsigned BANKS = 2;
 
   logic [          PTR_W-1:0] write_ptr;
   logic [          PTR_W-1:0] read_ptr;
@@ -34,27 +35,48 @@ module ldn_event_queue
   logic [         FREE_W-1:0] free_next;
   logic                       read;
   logic                       read_pending;
+  logic                       read_bank;
   logic [       RECORD_W-1:0] read_data;
+  logic [       RECORD_W-1:0] bank_data      [BANKS];
+  logic [          BANKS-1:0] bank_write;
+  logic [          BANKS-1:0] bank_read;
   logic                       prefetch_full;
   logic                       prefetch_empty;
   logic [PREFETCH_FREE_W-1:0] prefetch_count;
   logic [          SEQ_W-1:0] read_seq;
   logic [          SEQ_W-1:0] second_seq;
 
-  // Read ahead when the RAM is not being written
-  assign read = !write && (stored != '0) && (read_pending ? (prefetch_count == '0) : !prefetch_full);
+  // Keep even and odd records in separate banks so that the read-ahead can use one bank
+  // while a record is written to the other. With one tier, a single port would need a write
+  // and a read in every two cycles, with no cycle to spare, to keep W busy.
+  assign read = (stored != '0) && !(write && write_ptr[0] == read_ptr[0]) &&
+      (read_pending ? (prefetch_count == '0) : !prefetch_full);
 
-  ldn_sram #(
-      .DEPTH(DEPTH),
-      .WIDTH(RECORD_W)
-  ) u_ram (
-      .clk  (clk),
-      .ce   (write || read),
-      .we   (write),
-      .addr (write ? write_ptr : read_ptr),
-      .wdata(write_record),
-      .rdata(read_data)
-  );
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    assign bank_write[b] = write && (write_ptr[0] == 1'(b));
+    assign bank_read[b]  = read && (read_ptr[0] == 1'(b));
+
+    ldn_sram #(
+        .DEPTH(DEPTH / BANKS),
+        .WIDTH(RECORD_W)
+    ) u_ram (
+        .clk  (clk),
+        .ce   (bank_write[b] || bank_read[b]),
+        .we   (bank_write[b]),
+        .addr (bank_write[b] ? write_ptr[PTR_W-1:1] : read_ptr[PTR_W-1:1]),
+        .wdata(write_record),
+        .rdata(bank_data[b])
+    );
+  end
+
+  // Select the bank that was read
+  always_ff @(posedge clk) begin
+    if (read) begin
+      read_bank <= read_ptr[0];
+    end
+  end
+
+  assign read_data = bank_data[read_bank];
 
   // Track pointers and occupancy
   always_ff @(posedge clk) begin
