@@ -21,7 +21,7 @@ records).
    * - ``ldn_event``
      - Input stage, sequence numbers, merge, dispatch, hold.
    * - ``ldn_event_queue``
-     - Record RAM of one tier, read-ahead buffer, reservation count.
+     - Record banks of one tier, read-ahead buffer, reservation count.
    * - ``ldn_event_dma``
      - Burst buffer, burst cuts, AW, W and B channels, completion counts.
    * - ``ldn_event_regs``
@@ -62,10 +62,17 @@ Ports
 Record queues
 -------------
 
-Each tier has a queue of ``RECORD_QUEUE_DEPTH`` (128) records in one
-single-port RAM of 128 x 256 bits, so the three records of one slot are
-written in the same cycle. A write takes the port before the read-ahead, and
-the queue reads into a two-record buffer whenever the port is free.
+Each tier has a queue of ``RECORD_QUEUE_DEPTH`` (128) records, so the three
+records of one slot are written in the same cycle. The queue is held in two
+single-port banks of 64 x 256 bits, with even records in one bank and odd
+records in the other. A write takes its bank before the read-ahead, and the
+queue reads the next record into a two-record buffer whenever that record's
+bank is free.
+
+The banks matter when one tier emits. Every record then costs a write and a
+read, and the W channel takes a record every two cycles, so a single shared
+port would have no cycle to spare. With two banks, a read can run beside a
+write to the other bank.
 
 Every accepted slot reserves one record in every tier. When the slot reaches
 the unit, a tier that emits turns its reservation into a stored record and a
@@ -303,8 +310,8 @@ assert these properties in every run.
      - A soft reset ends only with no burst outstanding.
    * - Queues
      - Free, stored and reserved records add up to 128 in every tier, a
-       release or write always has a reservation, and nothing is read from
-       an empty RAM or buffer.
+       release or write always has a reservation, nothing is read from an
+       empty RAM or buffer, and no bank is written and read in one cycle.
 
 The formal harness ``ldn_event_formal`` (``make formal-ldn_event``) drives the
 unit with one tier, a free register window and a host that answers only after
@@ -312,7 +319,7 @@ a burst's AW and last W. It checks by bounded model checking, 24 cycles deep
 from reset, that ``PROD_INDEX`` equals the records of the bursts answered OKAY
 before the first error, so a record completes only with the B response of its
 burst. It also checks the burst shape and the 4 KB rule, and its cover task
-reaches a completed two-record burst (cycle 17), an error response and a
+reaches a completed two-record burst (cycle 16), an error response and a
 finished soft reset within 40 cycles. The check is bounded, so it says nothing
 about states deeper than 24 cycles, such as a full ring or 32 bursts
 outstanding, which only the testbench reaches.
@@ -321,8 +328,10 @@ Results
 -------
 
 The unit test passes in the simulator and under Verilator on seeds 1 to 3
-(``make test-sim-ldn_event test-verilator-ldn_event``). These figures come
-from seed 1 in the simulator.
+(``make test-sim-ldn_event test-verilator-ldn_event``), and its figures below
+come from seed 1 in the simulator. The top-level figures come from the test
+``burst_storm`` (``make test``), which gives the same figures in the simulator
+and under Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -330,10 +339,15 @@ from seed 1 in the simulator.
    * - Measure
      - Result
    * - Denial storm (``burst`` phase)
-     - 600 slots in 3,001 cycles, 0.60 records per cycle offered. W carries
+     - 600 slots in 2,871 cycles, 0.63 records per cycle offered. W carries
        3,600 beats in 3,600 cycles, in 225 bursts of 8 records.
    * - Random traffic (``random`` phase)
-     - 3,096 records written in 825 bursts, 575 dropped on a full ring.
+     - 3,035 records written in 838 bursts, 625 dropped on a full ring.
+   * - Top-level denial storm, default build
+     - 1.0000 W beats per cycle (9,000 beats in 9,000 cycles).
+   * - Top-level denial storm, 1tier build
+     - 1.0000 W beats per cycle (3,000 beats in 3,000 cycles). 159 of the
+       243 bursts hold 8 records.
    * - Timing of the unit alone at 575 MHz
-     - 158 ps of slack in the layout estimate and 142 ps in the netlist
+     - 118 ps of slack in the layout estimate and 103 ps in the netlist
        (``make synth-unit UNIT=ldn_event``).
