@@ -235,3 +235,14 @@ fix is part of the specification of the host port.
      - The buffer holds two bursts of eight records, one filling while the
        other is sent.
      - ``ldn_event`` (denial storm) and top-level ``burst_storm``.
+   * - E6
+     - In a one-tier denial storm each record needs one write and one read
+       of its tier's single-port queue RAM, the whole port. Intake writes
+       block the read-ahead, the burst buffer runs dry and bursts close at
+       one or two records (0.846 W beats per cycle, found by the top-level
+       storm test on the first burst RTL).
+     - medium
+     - Each record queue is two single-port banks, even and odd records, so
+       a read of one bank runs beside a write to the other.
+     - ``ldn_event`` (denial storm) and top-level ``burst_storm`` on the
+       one-tier build.
