@@ -221,7 +221,7 @@ initialization pass.
 
 #. ``W`` is checked against 1 ms and 3,600 s. Outside, the response is an
    error and nothing is written.
-#. The divider computes ``R`` and ``s`` in 33 cycles.
+#. The divider computes ``R`` and ``s`` in 65 cycles.
 #. Once ``gate_busy`` is low, the sweeper is paused and drained and the
    policy's sweeper row is read. The old ``S + W`` is formed.
 #. ``steal.req`` rises. Counting the grant cycle as ``g``, ``now`` is sampled
@@ -259,8 +259,10 @@ Reciprocal
 
 The dividend ``2^(p+32) - 1`` consists of ones, and its top ``p`` bits form
 ``2^p - 1``, which is below ``W``. The divider therefore starts from that
-remainder and produces one quotient bit per cycle for 32 cycles, with one
-44-bit subtraction per cycle. ``s`` is the leading-zero count of the 42-bit
+remainder and produces one quotient bit every two cycles for 64 cycles. The
+44-bit subtraction of a step is split into 22-bit halves. The first cycle
+registers the low half and its borrow, and the second finishes the high half
+and takes the quotient bit. ``s`` is the leading-zero count of the 42-bit
 ``W``.
 
 Initialization
