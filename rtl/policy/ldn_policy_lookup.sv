@@ -41,7 +41,6 @@ module ldn_policy_lookup
   logic                read_slot;
   logic [    TS_W-1:0] ts_c6;
   logic [    TS_W-1:0] ts_c7;
-  logic [    TS_W-1:0] ts_c8;
   logic [EXPIRY_W-1:0] now_coarse_c8;
   logic [EXPIRY_W-1:0] now_coarse_c9;
   logic [EXPIRY_W-1:0] now_coarse_c10;
@@ -56,7 +55,6 @@ module ldn_policy_lookup
   always_ff @(posedge clk) begin
     ts_c6 <= lookup.lookup_ts;
     ts_c7 <= ts_c6;
-    ts_c8 <= ts_c7;
     now_coarse_c8 <= ts_c7[EXPIRY_SHIFT+:EXPIRY_W];
     now_coarse_c9 <= now_coarse_c8;
     now_coarse_c10 <= now_coarse_c9;
@@ -97,6 +95,11 @@ module ldn_policy_lookup
     anchor_row_t                     read_row_c7;
     policy_t                         pol_c7;
     anchor_t                         anchor_c7;
+
+    // Stage 8, own copies of the slot time, kept because synthesis would
+    // otherwise join them into one register that loads all three tiers
+    (* keep *)logic        [         TS_W-1:0] ts_c8;
+    (* keep *)logic        [         TS_W-1:0] ts_diff_c8;
 
     // Stage 8, fields registered
     policy_t                         pol_c8;
@@ -236,13 +239,15 @@ module ldn_policy_lookup
     assign anchor_c7 = forward_c7 ? forward_c7_data : read_row_c7[odd_c7];
 
     always_ff @(posedge clk) begin
+      ts_c8 <= ts_c7;
+      ts_diff_c8 <= ts_c7;
       pol_c8 <= pol_c7;
       anchor_c8 <= anchor_c7;
     end
 
     // Form t - S, t - S - W and t - S + W in carry-save form
     assign window_c8 = TS_W'(pol_c8.cfg.window);
-    assign diff_sum = ts_c8;
+    assign diff_sum = ts_diff_c8;
     assign diff_carry = ~anchor_c8.start;
     assign ahead_sum = ts_c8 ^ ~anchor_c8.start ^ ~window_c8;
     assign ahead_carry = {
