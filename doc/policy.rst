@@ -259,8 +259,8 @@ Reciprocal
 
 The dividend ``2^(p+32) - 1`` consists of ones, and its top ``p`` bits form
 ``2^p - 1``, which is below ``W``. The divider therefore starts from that
-remainder and produces one quotient bit every two cycles for 64 cycles. The
-44-bit subtraction of a step is split into 22-bit halves. The first cycle
+remainder and produces the 32 quotient bits in 64 cycles, one every two
+cycles. The 44-bit subtraction of a step is split into 22-bit halves. The first cycle
 registers the low half and its borrow, and the second finishes the high half
 and takes the quotient bit. ``s`` is the leading-zero count of the 42-bit
 ``W``.
@@ -350,11 +350,11 @@ run.
 
 The test passes in the simulator and under Verilator on seeds 1 to 3. Run
 alone at the slow corner with its RAM macros (``make synth-unit
-UNIT=ldn_policy``), synthesis of the unit gives about 28,900 cells, 10,100 of
+UNIT=ldn_policy``), synthesis of the unit gives about 29,600 cells, 10,600 of
 them registers, and meets the 1,739 ps clock by its own layout estimate with
-32 ps to spare. No path into a macro pin is among the 50 worst paths of that
-netlist. The layout of the unit alone (``make pnr UNIT=ldn_policy``) routes
-with no open net and no router violation and meets timing at both corners.
+12 ps to spare. The layout of the unit alone (``make pnr UNIT=ldn_policy``)
+routes with no open net and no router violation, the routed netlist is proved
+equal to the RTL, and timing is met at both corners.
 
 .. list-table::
    :header-rows: 1
@@ -363,11 +363,19 @@ with no open net and no router violation and meets timing at both corners.
      - Setup slack
      - Hold slack
    * - WC
-     - 102.2 ps
-     - 40.8 ps
+     - 56.7 ps
+     - 28.8 ps
    * - BC
-     - 622.6 ps
-     - 12.3 ps
+     - 613.1 ps
+     - 5.1 ps
 
-The worst setup path of that layout runs from the ``now`` input to the time
-compare of the policy commands.
+The worst setup path of that layout runs from ``start_lo_e`` to ``out_entry``
+in the sweeper's time advance. The worst hold path is the static write data
+into its macros.
+
+In the whole design the latest path lies outside the unit. With
+``make synth SYNTH_CTR_ENTRIES=8192`` its latest path is in the sweeper's time
+advance with 44 ps to spare, followed by the lookup's ``ahead_lo_c9`` with
+46 ps. With ``make synth`` (65,536 entries) none of its paths is among the
+latest register paths that the estimate lists, all of which are in the
+counter path's cost interpolation.
