@@ -1,6 +1,6 @@
 // Random traffic and measured targets
 
-class ldn_tests extends ldn_test_cover;
+class ldn_tests extends ldn_test_corners;
 
   localparam int THROUGHPUT_REQUESTS = 100000;
   localparam int WARM_UP_REQUESTS = 2000;
@@ -306,6 +306,8 @@ class ldn_tests extends ldn_test_cover;
       "stall": test_stall();
       "host_errors": test_host_errors();
       "gate_commands": test_gate_commands();
+      "stats_hold": test_stats_hold();
+      "expired_key": test_expired_key();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
