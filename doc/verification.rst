@@ -406,6 +406,20 @@ fails.
        gate, counter reads of a hot key while its requests are in flight, and
        a DECERR write between two writes that succeed.
      -
+   * - ``stats_hold``
+     - Ninety-six policies of statistics bank 0, one profile each with all
+       three tiers, and 3,000 requests at one per cycle with a new policy
+       every request, so that the statistics merge pools fill. The request
+       stream must be held at least once. Every policy is then read, half of
+       them are cleared, and the run is repeated with statistics reads
+       alongside. Every statistics result is compared with the model.
+     -
+   * - ``expired_key``
+     - A key uses up its quota, then returns in the coarse time unit of its
+       way's expiry, which is after the way expired and before the policy
+       would restart. The return must be allowed with the full quota less
+       one remaining, and a counter read must show the fresh window.
+     - EXPIRED_MATCH
    * - ``throughput_random``, ``throughput_hot``, ``one_bank``
      - Measured targets, below.
      -
@@ -487,55 +501,55 @@ unit test and every top-level run, all instances and builds together.
    * - ``c_allow``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``ALLOW``: a decision with verdict allow leaves the block.
-     - 155,700
+     - 162,375
    * - ``c_mark``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``MARK``: a decision with verdict mark leaves.
-     - 17,150
+     - 17,986
    * - ``c_deny``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``DENY``: a decision with verdict deny leaves.
-     - 127,416
+     - 130,239
    * - ``c_late``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``LATE``: a decision carries the ``late_ts`` flag.
-     - 35,968
+     - 36,218
    * - ``c_full_allow``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``TABLE_FULL`` and ``FULL_ALLOW``: a decision with ``table_full`` and verdict allow.
-     - 12,560
+     - 12,424
    * - ``c_full_mark``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``FULL_MARK``: ``table_full`` with verdict mark.
-     - 15
+     - 35
    * - ``c_full_deny``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``FULL_DENY``: ``table_full`` with verdict deny.
-     - 93
+     - 67
    * - ``c_soft_mark``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``SOFT_MARK``: a mark without ``table_full`` and with quota remaining.
-     - 14,088
+     - 14,472
    * - ``c_count_denied``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``COUNT_DENIED``: a denied request of which a ``count_denied`` tier took part.
-     - 17,338
+     - 11,395
    * - ``c_no_tier``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``NO_TIER``: a request enters the counter path with no tier enabled.
-     - 3,649
+     - 3,568
    * - ``c_boundary``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``BOUNDARY``: an enabled tier has ``elapsed`` 0.
-     - 415
+     - 341
    * - ``c_cost_above_limit``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``COST_ABOVE_LIMIT``: the cost is above the limit of an enabled tier.
-     - 2,018
+     - 6,710
    * - ``c_way0_hit``
      - ``dv/checkers/ldn_classify_checker.sv``
      - The classification finds the key in way 0.
-     - 1,382,190
+     - 1,392,555
    * - ``c_way1_hit``
      - ``dv/checkers/ldn_classify_checker.sv``
      - ``WAY1_HIT``: the key is found in way 1 only.
@@ -547,31 +561,31 @@ unit test and every top-level run, all instances and builds together.
    * - ``c_default_entry``
      - ``dv/checkers/ldn_classify_checker.sv``
      - ``DEFAULT_ENTRY``: no entry matches.
-     - 292,073
+     - 293,575
    * - ``c_allocate``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``ALLOCATE``: a way is written for a key that did not hold it.
-     - 47,831
+     - 68,262
    * - ``c_allocate_expired``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``ALLOCATE_EXPIRED``: the way taken was live and could only be expired.
-     - 2,735
+     - 2,918
    * - ``c_allocate_stale``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``ALLOCATE_STALE``: the way taken was a stale way of the same policy.
-     - 196
+     - 79
    * - ``c_shared_row``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``SHARED_ROW``: the allocation lands in a row with another valid way.
-     - 18,274
+     - 21,031
    * - ``c_roll_one``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``ROLL_ONE``: a key's way moves on one window, ``curr`` becoming ``prev``.
-     - 18,825
+     - 19,265
    * - ``c_roll_stale``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``ROLL_STALE``: a key's way moves on two or more windows.
-     - 6,923
+     - 8,544
    * - ``c_expired_match``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``EXPIRED_MATCH``: a key's way moves on one window but its count is dropped, because it expired.
@@ -579,15 +593,15 @@ unit test and every top-level run, all instances and builds together.
    * - ``c_straddle``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``STRADDLE``: a one-window roll of a way written less than 26 cycles before.
-     - 168
+     - 175
    * - ``c_key_hazard``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``KEY_HAZARD``: a key's way is written twice less than 26 cycles apart.
-     - 546,764
+     - 540,544
    * - ``c_row_hazard``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``ROW_HAZARD``: another way of the row was written less than 26 cycles before.
-     - 3,313
+     - 4,515
    * - ``c_saturate``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``SATURATE``: a way is written with ``curr`` at 16,777,215.
@@ -595,47 +609,47 @@ unit test and every top-level run, all instances and builds together.
    * - ``c_prev_nonzero``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``PREV_NONZERO``: a way is written with a non-zero ``prev``.
-     - 245,652
+     - 246,349
    * - ``c_restart``
      - ``dv/checkers/ldn_policy_cover.sv``
      - ``RESTART``: the time gate restarts a policy.
-     - 444,601
+     - 485,646
    * - ``c_record``
      - ``dv/checkers/ldn_event_cover.sv``
      - ``RECORD``: a record is issued to the ring.
-     - 1,378
+     - 7,291
    * - ``c_record_drop``
      - ``dv/checkers/ldn_event_cover.sv``
      - ``RECORD_DROP``: a record is dropped.
-     - 4
+     - 368
    * - ``c_ring_wrap``
      - ``dv/checkers/ldn_event_cover.sv``
      - A record is issued to slot 0 after earlier records, so the ring wraps.
-     - 1
+     - 3
    * - ``c_soft_reset_owed``
      - ``dv/checkers/ldn_event_cover.sv``
      - A soft reset starts with host bursts owed a response.
-     - 1
+     - 2
    * - ``c_hold_credits``
      - ``dv/checkers/ldn_top_cover.sv``
      - TVALID waits with no decision credit left.
-     - 14,312
+     - 14,734
    * - ``c_hold_pool``
      - ``dv/checkers/ldn_top_cover.sv``
      - TVALID waits on a hold of a counter bank's write-back pool.
-     - 8,109
+     - 8,113
    * - ``c_hold_stats``
      - ``dv/checkers/ldn_top_cover.sv``
      - TVALID waits on a hold of the statistics.
-     - 0
+     - 5,906
    * - ``c_hold_events``
      - ``dv/checkers/ldn_top_cover.sv``
      - TVALID waits on a hold of the event queue.
-     - 0
+     - 8,659
    * - ``c_hold_stolen``
      - ``dv/checkers/ldn_top_cover.sv``
      - TVALID waits on a slot taken by a control request, the scrubber or a table command.
-     - 717
+     - 734
    * - ``c_hold_init``
      - ``dv/checkers/ldn_top_cover.sv``
      - TVALID waits during initialization.
@@ -643,27 +657,27 @@ unit test and every top-level run, all instances and builds together.
    * - ``c_hold_disable``
      - ``dv/checkers/ldn_top_cover.sv``
      - TVALID waits while the block is disabled.
-     - 2,766
+     - 2,584
    * - ``c_hold_gate``
      - ``dv/checkers/ldn_top_cover.sv``
      - TVALID waits during a time-gate pass.
-     - 1,192,392
+     - 1,254,114
    * - ``c_egress_full_stall``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``m_dec_tready`` is low with the egress queue full.
-     - 622
+     - 626
    * - ``c_aw_before_w``
      - ``dv/checkers/ldn_top_cover.sv``
      - The register port has accepted more AW than W beats.
-     - 4,013
+     - 5,284
    * - ``c_w_before_aw``
      - ``dv/checkers/ldn_top_cover.sv``
      - The register port has accepted more W than AW beats.
-     - 4,039
+     - 5,064
    * - ``c_b_decerr_between_okay``
      - ``dv/checkers/ldn_top_cover.sv``
      - Three B responses in a row read OKAY, DECERR, OKAY.
-     - 0
+     - 1
    * - ``c_r_decerr_between_okay``
      - ``dv/checkers/ldn_top_cover.sv``
      - Three R responses in a row read OKAY, DECERR, OKAY.
@@ -671,7 +685,7 @@ unit test and every top-level run, all instances and builds together.
    * - ``c_host_okay``
      - ``dv/checkers/ldn_top_cover.sv``
      - A host B response of OKAY.
-     - 1,372
+     - 2,408
    * - ``c_host_exokay``
      - ``dv/checkers/ldn_top_cover.sv``
      - A host B response of EXOKAY (waived).
@@ -679,48 +693,47 @@ unit test and every top-level run, all instances and builds together.
    * - ``c_host_slverr``
      - ``dv/checkers/ldn_top_cover.sv``
      - A host B response of SLVERR.
-     - 1
+     - 2
    * - ``c_host_decerr``
      - ``dv/checkers/ldn_top_cover.sv``
      - A host B response of DECERR.
-     - 1
+     - 2
    * - ``c_reset_host_owed``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``rst_n`` falls with host bursts owed a response.
-     - 1
+     - 2
    * - ``c_counter_key_in_flight``
      - ``dv/checkers/ldn_top_cover.sv``
      - A counter read or clear enters the counter path less than 13 cycles behind a request of the same tier-0 key.
-     - 7
+     - 6
    * - ``c_policy_write_in_gate``
      - ``dv/checkers/ldn_top_cover.sv``
      - A policy table write reaches the policy unit during a time-gate pass.
-     - 62
+     - 63
    * - ``c_hot_key_crosses_window``
      - ``dv/checkers/ldn_top_cover.sv``
      - A request enters the counter path less than 13 cycles behind a request of the same tier-0 key in another window.
-     - 252
+     - 277
 
-The checkers hold 49 further cover points on the units' own
+The checkers hold 51 further cover points on the units' own
 handshakes, pools and queues. ``make coverage`` lists them in
 ``build/coverage/report.txt`` with their counts, and every one of them was hit
 in the same run.
 
-Four points of the plan were not hit in that run, so ``make coverage`` fails
-on them:
+One point of the plan was not hit in that run, so ``make coverage`` fails on
+it. ``c_expired_match`` counts a key whose way has expired and whose label
+difference is exactly one. A way expires two windows after the start of its
+own window, so with the windows running on, a label difference of one always
+finds the way live. A restart moves the label on by three. The point can
+therefore be reached only when the 20-bit label wraps, after 2^20 + 1 windows
+(about 349,525 policy writes that change ``W``), which is far too long for a
+simulation. ``expired_key`` checks the same decision with a label difference
+of two, which ``c_roll_stale`` counts.
 
-- ``c_b_decerr_between_okay``. The writes of ``csr_map`` that surround its
-  DECERR answer SLVERR and OKAY. ``gate_commands`` now ends with an OKAY,
-  DECERR, OKAY write sequence, added after the measured run. Run alone with
-  ``run_tests.py --coverage``, it hit the point once.
-- ``c_hold_events``. No test filled a record queue while the block was
-  running. ``host_errors`` now queues 200 records behind a host that takes no
-  address, also added after the measured run. Run alone, it hit the point
-  1,766 times.
-- ``c_hold_stats``. No top-level test fills the statistics merge pool. The
-  statistics unit test reaches the pool's own hold (``ldn_stats_checker``).
-- ``c_expired_match``. No test lets a key's way expire and then sends the
-  key in the next window.
+The report of that run also fails on the Verilator run of ``burst_storm`` in
+the 1tier build, a known failure. The report looks the run up in
+``dv/known_issues.txt`` as ``top_burst_storm_1tier_71``, and the file lists it
+as ``burst_storm``.
 
 Accuracy against a sliding log
 ------------------------------
