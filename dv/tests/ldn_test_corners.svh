@@ -32,9 +32,10 @@ class ldn_test_corners extends ldn_test_cover;
       policy = STAT_BANKS * (k + 1);
       env.program_policy(policy, 1_000_000, 1_000_000, MS);
       do tenants[k] = 20'($urandom); while (!env.cls_room(tenants[k], ROUTE_A, METHOD_GET));
-      env.place_profile(tenants[k], ROUTE_A, METHOD_GET, env.make_profile(
-                        tiers_mask(3'b111), policy, TEMPLATE_DIGEST, policy, TEMPLATE_TENANT,
-                        policy, TEMPLATE_ALL));
+      env.place_profile(
+          tenants[k], ROUTE_A, METHOD_GET, env.make_profile(
+          tiers_mask(3'b111), policy, TEMPLATE_DIGEST, policy, TEMPLATE_TENANT, policy, TEMPLATE_ALL
+          ));
     end
     env.enable(1'b1);
 
@@ -104,16 +105,20 @@ class ldn_test_corners extends ldn_test_cover;
     model.window_at(1, t, label, start);
     expiry = expiry_of(start, 42'(MS));
     t = {18'd0, expiry, 20'd0} + 64'd777;
-    env.note($sformatf("way of window %0d expires at coarse %0d, key returns at %0d", label,
-                       expiry, t));
+    env.note($sformatf(
+             "way of window %0d expires at coarse %0d, key returns at %0d", label, expiry, t));
     env.sb.check(t < start + 4 * MS, "the return would restart the policy");
     tag = env.next_tag;
     env.send(key, TENANT_A, ROUTE_A, METHOD_GET, 16'd1, t);
     decision_wait(tag, decision);
     env.drain();
     env.sb.check(decision.verdict == VERDICT_ALLOW && decision.remaining == 24'(LIMIT - 1),
-                 $sformatf("expired key: verdict %0d remaining %0d, expected allow with %0d",
-                           decision.verdict, decision.remaining, LIMIT - 1));
+                 $sformatf(
+                 "expired key: verdict %0d remaining %0d, expected allow with %0d",
+                 decision.verdict,
+                 decision.remaining,
+                 LIMIT - 1
+                 ));
     env.counter_request(key, TENANT_A, ROUTE_A, METHOD_GET, 1'b0);
 
     env.note("the key fills the fresh window, then a second key shares the row");
