@@ -299,244 +299,49 @@ Full design
      - ``make synth`` (65,536 entries)
      - ``make pnr-full``, synthesis step (8,192 entries)
    * - Cells
-     - 507,230
-     - 504,582
+     - 526,698
+     - 521,252
    * - Registers
-     - 103,345
-     - 102,595
+     - 109,263
+     - 108,486
    * - Macros
-     - 517
-     - 229
+     - 511
+     - 223
    * - Area, all cells (um²)
-     - 1,742,974
-     - 718,735
+     - 1,750,830
+     - 726,400
    * - Area, macros (um²)
-     - 1,668,931
-     - 645,231
+     - 1,673,908
+     - 650,207
    * - Setup slack, layout estimate
-     - -163 ps
-     - -238 ps
+     - 19 ps
+     - 0 ps
+   * - Latest path of the estimate
+     - ``u_stats.tier_totals`` to ``low_carry``
+     - ``ldn_commit_tier`` ``tier_q`` to ``tier_q``
    * - Setup slack, netlist
-     - -1,121 ps
-     - -994 ps
+     - -405 ps
+     - -305 ps
 
-Both builds miss the clock, so ``make pnr-full`` stops before layout. Over the
-full die the estimate times the design as a whole, with longer wires than a
-module sees alone. The paths below miss the clock in the estimate. The
-netlist's worst path runs from ``u_policy.init_busy`` and
-``u_policy.u_regs.state`` to the address pins of the policy macros, a wide
-net that layout buffers.
+Both builds meet the clock in the layout estimate. The netlist slack is
+negative on wide nets that layout buffers (the interpolation's cost operands
+at 65,536 entries, the statistics bank select into the macro data pins at
+8,192), as described under *Reading the results*. The same targets on the
+revision before, which differed only in the event unit, gave 30 ps at 8,192
+entries and 3 ps at 65,536, so the margin of the whole design is a few tens
+of picoseconds at most.
 
-.. list-table::
-   :header-rows: 1
+PNR_FULL_RESULT
 
-   * - Module
-     - Path
-     - Estimate slack
-     - Measured by
-   * - ``ldn_interp``
-     - The 16 x 16 partial product ``scaled_q[15:0] * recip_q[15:0]`` into
-       ``part00_q``, in one stage
-     - -163 ps, -238 ps
-     - ``make synth``, ``make pnr-full``
-   * - ``ldn_stats_tier``
-     - ``last_pick`` through the round-robin pick over the 48 pool entries,
-       the bank check and ``started`` to the load of ``entry_counts``
-     - -183 ps to -315 ps
-     - ``make synth`` on earlier revisions of the statistics unit
-   * - ``ldn_commit_tier``
-     - ``post_q`` to ``remaining_q`` after the commit
-     - -53 ps
-     - ``make synth``, in the estimate of ``ldn_top``
-   * - ``ldn_commit_tier``
-     - ``post_q[0].head`` plus ``soft_margin`` into ``head_mark_q``
-     - -5 ps
-     - ``make synth-unit UNIT=ldn_commit``
-   * - ``ldn_ctr_bank``
-     - ``init_active`` to the ``init_busy`` output
-     - -37 ps
-     - ``make synth``, in the estimate of ``ldn_ctr_bank``
-
-Each of these paths meets the clock in the layout of its module alone
-(``ldn_ctr_path`` holds ``ldn_interp`` and ``ldn_commit``).
-
-Modules
-~~~~~~~
-
-Measured with ``make synth-unit UNIT=<module>`` at default parameters, which
-give ``ldn_ctr_bank`` its 65,536 entries. Slacks are in ps.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Cells
-     - Registers
-     - Macros
-     - Estimate slack
-     - Latest path of the estimate
-     - Netlist slack
-   * - ``ldn_ingress``
-     - 37,098
-     - 9,602
-     - 0
-     - 1
-     - ``s_req_tdata`` to ``resv.accept``
-     - -238
-   * - ``ldn_classify``
-     - 7,506
-     - 1,585
-     - 12
-     - 140
-     - ``cls.seed`` to ``u_regs.bucket_hash_q``
-     - 291
-   * - ``ldn_policy``
-     - 28,121
-     - 9,820
-     - 61
-     - 9
-     - ``u_sweeper.u_advance.start_d`` to ``start_lo_e``
-     - -1,186
-   * - ``ldn_ctr_bank``
-     - 75,292
-     - 12,775
-     - 128
-     - 1
-     - ``wr.wr`` to ``rd.rd_data``
-     - 24
-   * - ``ldn_hazard``
-     - 6,033
-     - 1,831
-     - 0
-     - 5
-     - ``rd.rd_data`` to ``row_q``
-     - -135
-   * - ``ldn_interp``
-     - 12,587
-     - 1,506
-     - 0
-     - 14
-     - ``frac_q`` to ``cost_hi_q``
-     - -118
-   * - ``ldn_commit``
-     - 30,414
-     - 14,118
-     - 0
-     - -5
-     - ``post_q`` to ``head_mark_q``
-     - -125
-   * - ``ldn_ctr_path``
-     - 79,990
-     - 21,423
-     - 0
-     - 45
-     - ``u_interp.cost2_q`` to ``u_interp.cost_hi_q``
-     - -166
-   * - ``ldn_event``
-     - 12,273
-     - 3,532
-     - 12
-     - 3
-     - ``u_regs.pending_addr`` to ``u_regs.ring_used``
-     - -67
-   * - ``ldn_stats``
-     - 84,110
-     - 11,251
-     - 48
-     - 38
-     - ``tier_totals`` to ``low_carry``
-     - -378
-   * - ``ldn_csr``
-     - 6,070
-     - 1,563
-     - 0
-     - 23
-     - ``rst_n`` to ``s_axil.wready``
-     - 248
-
-``ldn_ctr_path`` holds ``ldn_hazard``, ``ldn_interp`` and ``ldn_commit`` of
-every tier, so its figure covers the one-cycle commit loop together with the
-headroom stage that feeds it.
-
-Module layouts
+Sign-off units
 ~~~~~~~~~~~~~~
 
-Measured with ``make pnr UNIT=<module>``, and for ``ldn_ctr_bank`` with
-``UNIT_PARAMS=CTR_ENTRIES=8192``. Every module listed routes every net with
-no router violation and meets setup and hold at both corners.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-     - Layout time
-   * - ``ldn_ingress``
-     - 180.0 ps
-     - 39.5 ps
-     - 420.4 ps
-     - 11.5 ps
-     - 99 s
-   * - ``ldn_classify``
-     - 492.4 ps
-     - 58.6 ps
-     - 837.1 ps
-     - 21.5 ps
-     - 54 s
-   * - ``ldn_policy``
-     - 84.8 ps
-     - 29.6 ps
-     - 586.6 ps
-     - 11.5 ps
-     - 271 s
-   * - ``ldn_ctr_bank`` (8,192 entries)
-     - 254.5 ps
-     - 63.1 ps
-     - 699.3 ps
-     - 24.5 ps
-     - 662 s
-   * - ``ldn_ctr_path``
-     - 98.0 ps
-     - 39.9 ps
-     - 423.2 ps
-     - 10.3 ps
-     - 222 s
-   * - ``ldn_event``
-     - 241.6 ps
-     - 64.5 ps
-     - 846.2 ps
-     - 7.0 ps
-     - 31 s
-   * - ``ldn_stats``
-     - 137.4 ps
-     - 43.0 ps
-     - 730.9 ps
-     - 12.3 ps
-     - 551 s
-   * - ``ldn_csr``
-     - 514.8 ps
-     - 59.9 ps
-     - 583.4 ps
-     - 21.2 ps
-     - 30 s
-
-``ldn_commit`` alone was not laid out, because its
-synthesis estimate missed the clock by 5 ps (see below). It is laid out as
-part of ``ldn_ctr_path``.
-
-Layout time is the flow's own total from floorplan to the final report, on
-four threads of a machine that other jobs shared.
-
-Equivalence of routed units
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Each routed netlist was proved equal to its RTL by the equivalence step of
-``make -j2 pnr``, run again on the same layouts after the last change to
-its settings. Cells are those of synthesis, before layout adds buffers.
-Time is the proof's own wall time on three threads of a shared machine.
+Measured with ``make pnr`` (or ``make pnr UNIT=<unit>``) on the RTL of this
+revision. Every unit routes every net with no router violation, meets setup
+and hold at both corners, and its routed netlist is proved equivalent to its
+RTL. Cells and the estimate slack are those of the unit's synthesis, slacks
+are in ps, and the times are each step's wall time on a shared eight-core
+machine.
 
 .. list-table::
    :header-rows: 1
@@ -544,77 +349,112 @@ Time is the proof's own wall time on three threads of a shared machine.
    * - Unit
      - Cells
      - Macros
-     - Result
-     - Time
+     - Estimate
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Equivalence
+     - Layout time
    * - ``ldn_ingress``
      - 37,098
      - 0
-     - Equivalent
-     - 34 s
+     - 1
+     - 180.0
+     - 39.5
+     - 420.4
+     - 11.5
+     - 18 s
+     - 166 s
    * - ``ldn_classify``
      - 7,506
      - 12
-     - Equivalent
+     - 140
+     - 492.4
+     - 58.6
+     - 837.1
+     - 21.5
      - 8 s
+     - 125 s
    * - ``ldn_policy``
-     - 28,121
+     - 29,603
      - 61
-     - Equivalent
-     - 23 s
-   * - ``ldn_ctr_bank`` (8,192 entries)
-     - 74,741
-     - 32
-     - Equivalent
-     - 75 s
-   * - ``ldn_ctr_path``
-     - 79,990
-     - 0
-     - Equivalent
-     - 76 s
-   * - ``ldn_event``
-     - 12,273
      - 12
-     - Equivalent
-     - 9 s
+     - 56.7
+     - 28.8
+     - 613.1
+     - 5.1
+     - 14 s
+     - 205 s
+   * - ``ldn_ctr_bank`` (8,192 entries)
+     - 74,076
+     - 32
+     - 2
+     - 185.7
+     - 72.7
+     - 696.2
+     - 27.4
+     - 45 s
+     - 644 s
+   * - ``ldn_ctr_path``
+     - 82,645
+     - 0
+     - 28
+     - 111.4
+     - 38.3
+     - 449.8
+     - 13.1
+     - 36 s
+     - 248 s
+   * - ``ldn_event``
+     - 27,190
+     - 6
+     - 118
+     - 263.8
+     - 58.8
+     - 735.5
+     - 10.8
+     - 18 s
+     - 164 s
    * - ``ldn_stats``
-     - 84,110
+     - 83,560
      - 48
-     - Equivalent
-     - 82 s
+     - 36
+     - 139.5
+     - 43.0
+     - 743.6
+     - 12.7
+     - 67 s
+     - 663 s
    * - ``ldn_csr``
      - 6,070
      - 0
-     - Equivalent
+     - 23
+     - 512.8
+     - 61.4
+     - 582.2
+     - 23.2
      - 5 s
+     - 79 s
    * - ``ldn_fifo`` (egress queue)
      - 28,893
      - 0
-     - Equivalent
-     - 15 s
+     - 32
+     - 404.1
+     - 80.2
+     - 798.6
+     - 31.5
+     - 10 s
+     - 161 s
+
+A unit synthesized alone lands within a few tens of picoseconds of the clock
+whatever its RTL, because synthesis sizes every path to just meet its aim,
+so only the whole-design estimate and the layouts tell the margin.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-Measured with ``make gate`` on the synthesized netlist of the default build
-at 8,192 entries (504,582 cells, 229 macros), which misses the clock by 238
-ps in the synthesis estimate. Time is the wall time of each run on three
-threads of a shared machine.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Result
-     - Cycles checked after reset
-     - Time
-   * - ``smoke-zero``
-     - Passed, 9 decisions checked exactly
-     - 9,412
-     - 105 s
-   * - ``smoke-x``
-     - Passed, no unknown control output
-     - 9,412
-     - 96 s
+GATE_RESULT
 
 Not run
 -------
