@@ -454,7 +454,26 @@ so only the whole-design estimate and the layouts tell the margin.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-GATE_RESULT
+Measured with ``make gate`` on the synthesized netlist of ``make
+pnr-full`` (default build, 8,192 entries, 521,252 cells, 223 macros), which
+meets the clock in the synthesis estimate. Time is the wall time of each run
+on a shared eight-core machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Cycles checked after reset
+     - Time
+   * - ``smoke-zero``
+     - Passed, 9 decisions checked exactly, latency 26 cycles
+     - 9,434
+     - 30 s
+   * - ``smoke-x``
+     - Passed, no unknown control output
+     - 9,434
+     - 30 s
 
 Not run
 -------

@@ -52,20 +52,21 @@ class ldn_test_cover extends ldn_test_bursts;
   task test_host_errors();
     int waited;
     env.bring_up();
-    env.mem.response_delay_max = 300;
+    env.mem.response_delay_min = 300;
+    env.mem.response_delay_max = 400;
     env.program_policy(1, 1, 1, MS);
     env.place_profile(TENANT_A, ROUTE_A, METHOD_GET, env.make_profile(3'b001, 1, TEMPLATE_DIGEST));
     env.enable(1'b1);
 
     waited = 0;
-    env.note("eight records answered slowly, soft reset with responses owed");
+    env.note("eight records answered after 300 cycles or more, soft reset with responses owed");
     for (int i = 0; i < 8; i++)
       send_burst(env.random_digest(), TENANT_A, ROUTE_A, METHOD_GET, 2, START_TS + 64'(i) * 100, 1);
     if (!model.events_present) begin
       env.drain();
       return;
     end
-    while ((env.mem.bursts_accepted < 8 || !env.req.idle() || env.sb.expected.size() != 0) &&
+    while ((env.mem.bursts_accepted == 0 || !env.req.idle() || env.sb.expected.size() != 0) &&
            waited < 20000) begin
       env.wait_cycles(1);
       waited++;
@@ -79,6 +80,7 @@ class ldn_test_cover extends ldn_test_bursts;
     env.check_events();
 
     env.note("ten records, the third answered with DECERR");
+    env.mem.response_delay_min = 0;
     env.mem.response_delay_max = 30;
     env.mem.error_resp = 2'b11;
     env.mem.error_burst = int'(env.mem.bursts_accepted) + 2;
