@@ -527,7 +527,7 @@ The reference model counts the same events under the upper-case names. Every
 test prints the model's counts that are not zero, and a directed test fails
 when the model never saw its scenario (the last column of the test table).
 
-The hit counts below are the totals of one ``make coverage`` run over every
+The hit counts below are the totals of the ``make coverage`` run of ``.ci/run`` over every
 unit test and every top-level run, all instances and builds together.
 
 .. list-table::
@@ -541,55 +541,55 @@ unit test and every top-level run, all instances and builds together.
    * - ``c_allow``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``ALLOW``: a decision with verdict allow leaves the block.
-     - 162,375
+     - 169,058
    * - ``c_mark``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``MARK``: a decision with verdict mark leaves.
-     - 17,986
+     - 16,134
    * - ``c_deny``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``DENY``: a decision with verdict deny leaves.
-     - 130,239
+     - 126,907
    * - ``c_late``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``LATE``: a decision carries the ``late_ts`` flag.
-     - 36,218
+     - 36,001
    * - ``c_full_allow``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``TABLE_FULL`` and ``FULL_ALLOW``: a decision with ``table_full`` and verdict allow.
-     - 12,424
+     - 12,488
    * - ``c_full_mark``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``FULL_MARK``: ``table_full`` with verdict mark.
-     - 35
+     - 10
    * - ``c_full_deny``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``FULL_DENY``: ``table_full`` with verdict deny.
-     - 67
+     - 98
    * - ``c_soft_mark``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``SOFT_MARK``: a mark without ``table_full`` and with quota remaining.
-     - 14,472
+     - 13,122
    * - ``c_count_denied``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``COUNT_DENIED``: a denied request of which a ``count_denied`` tier took part.
-     - 11,395
+     - 12,183
    * - ``c_no_tier``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``NO_TIER``: a request enters the counter path with no tier enabled.
-     - 3,568
+     - 4,170
    * - ``c_boundary``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``BOUNDARY``: an enabled tier has ``elapsed`` 0.
-     - 341
+     - 186
    * - ``c_cost_above_limit``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``COST_ABOVE_LIMIT``: the cost is above the limit of an enabled tier.
-     - 6,710
+     - 6,246
    * - ``c_way0_hit``
      - ``dv/checkers/ldn_classify_checker.sv``
      - The classification finds the key in way 0.
-     - 1,392,555
+     - 1,393,979
    * - ``c_way1_hit``
      - ``dv/checkers/ldn_classify_checker.sv``
      - ``WAY1_HIT``: the key is found in way 1 only.
@@ -601,31 +601,31 @@ unit test and every top-level run, all instances and builds together.
    * - ``c_default_entry``
      - ``dv/checkers/ldn_classify_checker.sv``
      - ``DEFAULT_ENTRY``: no entry matches.
-     - 293,575
+     - 293,799
    * - ``c_allocate``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``ALLOCATE``: a way is written for a key that did not hold it.
-     - 68,262
+     - 72,977
    * - ``c_allocate_expired``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``ALLOCATE_EXPIRED``: the way taken was live and could only be expired.
-     - 2,918
+     - 2,962
    * - ``c_allocate_stale``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``ALLOCATE_STALE``: the way taken was a stale way of the same policy.
-     - 79
+     - 168
    * - ``c_shared_row``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``SHARED_ROW``: the allocation lands in a row with another valid way.
-     - 21,031
+     - 21,225
    * - ``c_roll_one``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``ROLL_ONE``: a key's way moves on one window, ``curr`` becoming ``prev``.
-     - 19,265
+     - 19,762
    * - ``c_roll_stale``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``ROLL_STALE``: a key's way moves on two or more windows.
-     - 8,544
+     - 9,693
    * - ``c_expired_match``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``EXPIRED_MATCH``: a key's way moves on one window but its count is dropped, because it expired.
@@ -633,15 +633,15 @@ unit test and every top-level run, all instances and builds together.
    * - ``c_straddle``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``STRADDLE``: a one-window roll of a way written less than 26 cycles before.
-     - 175
+     - 146
    * - ``c_key_hazard``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``KEY_HAZARD``: a key's way is written twice less than 26 cycles apart.
-     - 540,544
+     - 538,399
    * - ``c_row_hazard``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``ROW_HAZARD``: another way of the row was written less than 26 cycles before.
-     - 4,515
+     - 2,608
    * - ``c_saturate``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``SATURATE``: a way is written with ``curr`` at 16,777,215.
@@ -649,19 +649,19 @@ unit test and every top-level run, all instances and builds together.
    * - ``c_prev_nonzero``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``PREV_NONZERO``: a way is written with a non-zero ``prev``.
-     - 246,349
+     - 250,202
    * - ``c_restart``
      - ``dv/checkers/ldn_policy_cover.sv``
      - ``RESTART``: the time gate restarts a policy.
-     - 485,646
+     - 497,912
    * - ``c_record``
      - ``dv/checkers/ldn_event_cover.sv``
      - ``RECORD``: a record is issued to the ring.
-     - 7,291
+     - 8,356
    * - ``c_record_drop``
      - ``dv/checkers/ldn_event_cover.sv``
      - ``RECORD_DROP``: a record is dropped.
-     - 368
+     - 359
    * - ``c_ring_wrap``
      - ``dv/checkers/ldn_event_cover.sv``
      - A record is issued to slot 0 after earlier records, so the ring wraps.
@@ -673,11 +673,11 @@ unit test and every top-level run, all instances and builds together.
    * - ``c_hold_credits``
      - ``dv/checkers/ldn_top_cover.sv``
      - TVALID waits with no decision credit left.
-     - 14,734
+     - 14,596
    * - ``c_hold_pool``
      - ``dv/checkers/ldn_top_cover.sv``
      - TVALID waits on a hold of a counter bank's write-back pool.
-     - 8,113
+     - 8,126
    * - ``c_hold_stats``
      - ``dv/checkers/ldn_top_cover.sv``
      - TVALID waits on a hold of the statistics.
@@ -685,11 +685,11 @@ unit test and every top-level run, all instances and builds together.
    * - ``c_hold_events``
      - ``dv/checkers/ldn_top_cover.sv``
      - TVALID waits on a hold of the event queue.
-     - 8,659
+     - 9,792
    * - ``c_hold_stolen``
      - ``dv/checkers/ldn_top_cover.sv``
      - TVALID waits on a slot taken by a control request, the scrubber or a table command.
-     - 734
+     - 712
    * - ``c_hold_init``
      - ``dv/checkers/ldn_top_cover.sv``
      - TVALID waits during initialization.
@@ -697,23 +697,23 @@ unit test and every top-level run, all instances and builds together.
    * - ``c_hold_disable``
      - ``dv/checkers/ldn_top_cover.sv``
      - TVALID waits while the block is disabled.
-     - 2,584
+     - 2,634
    * - ``c_hold_gate``
      - ``dv/checkers/ldn_top_cover.sv``
      - TVALID waits during a time-gate pass.
-     - 1,254,114
+     - 1,241,773
    * - ``c_egress_full_stall``
      - ``dv/checkers/ldn_top_cover.sv``
      - ``m_dec_tready`` is low with the egress queue full.
-     - 626
+     - 623
    * - ``c_aw_before_w``
      - ``dv/checkers/ldn_top_cover.sv``
      - The register port has accepted more AW than W beats.
-     - 5,284
+     - 5,132
    * - ``c_w_before_aw``
      - ``dv/checkers/ldn_top_cover.sv``
      - The register port has accepted more W than AW beats.
-     - 5,064
+     - 5,168
    * - ``c_b_decerr_between_okay``
      - ``dv/checkers/ldn_top_cover.sv``
      - Three B responses in a row read OKAY, DECERR, OKAY.
@@ -725,7 +725,7 @@ unit test and every top-level run, all instances and builds together.
    * - ``c_host_okay``
      - ``dv/checkers/ldn_top_cover.sv``
      - A host B response of OKAY.
-     - 2,408
+     - 2,221
    * - ``c_host_exokay``
      - ``dv/checkers/ldn_top_cover.sv``
      - A host B response of EXOKAY (waived).
@@ -745,35 +745,30 @@ unit test and every top-level run, all instances and builds together.
    * - ``c_counter_key_in_flight``
      - ``dv/checkers/ldn_top_cover.sv``
      - A counter read or clear enters the counter path less than 13 cycles behind a request of the same tier-0 key.
-     - 6
+     - 7
    * - ``c_policy_write_in_gate``
      - ``dv/checkers/ldn_top_cover.sv``
      - A policy table write reaches the policy unit during a time-gate pass.
-     - 63
+     - 57
    * - ``c_hot_key_crosses_window``
      - ``dv/checkers/ldn_top_cover.sv``
      - A request enters the counter path less than 13 cycles behind a request of the same tier-0 key in another window.
-     - 277
+     - 250
 
 The checkers hold 51 further cover points on the units' own
 handshakes, pools and queues. ``make coverage`` lists them in
 ``build/coverage/report.txt`` with their counts, and every one of them was hit
 in the same run.
 
-One point of the plan was not hit in that run, so ``make coverage`` fails on
-it. ``c_expired_match`` counts a key whose way has expired and whose label
-difference is exactly one. A way expires two windows after the start of its
-own window, so with the windows running on, a label difference of one always
-finds the way live. A restart moves the label on by three. The point can
-therefore be reached only when the 20-bit label wraps, after 2^20 + 1 windows
-(about 349,525 policy writes that change ``W``), which is far too long for a
-simulation. ``expired_key`` checks the same decision with a label difference
-of two, which ``c_roll_stale`` counts.
-
-The report of that run also fails on the Verilator run of ``burst_storm`` in
-the 1tier build, a known failure. The report looks the run up in
-``dv/known_issues.txt`` as ``top_burst_storm_1tier_71``, and the file lists it
-as ``burst_storm``.
+One point of the plan cannot be hit and is waived (see *Waivers* under
+*Coverage*). ``c_expired_match`` counts a key whose way has expired and whose
+label difference is exactly one. A way expires two windows after the start of
+its own window, so with the windows running on, a label difference of one
+always finds the way live. A restart moves the label on by three. The point
+can therefore be reached only when the 20-bit label wraps, after 2^20 + 1
+windows (about 349,525 policy writes that change ``W``), which is far too
+long for a simulation. ``expired_key`` checks the same decision with a label
+difference of two, which ``c_roll_stale`` counts.
 
 Accuracy against a sliding log
 ------------------------------
@@ -953,15 +948,22 @@ one a line, as its name in the report followed by the reason.
      - The block never issues an exclusive write (the host port has no
        ``awlock``), so EXOKAY is not a legal response and the host memory
        model never sends it.
+   * - ``ldn_ctr_cover.c_expired_match``
+     - A way one window behind its key's window has not expired yet, since
+       a way expires two windows after its own window starts, and every
+       restart moves the label on by three. The point needs the 20-bit label
+       to wrap, which takes 2^20 + 1 windows. The top-level test
+       ``expired_key`` reaches the same decision with a label difference of
+       two.
 
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-These figures were measured by ``make coverage`` on the databases of one
-``make test`` run: the 16 unit tests (42 runs), the 50 top-level runs and the
-four build inventories. Every run passed. 98 of the 103 cover points were hit,
-one is waived and four were not hit (see `Cover points`_). The top-level runs
-reached no line or branch that the unit tests had missed.
+These figures were measured by ``make coverage`` in a run of ``.ci/run``
+on the databases of its ``make test``: the unit tests under Verilator, the 63
+top-level Verilator runs and the four build inventories. Every Verilator run
+passed. 103 of the 105 cover points were hit and the other two are waived
+(see `Cover points`_).
 
 .. list-table::
    :header-rows: 1
@@ -973,7 +975,7 @@ reached no line or branch that the unit tests had missed.
      - 198/199 (99.5%)
      - 54/54 (100%)
    * - ``rtl/commit``
-     - 228/228 (100%)
+     - 235/235 (100%)
      - 46/46 (100%)
    * - ``rtl/common``
      - 29/29 (100%)
@@ -982,23 +984,23 @@ reached no line or branch that the unit tests had missed.
      - 302/308 (98.1%)
      - 146/146 (100%)
    * - ``rtl/ctr``
-     - 449/449 (100%)
-     - 108/108 (100%)
+     - 450/450 (100%)
+     - 110/110 (100%)
    * - ``rtl/event``
-     - 219/219 (100%)
-     - 80/80 (100%)
+     - 322/322 (100%)
+     - 130/130 (100%)
    * - ``rtl/ingress``
      - 195/197 (99.0%)
      - 50/50 (100%)
    * - ``rtl/policy``
-     - 515/519 (99.2%)
-     - 126/132 (95.5%)
+     - 540/544 (99.3%)
+     - 134/140 (95.7%)
    * - ``rtl/stats``
-     - 213/213 (100%)
-     - 72/72 (100%)
+     - 242/242 (100%)
+     - 80/80 (100%)
    * - Total
-     - 2348/2361 (99.4%)
-     - 700/706 (99.2%)
+     - 2513/2526 (99.5%)
+     - 768/774 (99.2%)
 
 ``ldn_top`` holds only instances and connections, which carry no line or
 branch points, so the report has no row for it. The simulator counts no

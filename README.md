@@ -91,42 +91,12 @@ given for comparison.
 | Record throughput in a denial storm, host accepting every beat | one W beat per cycle | 1.0000 in the default and one-tier builds | `make test` (`burst_storm`) |
 | Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate, 19 ps to spare | `make synth` |
 | Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate, 0 ps to spare | `make pnr-full`, synthesis step |
-| Layout sign-off, unit by unit at 8,192 entries | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 56.7 ps (WC, `ldn_policy`), worst hold 5.1 ps (BC, `ldn_policy`) | `make pnr` |
+| Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 56.7 ps (WC, `ldn_policy`), worst hold 5.1 ps (BC, `ldn_policy`) | `make pnr` |
 | Routed netlists equal to the RTL | every sign-off unit | all nine proved equivalent | `make pnr` |
 | Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` |
-PNR_FULL_ROW| Line and branch coverage and the cover points, from the Verilator runs of `make test`. |
-| `make formal` | The SymbiYosys proofs. |
-| `make mutants` | The mutant table, each row against its test. |
-| `make model` | The Murphi models (outside CI). |
-| `make accuracy` | Over-admission against an exact sliding log (outside CI). |
-| `make synth` | Synthesis of the default build at 65,536 entries (outside CI). |
-| `make pnr` | Sign-off layout unit by unit at 8,192 entries, with equivalence of each routed netlist (outside CI). |
-| `make pnr-full` | Layout of the whole design at 8,192 entries (outside CI). |
-| `make gate` | The `smoke` test on the synthesized netlist, from zero and from X (outside CI). |
-
-The tool commands, their versions and which tool runs each step are in
-`tools/README.rst`.
-
-## Measured results
-
-Each figure below was measured by the make target named beside it, on the
-default build unless the row says otherwise. The customer's targets are
-given for comparison.
-
-| Figure | Target | Measured | Make target |
-|---|---|---|---|
-| Decisions per cycle, 100,000 requests, random keys | 1 | 1.0000, no hold after warm-up | `make test` (`throughput_random`) |
-| Decisions per cycle, 100,000 requests, one hot key | 1 | 1.0000, no hold after warm-up | `make test` (`throughput_hot`) |
-| Decisions per cycle, distinct keys aimed at one bank | at least 0.5 | 0.744 | `make test` (`one_bank`) |
-| Latency from acceptance to decision | fixed, at most 40 cycles | 26 cycles on every decision with an empty decision queue | `make test` (every top-level test) |
-| Decisions equal to the reference model | every request | every request of every top-level test | `make test` |
-| Estimate above the exact formula | never below, under 1/64 | never below, at most 0.0039 (top level) and 0.0141 (counter path, 20,000 samples) | `make test` (`random`, `ldn_ctr_path`) |
-| Time gate hold after a 1 ms step | one sweeper pass | 4,134 cycles | `make test` (`time_gate`) |
-| Clock, full design, 65,536 entries | 575 MHz | misses: -163 ps in the layout estimate | `make synth` |
-| Clock, full design, 8,192 entries | 575 MHz | misses: -238 ps in the layout estimate, so no layout was run | `make pnr` |
-| Clock, each unit laid out alone | 575 MHz | every unit routed clean with positive setup and hold slack at both corners (`ldn_commit` inside `ldn_ctr_path`) | `make pnr UNIT=...` |
-| Line and branch coverage of `rtl/` | 90% | COVERAGE_FIGURES | `make coverage` |
-| Cover points of the test plan | every point hit or waived with its reason | COVER_FIGURES | `make coverage` |
+PNR_FULL_ROW
+| Line and branch coverage of `rtl/` | 90% | 99.5% of lines, 99.2% of branches | `make coverage` |
+| Cover points of the test plan | every point hit or waived with its reason | 103 of 105 hit, the other two waived with their reasons | `make coverage` |
 
 The design signs off unit by unit because it is far past the size that a
 layout of a few minutes can take. Synthesis and layout figures are in
