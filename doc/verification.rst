@@ -1042,8 +1042,9 @@ out or stays undecided fails the row. A proof can read the submodules that do
 not hold the mutant line as black boxes, and it then holds whatever they
 contain.
 
-Of the 30 rows, ``make mutants`` reported 29 passed and M027 as a known
-issue: 26 killed, M003 and M030 proved equivalent and M005 waived.
+Of the 30 rows, the ``make mutants`` run of ``.ci/run`` reported 28 passed
+and M013 and M027 as survivors, both listed in ``dv/known_issues.txt``: 25
+killed, M003 and M030 proved equivalent and M005 waived.
 
 .. list-table:: Rows that survive their test
    :header-rows: 1
@@ -1060,6 +1061,12 @@ issue: 26 killed, M003 and M030 proved equivalent and M005 waived.
      - Waived. Every response loads the flag, so its reset value is never
        seen, but ``rsp_error`` is the flag itself, so the module ports differ
        until the first response and no proof is possible there
+   * - M013
+     - The bank selection loop of ``ldn_stats_tier`` runs one bank past the
+       last
+     - Fails, listed in ``dv/known_issues.txt``. Since the selection reads a
+       pre-decoded select per count, the extra pass reads one bit past the
+       end of ``store_select``, which the simulators read as zero or X
    * - M027
      - The reporting loop of ``ldn_commit`` starts two tiers past the last
      - Fails, listed in ``dv/known_issues.txt``
