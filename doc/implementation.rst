@@ -331,7 +331,17 @@ revision before, which differed only in the event unit, gave 30 ps at 8,192
 entries and 3 ps at 65,536, so the margin of the whole design is a few tens
 of picoseconds at most.
 
-PNR_FULL_RESULT
+The whole-design layout of ``make pnr-full`` at 8,192 entries was started
+from this synthesis and had not finished after 70 minutes on four threads,
+when it was in the timing repair of global routing. It is therefore not a
+sign-off figure. Its reports so far show the clock missed in the full die.
+After clock tree synthesis the worst setup slack was -411 ps, on the path
+from ``rst_n`` through the reset gating of the top level to
+``m_axi_wvalid``, which has only the 40% of the period left between the two
+port budgets and crosses the die. The worst register path was -143 ps, from
+``ldn_commit_tier``'s ``tier_q`` to ``ldn_hazard``'s ``row_q`` (the
+forwarded count). The first repair pass of global routing brought the worst
+slack to -137 ps, at ``m_axi_wvalid``.
 
 Sign-off units
 ~~~~~~~~~~~~~~
@@ -478,13 +488,15 @@ on a shared eight-core machine.
 Not run
 -------
 
-* The full design has not been laid out. ``make pnr-full`` stops after
-  synthesis, which misses the clock in its estimate.
-* No netlist of the whole design has been proved equal to the RTL. Only the
-  routed netlists of the sign-off units have.
-* The logic of ``ldn_top`` itself and the paths between units have not been
-  laid out or timed outside the synthesis estimate of the whole design.
+* The whole-design layout did not finish (see *Full design*), so it has no
+  corner report, and no netlist of the whole design has been proved equal
+  to the RTL. Only the routed netlists of the sign-off units have.
+* The logic of ``ldn_top`` itself (the reset gating of the valid and ready
+  outputs, the ORs into the initialization and hold terms) and the paths
+  between units are timed only by the synthesis estimate of the whole design
+  and the unfinished full layout, which misses on them.
 * The gate-level runs cover the test ``smoke`` with seed 1 on the default
   build only, with zero delays and no annotated timing.
-* ``ldn_commit`` alone was not laid out on its latest revision.
+* ``ldn_commit`` alone was not laid out. It is laid out as part of
+  ``ldn_ctr_path``.
 * Synthesis does not time hold. Hold is checked only in layout.

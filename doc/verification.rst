@@ -243,32 +243,32 @@ aim is thirty minutes on eight cores. The job is stopped after two hours.
      - Time measured
    * - ``make lint``
      - Verilator and slang lint of the four shipped builds.
-     - 24 s (``-j2``)
+     - 11 s
    * - ``make test``
      - Every unit test of ``dv/tests.mk`` on its seeds and every entry of
        ``dv/tests/tests.list``, each in the simulator and under Verilator
        with assertions and coverage on. Every checker is bound in every run.
-     - 2,308 s (``-j4``, 4 top-level jobs)
+     - 780 s
    * - ``make elab``
      - Synthesis lint of the four shipped builds.
-     - 2 s (``-j2``)
+     - 1 s
    * - ``make coverage``
      - Inventories of the four builds, then the merged report of the
        databases of ``make test``.
-     - 174 s (``-j4``)
+     - 73 s
    * - ``make formal``
      - Every task of every ``.sby`` file in ``dv/formal/``.
-     - 855 s (``-j3``)
+     - 268 s
    * - ``make mutants``
      - Every row of ``dv/mutants/mutants.tsv``.
-     - 529 s (4 jobs)
+     - 160 s
 
-The times were measured on an eight-core machine that other jobs loaded
-heavily throughout (a load average between 7 and 50), with at most four jobs
-for builds, and ``make formal`` ran beside ``make test``. They are not the
-times of ``.ci/run`` on an idle machine. Most of ``make test`` was the
-compilation of the Verilator testbenches, the four top-level builds above
-all, whose class code alone takes minutes to compile.
+The times are those of one run of ``.ci/run`` on a fresh clone with an
+empty home folder, on eight cores, while a layout ran beside it at low
+priority. The whole run took 21 minutes 33 seconds and closed with 261
+passed, 0 failed, and two known issues (mutants M013 and M027). Most of
+``make test`` is the compilation of the Verilator testbenches, the four
+top-level builds above all. The run was not timed on two cores.
 
 Tests
 -----

@@ -94,7 +94,7 @@ given for comparison.
 | Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 56.7 ps (WC, `ldn_policy`), worst hold 5.1 ps (BC, `ldn_policy`) | `make pnr` |
 | Routed netlists equal to the RTL | every sign-off unit | all nine proved equivalent | `make pnr` |
 | Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` |
-PNR_FULL_ROW
+| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | not finished after 70 minutes; -411 ps after clock tree synthesis (`rst_n` to `m_axi_wvalid`), -143 ps between registers | `make pnr-full` |
 | Line and branch coverage of `rtl/` | 90% | 99.5% of lines, 99.2% of branches | `make coverage` |
 | Cover points of the test plan | every point hit or waived with its reason | 103 of 105 hit, the other two waived with their reasons | `make coverage` |
 
