@@ -193,10 +193,11 @@ Reset
 Reset flushes both holding registers and both queues, and every bridge and
 window target is reset in the same cycle, so no response from before the
 reset can be taken after it. ``awready``, ``wready``, ``arready``,
-``bvalid`` and ``rvalid`` are gated with ``rst_n``. They are low in every
-cycle in which ``rst_n`` is low, and an access is accepted in the first
-cycle after reset. Note that this gating is a combinational path from
-``rst_n`` to these outputs.
+``bvalid`` and ``rvalid`` are gated with the unit's ``rst_n``, so they are
+low in every cycle in which it is low and an access is accepted in the first
+cycle after it rises. In ``ldn_top`` that ``rst_n`` is the unit's registered
+copy, and the top level's own port gates keep the port closed for the whole
+reset (see the microarchitecture, section Reset distribution).
 
 Verification
 ------------

@@ -201,9 +201,10 @@ every accepted beat and gains one for every ``dec_pop``. Control and scrub
 slots produce no decision and take no credit. A held beat is taken in the
 cycle after the ``dec_pop`` that frees a credit.
 
-Note that ``rst_n`` reaches ``s_req_tready`` combinationally, so that no beat
-is taken in the first cycle of a reset, before the registered term has been
-cleared.
+Note that the unit's ``rst_n`` reaches ``s_req_tready`` combinationally, so
+that no beat is taken in the first cycle of a reset, before the registered
+term has been cleared. In ``ldn_top`` that ``rst_n`` is the unit's registered
+copy, and the top level closes the port for the whole reset.
 
 The request port has no skid stage. A taken beat enters the pipeline in the
 same cycle, because every stage and the decision latency count from the

@@ -175,8 +175,8 @@ Sign-off units
 The three counter banks are alike, so one is laid out. The logic of
 ``ldn_top`` itself is not laid out alone. It contains the OR of the
 initialization flags into ``init_done``, the OR of the reservation holds,
-the gating of ``m_dec_tvalid``, ``m_axi_awvalid``, ``m_axi_wvalid`` and
-``m_axi_bready`` with ``rst_n``, and the wires between units. These gates
+the reset pipeline ``ldn_reset`` with its copies, the port gates that AND
+``port_open`` into every valid and ready, and the wires between units. These gates
 and the paths between units are timed by the port budgets of each unit and
 by the synthesis estimate of the whole design, and only ``make pnr-full``
 lays them out.

@@ -172,13 +172,11 @@ stall is a cycle with ``s_req_tready`` low. The decision queue holds 64
 decisions, and the block holds ``s_req_tready`` low while the decisions in
 flight and queued would not fit.
 
-``s_req_tready`` is the AND of a registered term, ``rst_n`` and the time
-gate. The time gate is combinational from ``s_req_tdata`` (the timestamp) to
-``s_req_tready``. Apart from ``rst_n``, which also gates ``m_dec_tvalid``,
-the AXI4-Lite ready and response valid outputs and the AXI4 manager's
-``awvalid``, ``wvalid`` and ``bready`` so that nothing is taken or offered
-during reset, it is the only combinational path from an input port to an
-output port.
+``s_req_tready`` is the AND of a registered term, the open ports (see
+`Reset and initialization`_) and the time gate. The time gate is
+combinational from ``s_req_tdata`` (the timestamp) to ``s_req_tready``. Apart
+from ``rst_n``, which closes every port in the cycle in which it falls, it is
+the only combinational path from an input port to an output port.
 
 The request port has no skid buffer, because a taken beat would wait in it
 behind the handshake while the decision latency counts from the handshake.
@@ -538,8 +536,9 @@ Completion and errors
 A record completes when the B response of its burst returns. An OKAY or
 EXOKAY response advances ``PROD_INDEX`` by the burst's record count in the
 cycle after the response, and responses return in burst order because every
-burst has ID 0. ``bready`` is registered. It is low while ``rst_n`` is low
-and in the first cycle after reset, and high from the second cycle on.
+burst has ID 0. ``bready`` is registered. It is low while the ports are closed
+(see `Reset and initialization`_) and in the first cycle after they open, and
+high from the second cycle on.
 
 A B response of SLVERR or DECERR sets ``EVT_STATUS.error`` in the next cycle,
 stops the engine and raises the event error interrupt. The failed burst's
@@ -568,8 +567,9 @@ clears ``soft_reset_done``. The register window accepts an access in the
 first cycle after the drain ends.
 
 ``rst_n`` abandons every burst, also one whose W beats are half sent, and
-every record held in the engine. While it is low ``awvalid``, ``wvalid`` and
-``bready`` are low, so the interconnect must be reset with the block.
+every record held in the engine. While the ports are closed ``awvalid``,
+``wvalid`` and ``bready`` are low, so the interconnect must be reset with the
+block.
 
 Statistics
 ----------
@@ -935,14 +935,40 @@ accesses of each direction are accepted before the port stops accepting.
 Reset and initialization
 ------------------------
 
-``rst_n`` resets the whole block. While it is low, no port accepts a
-transfer: ``s_req_tready``, ``awready``, ``wready``, ``arready`` and the AXI4
-manager's valid outputs are low, and ``bvalid``, ``rvalid`` and
-``m_dec_tvalid`` are low. Accesses outstanding on either AXI port are
-abandoned, so the interconnect must be reset with the block. After reset the
-block is disabled and an initialization pass clears every table, which takes
-about 4,100 cycles. Register accesses are accepted in the first cycle after
-reset. ``STATUS.init_done`` rises when the pass ends.
+``rst_n`` resets the whole block through a reset pipeline of two registers
+(``RESET_STAGES`` in ``ldn_pkg``). Every unit is reset from its own copy of
+the pipeline's last stage, so the units enter reset two rising edges after
+``rst_n`` is first sampled low and leave it two rising edges after ``rst_n``
+is first sampled high. ``rst_n`` must be held low for at least two rising
+edges of ``clk``, also at power-up, where the pipeline starts unknown.
+
+The ports are closed from the first cycle in which ``rst_n`` is low until
+every unit has left reset. While they are closed, no port accepts or offers a
+transfer: ``s_req_tready``, ``s_axil_awready``, ``s_axil_wready``,
+``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``, ``m_dec_tvalid``,
+``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready`` and ``irq`` are low, and
+the valid and ready inputs are ignored. Accesses outstanding on either AXI
+port are abandoned, so the interconnect must be reset with the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rising edge of ``clk``
+     - Ports
+   * - Every edge at which ``rst_n`` is low
+     - Closed. The ports close combinationally, in the cycle in which
+       ``rst_n`` falls.
+   * - Edges 0 and 1, where edge 0 is the first at which ``rst_n`` is high
+     - Closed.
+   * - Edge 2 and later
+     - Open. A handshake can complete at edge 2, so an access presented in
+       the cycle after edge 1 is accepted at edge 2 if the unit behind the
+       port is ready.
+
+After reset the block is disabled and an initialization pass clears every
+table, which takes about 4,100 cycles. The register port accepts accesses
+from edge 2, and table commands wait for the end of the pass.
+``STATUS.init_done`` rises when the pass ends.
 
 Errors
 ------

@@ -149,3 +149,26 @@ At the commit stage each tier compares its forwarded current count with its
 headroom, the results are ANDed over the enabled tiers, and each tier's new
 count and event-sent bit are forwarded to the next slot. The loop is a
 select, a compare and an AND.
+
+Reset distribution
+------------------
+
+``rst_n`` drives only the first register of ``ldn_reset`` and the AND gates
+that close the ports. ``ldn_reset`` copies its second stage into one register
+per unit instance (the register port, the ingress, classification, policy,
+counter path, decision queue, each counter bank, statistics and events), and
+each unit is reset from its own copy. The copies are kept apart in synthesis,
+so each drives the reset tree of one unit only and the port gates do not sit
+at the end of a tree that reaches every register of the block.
+
+``port_open`` is ``rst_n`` ANDed with a register that follows the last stage,
+so the ports close in the cycle in which ``rst_n`` falls and open in the
+first cycle in which every unit is out of reset. The top level ANDs
+``port_open`` into every valid and ready of every port, in both directions,
+so a unit never sees a handshake that the port did not show. While ``rst_n``
+is low the units run on for two cycles with their ports closed before their
+own reset arrives, and everything they do then is cleared by it.
+
+The reset registers have no reset of their own. Two edges with ``rst_n`` low
+fill them with zeros from any power-up state, which is why the interface
+specification asks for ``rst_n`` low for at least two edges.

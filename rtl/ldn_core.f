@@ -30,6 +30,7 @@ common/ldn_sram.sv
 common/ldn_sram_macro.sv
 common/ldn_fifo.sv
 common/ldn_credit.sv
+common/ldn_reset.sv
 
 // Units
 ingress/ldn_ingress.sv

@@ -92,6 +92,9 @@ package ldn_pkg;
   localparam int unsigned WB_POOL_ENTRIES = 64;
   localparam int unsigned RESV_HOLD_MARGIN = 2;
 
+  // Registers from rst_n to the reset of every unit
+  localparam int unsigned RESET_STAGES = 2;
+
   typedef enum logic [1:0] {
     VERDICT_ALLOW = 2'd0,
     VERDICT_MARK  = 2'd1,

@@ -74,6 +74,18 @@ module ldn_top
   localparam bit HAS_STATS = 1'b1;
 `endif
 
+  // Reset copies, one per unit
+  localparam int unsigned RST_CSR = 0;
+  localparam int unsigned RST_INGRESS = 1;
+  localparam int unsigned RST_CLASSIFY = 2;
+  localparam int unsigned RST_POLICY = 3;
+  localparam int unsigned RST_PATH = 4;
+  localparam int unsigned RST_EGRESS = 5;
+  localparam int unsigned RST_BANK = 6;
+  localparam int unsigned RST_STATS = RST_BANK + NUM_TIERS;
+  localparam int unsigned RST_EVENT = RST_STATS + 32'(HAS_STATS);
+  localparam int unsigned RST_COPIES = RST_EVENT + 32'(HAS_EVENT);
+
   // Unit interfaces
   ldn_axil_if axil ();
   ldn_reg_if ingress_regs ();
@@ -100,6 +112,11 @@ module ldn_top
   ldn_scrub_if bank_scrub[NUM_TIERS] ();
   ldn_axi_wr_if host ();
 
+  logic [            RST_COPIES-1:0] unit_rst_n;
+  logic                              port_open;
+  logic                              s_req_valid;
+  logic                              s_req_ready;
+  logic                              dec_valid;
   logic                              enable;
   logic                              init_done;
   logic                              classify_init_busy;
@@ -107,6 +124,7 @@ module ldn_top
   logic                              stats_init_busy;
   logic [             NUM_TIERS-1:0] bank_init_busy;
   logic [             NUM_TIERS-1:0] bank_hold;
+  logic                              csr_irq;
   logic                              event_error;
   logic                              event_drop;
   logic                              dec_push;
@@ -118,24 +136,35 @@ module ldn_top
   logic                              dec_empty;
   logic                              dec_pop;
 
+  // Reset distribution. Every port handshake below is gated with port_open, in both
+  // directions, so that no unit sees a transfer that the port did not show.
+  ldn_reset #(
+      .COPIES(RST_COPIES)
+  ) u_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(unit_rst_n),
+      .port_open (port_open)
+  );
+
   // Register port
-  assign axil.awvalid   = s_axil_awvalid;
-  assign s_axil_awready = axil.awready;
+  assign axil.awvalid   = port_open && s_axil_awvalid;
+  assign s_axil_awready = port_open && axil.awready;
   assign axil.awaddr    = s_axil_awaddr;
   assign axil.awprot    = s_axil_awprot;
-  assign axil.wvalid    = s_axil_wvalid;
-  assign s_axil_wready  = axil.wready;
+  assign axil.wvalid    = port_open && s_axil_wvalid;
+  assign s_axil_wready  = port_open && axil.wready;
   assign axil.wdata     = s_axil_wdata;
   assign axil.wstrb     = s_axil_wstrb;
-  assign s_axil_bvalid  = axil.bvalid;
-  assign axil.bready    = s_axil_bready;
+  assign s_axil_bvalid  = port_open && axil.bvalid;
+  assign axil.bready    = port_open && s_axil_bready;
   assign s_axil_bresp   = axil.bresp;
-  assign axil.arvalid   = s_axil_arvalid;
-  assign s_axil_arready = axil.arready;
+  assign axil.arvalid   = port_open && s_axil_arvalid;
+  assign s_axil_arready = port_open && axil.arready;
   assign axil.araddr    = s_axil_araddr;
   assign axil.arprot    = s_axil_arprot;
-  assign s_axil_rvalid  = axil.rvalid;
-  assign axil.rready    = s_axil_rready;
+  assign s_axil_rvalid  = port_open && axil.rvalid;
+  assign axil.rready    = port_open && s_axil_rready;
   assign s_axil_rdata   = axil.rdata;
   assign s_axil_rresp   = axil.rresp;
 
@@ -146,7 +175,7 @@ module ldn_top
       .HAS_STATS  (HAS_STATS)
   ) u_csr (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (unit_rst_n[RST_CSR]),
       .s_axil     (axil.subordinate),
       .ingress_reg(ingress_regs.host),
       .cls_reg    (classify_regs.host),
@@ -159,8 +188,11 @@ module ldn_top
       .gate_busy  (time_base.gate_busy),
       .event_error(event_error),
       .event_drop (event_drop),
-      .irq        (irq)
+      .irq        (csr_irq)
   );
+
+  // Hold the interrupt low while the ports are closed
+  assign irq = port_open && csr_irq;
 
   // Initialization of every table
   assign init_done = !(classify_init_busy || policy_init_busy || stats_init_busy ||
@@ -181,9 +213,9 @@ module ldn_top
       .CTR_ENTRIES(CTR_ENTRIES)
   ) u_ingress (
       .clk         (clk),
-      .rst_n       (rst_n),
-      .s_req_tvalid(s_req_tvalid),
-      .s_req_tready(s_req_tready),
+      .rst_n       (unit_rst_n[RST_INGRESS]),
+      .s_req_tvalid(s_req_valid),
+      .s_req_tready(s_req_ready),
       .s_req_tdata (s_req_tdata),
       .regs        (ingress_regs.target),
       .ctl         (ctl.ingress),
@@ -199,9 +231,12 @@ module ldn_top
       .fe          (front.source)
   );
 
+  assign s_req_valid  = port_open && s_req_tvalid;
+  assign s_req_tready = port_open && s_req_ready;
+
   ldn_classify u_classify (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (unit_rst_n[RST_CLASSIFY]),
       .cls      (classify_lookup.classify),
       .regs     (classify_regs.target),
       .steal    (classify_steal.requester),
@@ -212,7 +247,7 @@ module ldn_top
       .NUM_TIERS(NUM_TIERS)
   ) u_policy (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (unit_rst_n[RST_POLICY]),
       .lookup   (policy_lookup.policy),
       .time_base(time_base.policy),
       .regs     (policy_regs.target),
@@ -226,7 +261,7 @@ module ldn_top
         .CTR_ENTRIES(CTR_ENTRIES)
     ) u_bank (
         .clk      (clk),
-        .rst_n    (rst_n),
+        .rst_n    (unit_rst_n[RST_BANK+t]),
         .rd       (bank_rd[t].bank),
         .wr       (bank_wr[t].bank),
         .resv     (bank_resv[t].owner),
@@ -240,7 +275,7 @@ module ldn_top
       .NUM_TIERS(NUM_TIERS)
   ) u_path (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (unit_rst_n[RST_PATH]),
       .fe     (front.sink),
       .rd     (bank_rd),
       .wr     (bank_wr),
@@ -253,16 +288,16 @@ module ldn_top
 
   // Egress queue
   assign dec_push = decisions.valid;
+  assign dec_valid = !dec_empty;
+  assign m_dec_tvalid = port_open && dec_valid;
   assign dec_pop = m_dec_tvalid && m_dec_tready;
-  // Offer nothing while in reset, including its first cycle
-  assign m_dec_tvalid = rst_n && !dec_empty;
 
   ldn_fifo #(
       .WIDTH(DEC_BEAT_W),
       .DEPTH(EGRESS_DEPTH)
   ) u_egress (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (unit_rst_n[RST_EGRESS]),
       .push     (dec_push),
       .push_data(decisions.beat),
       .full     (dec_full),
@@ -278,7 +313,7 @@ module ldn_top
         .NUM_TIERS(NUM_TIERS)
     ) u_stats (
         .clk      (clk),
-        .rst_n    (rst_n),
+        .rst_n    (unit_rst_n[RST_STATS]),
         .updates  (stat_updates.sink),
         .resv     (stats_resv.owner),
         .result   (ctl_rsp.stat_source),
@@ -304,7 +339,7 @@ module ldn_top
         .NUM_TIERS(NUM_TIERS)
     ) u_event (
         .clk    (clk),
-        .rst_n  (rst_n),
+        .rst_n  (unit_rst_n[RST_EVENT]),
         .records(records.sink),
         .resv   (event_resv.owner),
         .regs   (event_regs.target),
@@ -343,8 +378,8 @@ module ldn_top
   end
 
   // Host port
-  assign m_axi_awvalid = rst_n && host.awvalid;
-  assign host.awready  = m_axi_awready;
+  assign m_axi_awvalid = port_open && host.awvalid;
+  assign host.awready  = port_open && m_axi_awready;
   assign m_axi_awaddr  = host.awaddr;
   assign m_axi_awlen   = host.awlen;
   assign m_axi_awsize  = host.awsize;
@@ -352,13 +387,13 @@ module ldn_top
   assign m_axi_awcache = host.awcache;
   assign m_axi_awprot  = host.awprot;
   assign m_axi_awid    = host.awid;
-  assign m_axi_wvalid  = rst_n && host.wvalid;
-  assign host.wready   = m_axi_wready;
+  assign m_axi_wvalid  = port_open && host.wvalid;
+  assign host.wready   = port_open && m_axi_wready;
   assign m_axi_wdata   = host.wdata;
   assign m_axi_wstrb   = host.wstrb;
   assign m_axi_wlast   = host.wlast;
-  assign host.bvalid   = m_axi_bvalid;
-  assign m_axi_bready  = rst_n && host.bready;
+  assign host.bvalid   = port_open && m_axi_bvalid;
+  assign m_axi_bready  = port_open && host.bready;
   assign host.bresp    = m_axi_bresp;
   assign host.bid      = m_axi_bid;
 
