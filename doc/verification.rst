@@ -437,8 +437,12 @@ fails.
        the first cycle after reset.
      -
    * - ``burst_storm``
-     - A denial storm with a host that accepts every beat. Measured target,
-       below.
+     - A denial storm of 1,500 fresh keys with a host that accepts every
+       beat, and 6,000 keys on the 1tier build, whose seed gives one key a
+       full set in both simulators. A key whose set already holds four keys
+       takes the overflow action (allow) and emits no record, so the W
+       beats, ``PROD_INDEX`` and the drop count are compared with the
+       records that the model placed in the ring. Measured target, below.
      -
    * - ``stats_hold``
      - Ninety-six policies of statistics bank 0, one profile each with all
@@ -501,9 +505,9 @@ closing report.
      - Never below, always under 1/64
    * - Record throughput in a denial storm
      - ``burst_storm``
-     - Every request denied, so every tier emits a record, with a host that
-       accepts every beat. W beats per cycle from the first beat to the
-       last.
+     - Every request over the limit of every tier, so every tier with a way
+       emits a record, with a host that accepts every beat. W beats per
+       cycle from the first beat to the last.
      - At least 1.0
 
 The throughput tests start from ``ts`` 100 ms and advance about 20 ns a

@@ -467,24 +467,38 @@ class ldn_test_bursts extends ldn_test_system;
     longint first;
     longint last;
     longint beats;
-    longint expected_beats;
     longint holds;
+    longint due_before;
+    longint full_before;
+    longint due;
+    longint full;
+    int issued_before;
+    int drops_before;
+    int placed;
+    int dropped;
     int requests;
     int waited;
+    logic [31:0] prod_index;
     real rate;
     requests = 1500;
     void'($value$plusargs("requests=%d", requests));
     setup_bursts(48'h0000_00C0_0000, 8192);
     env.mem.fast();
-    env.note($sformatf("%0d requests, each denied by every tier", requests));
+    env.note($sformatf("%0d requests on fresh keys, each over the limit of every tier", requests));
+    due_before = model.hits[COVER_RECORD];
+    full_before = model.hits[COVER_TABLE_FULL];
+    issued_before = int'(model.issued);
+    drops_before = int'(model.drop_count);
     send_denials(requests);
-    expected_beats = model.events_present ? 2 * env.num_tiers * requests : 0;
-    first = -1;
-    last = -1;
-    beats = 0;
-    holds = 0;
+
+    // Count W beats until every record the model placed in the ring has been written
+    first  = -1;
+    last   = -1;
+    beats  = 0;
+    holds  = 0;
     waited = 0;
-    while ((!env.req.idle() || beats < expected_beats) && waited < 50 * requests) begin
+    while ((!env.req.idle() || !env.sb.settled()
+            || beats < 2 * (longint'(model.issued) - issued_before)) && waited < 50 * requests) begin
       @(posedge env.vif.clk);
       waited++;
       if (env.vif.m_axi_wvalid && env.vif.m_axi_wready) begin
@@ -496,9 +510,30 @@ class ldn_test_bursts extends ldn_test_system;
     end
     env.drain();
     env.check_events();
+    if (model.stats_present) env.stats_request(2, 1'b0);
     if (!model.events_present) return;
-    env.sb.check(beats == expected_beats, $sformatf(
-                 "%0d W beats for %0d records", beats, expected_beats / 2));
+
+    // A key whose set already holds four other keys takes the overflow action and emits no record
+    due = model.hits[COVER_RECORD] - due_before;
+    full = model.hits[COVER_TABLE_FULL] - full_before;
+    placed = int'(model.issued) - issued_before;
+    dropped = int'(model.drop_count) - drops_before;
+    env.read(REG_PROD_INDEX, prod_index);
+    env.note($sformatf(
+             "%0d records due, %0d placed in the ring, %0d dropped, %0d lookups found a full set, PROD_INDEX %0d",
+             due,
+             placed,
+             dropped,
+             full,
+             prod_index
+             ));
+    env.sb.check(prod_index == model.issued, $sformatf(
+                 "PROD_INDEX %0d, model placed %0d", prod_index, model.issued));
+    env.sb.check(
+        due + full == longint'(env.num_tiers) * requests, $sformatf(
+        "%0d records and %0d full sets for %0d tier lookups", due, full, env.num_tiers * requests));
+    env.sb.check(beats == 2 * placed, $sformatf(
+                 "%0d W beats for %0d records placed in the ring", beats, placed));
     rate = last > first ? real'(beats) / real'(last - first + 1) : 0.0;
     env.figure($sformatf(
                "W beats per cycle in a denial storm: %.4f (%0d beats in %0d cycles, intake held %0d)",
