@@ -193,7 +193,9 @@ Running the tests
 ``dv/tests/tests.list`` lists every run as a test name, a build and a seed,
 and an option where needed. The builds are ``default`` (three tiers, events
 and statistics), ``1tier``, ``no_event`` and ``no_stats``. The option
-``random_state`` starts the design from a random register state.
+``random_state`` starts the design from a random register state, and an
+option that begins with ``+`` (for example ``+requests=6000``) is passed to
+the test as a plusarg in either simulator.
 
 You run the list under Verilator with::
 
@@ -223,7 +225,7 @@ coverage on and leave one coverage database for each run that passes, so
    * - ``+max_cycles=N``
      - Watchdog limit in cycles.
    * - ``+requests=N``
-     - Requests of the random and throughput tests.
+     - Requests of the random, throughput and ``burst_storm`` tests.
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~

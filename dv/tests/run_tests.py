@@ -60,6 +60,11 @@ def fill(template, values):
     return template.format(**values)
 
 
+def option_text(args, option):
+    """A plusarg in the options column goes to the test unchanged in either simulator."""
+    return option if option.startswith("+") else args.option_text.get(option, "")
+
+
 def run_name(entry):
     return f"{entry['test']}_{entry['build']}_{entry['seed']}"
 
@@ -88,7 +93,7 @@ def run_one(args, entry, out, binaries):
         "list": file_list(args, entry["build"], out),
         "root": str(ROOT),
         "out": str(out),
-        "options": " ".join(args.option_text.get(option, "") for option in entry["options"]),
+        "options": " ".join(option_text(args, option) for option in entry["options"]),
     }
     if args.simulator == "verilator":
         command = [str(binaries[entry["build"]]), f"+test={entry['test']}",
@@ -98,7 +103,7 @@ def run_one(args, entry, out, binaries):
         if args.coverage:
             command.append(f"+verilator+coverage+file+{out}/coverage/{name}.dat")
         command += [text for option in entry["options"]
-                    for text in shlex.split(args.option_text.get(option, ""))]
+                    for text in shlex.split(option_text(args, option))]
     else:
         command = shlex.split(fill(args.run_cmd, values))
     started = time.time()
