@@ -40,8 +40,8 @@ way has two pool entries, and that a hold never lasts eight cycles (no
 deadlock). Order needs no check here, because the model's pipeline is a
 shift register.
 
-The full state space has 1,737,033 states and is explored in about 135
-seconds on two threads. No error is found. Removing the overlay, the
+The full state space has 1,737,033 states, and ``make model`` explores it in
+about 160 seconds on two cores. No error is found. Removing the overlay, the
 forwarding or the drain time of a written-back entry from a copy of the model
 each gives a counterexample, which shows that the checks can fail.
 
