@@ -93,9 +93,10 @@ utilization, 16,960 hold buffers cost 698 ps of setup on ``time_base.now``.
 Synthesis takes the reference pin as the clock itself, because its clock is
 ideal.
 
-The time gate (``s_req_tdata`` to ``s_req_tready``) and ``rst_n`` on the
-AXI4-Lite ready and valid outputs are the only paths from an input to an
-output. They have no exception and get the 40% of the period left between
+The time gate (``s_req_tdata`` to ``s_req_tready``) and ``rst_n`` through
+the port gates to every valid and ready output are the only paths from an
+input to an output. Because ``rst_n`` reaches only these gates and the first
+register of the reset pipeline, its net is small. They have no exception and get the 40% of the period left between
 the two port budgets.
 
 Reading the results
