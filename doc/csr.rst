@@ -212,7 +212,7 @@ that each child answers the access it was given, that upstream responses
 follow acceptance order with DECERR in its place, that the holding registers
 and queues never hold more than the depth, that no state is stuck, and that
 every access can still complete from every state. ``make model`` runs it
-(about 3 million states, about 155 seconds on two cores with ``make model``).
+(about 3 million states, in about 155 seconds on two cores).
 
 The model leaves out data, byte strobes, the address map and cycle timing.
 Its children take one access at a time, like the bridge, and a child with
