@@ -580,6 +580,21 @@ enabled tier, against that tier's policy and with the request's verdict. A
 statistics read returns the sum over the tiers for one policy. Counters are
 64 bits and wrap.
 
+You read the sums of a policy by writing the policy to ``STAT_POLICY`` and
+then writing ``STAT_CMD``. From the write's response on, ``ALLOWED``,
+``MARKED``, ``DENIED`` and ``TABLE_FULL`` hold the result. A read-and-clear
+returns the sums and restarts them from zero at the same point, so every
+increment is either returned by exactly one read-and-clear or still held in
+the counters.
+
+The command takes effect at one point in the order of accepted requests.
+Requests accepted (``s_req`` handshake) in or before the cycle in which the
+later of the ``STAT_CMD`` write's AW and W handshakes takes place are counted
+before that point. Requests accepted in or after the cycle in which the
+write's response is first presented (``bvalid`` high) are counted after it.
+For the requests accepted in between, the point is free and can fall between
+any two of them.
+
 Control requests
 ----------------
 
