@@ -160,14 +160,28 @@ requests and the mismatches are reported. Everything that queued up behind
 the write is then replayed in order.
 
 A counter or statistics request is placed in its stolen slot, which lies
-between the cycle in which its write is accepted and the cycle of its
-response. The model computes the result for every slot position that traffic
-allows in that interval, and the test helper accepts the read-back result
-when it equals one of them. A beat that is held by the time gate when a table
-command or control request arrives must be accepted before it, and a command
-that completes first fails the run. A clear changes the tables, so tests
-issue clears only while the request stream is paused, and the scoreboard
-fails a run in which a request overtakes a clear.
+between the cycle in which its write is accepted and the cycle in which its
+response is first presented. The model computes the result for every slot
+position that traffic allows in that interval, and the test helper accepts
+the read-back result when it equals one of them. A beat that is held by the
+time gate when a table command or control request arrives must be accepted
+before it, and a command that completes first fails the run.
+
+A statistics read-and-clear is checked in the same way. The model keeps the
+sums of the policy at every allowed place and clears nothing until the
+result has been read back. The result must equal the sums at one of those
+places, and the model then subtracts the sums at that place, so the
+increments of the requests after it stay in the model and every later read
+or clear of the policy is again compared exactly. Beside these sums the model
+keeps a total of every increment since reset that no clear touches. When the
+block is quiet, ``stats_balance`` reads a policy, requires that no request
+overtook the read, and requires that this result plus every result of a
+read-and-clear of the policy equals that total. An increment that a clear
+loses or counts twice therefore fails the run.
+
+A counter clear changes a way that later decisions read, so tests issue
+counter clears only while the request stream is paused, and the scoreboard
+fails a run in which a request overtakes one.
 
 Beside the fixed-point estimate the model computes
 ``curr + prev * (1 - elapsed / W)`` in real arithmetic, and every test

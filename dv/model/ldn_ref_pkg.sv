@@ -307,6 +307,7 @@ package ldn_ref_pkg;
   typedef struct {
     int     policy;
     stats_t value;
+    stats_t total;
   } stats_undo_t;
 
   typedef struct {
@@ -353,8 +354,9 @@ package ldn_ref_pkg;
     longint row_written[MAX_TIERS][];
     longint cycle;
 
-    // Statistics summed over tiers
+    // Statistics summed over tiers, and their totals since reset that no clear touches
     stats_t stats[NUM_POLICIES];
+    stats_t stats_total[NUM_POLICIES];
 
     // Event engine
     bit evt_enable;
@@ -434,6 +436,7 @@ package ldn_ref_pkg;
         anchor_label[i] = '0;
         anchor_start[i] = '0;
         stats[i] = '0;
+        stats_total[i] = '0;
       end
       for (int t = 0; t < MAX_TIERS; t++) begin
         for (int i = 0; i < ctr_entries; i++) begin
@@ -498,6 +501,7 @@ package ldn_ref_pkg;
         stats_undo_t entry;
         entry = stats_undo.pop_back();
         stats[entry.policy] = entry.value;
+        stats_total[entry.policy] = entry.total;
       end
       while (policy_undo.size() != 0) begin
         policy_undo_t entry;
@@ -546,6 +550,7 @@ package ldn_ref_pkg;
         stats_undo_t entry;
         entry.policy = policy;
         entry.value  = stats[policy];
+        entry.total  = stats_total[policy];
         stats_undo.push_back(entry);
       end
     endfunction
@@ -925,11 +930,23 @@ package ldn_ref_pkg;
         if (!tier_on[tier]) continue;
         keep_stats(tier_policy[tier]);
         case (decision.verdict)
-          VERDICT_DENY: stats[tier_policy[tier]].denied++;
-          VERDICT_MARK: stats[tier_policy[tier]].marked++;
-          default: stats[tier_policy[tier]].allowed++;
+          VERDICT_DENY: begin
+            stats[tier_policy[tier]].denied++;
+            stats_total[tier_policy[tier]].denied++;
+          end
+          VERDICT_MARK: begin
+            stats[tier_policy[tier]].marked++;
+            stats_total[tier_policy[tier]].marked++;
+          end
+          default: begin
+            stats[tier_policy[tier]].allowed++;
+            stats_total[tier_policy[tier]].allowed++;
+          end
         endcase
-        if (tier_full[tier]) stats[tier_policy[tier]].table_full++;
+        if (tier_full[tier]) begin
+          stats[tier_policy[tier]].table_full++;
+          stats_total[tier_policy[tier]].table_full++;
+        end
       end
 
       return 128'(decision);
@@ -1084,14 +1101,13 @@ package ldn_ref_pkg;
       end
     endfunction
 
-    function stats_t stat_request(input int policy, input bit clear);
-      stats_t result;
-      result = stats[policy];
-      if (clear) begin
-        keep_stats(policy);
-        stats[policy] = '0;
-      end
-      return result;
+    // Clear that took effect at an earlier place, whose sums are given, with the later counts kept
+    function void stat_clear_at(input int policy, input stats_t taken);
+      keep_stats(policy);
+      stats[policy].allowed -= taken.allowed;
+      stats[policy].marked -= taken.marked;
+      stats[policy].denied -= taken.denied;
+      stats[policy].table_full -= taken.table_full;
     endfunction
 
     // Event engine soft reset

@@ -36,13 +36,15 @@ class ldn_csr_model;
   logic [19:0] key_tenant;
   logic [19:0] key_route_method;
   ctr_results_t ctr_candidates[$];
-  bit ctr_clear;
 
-  // Statistics
+  // Statistics, with the sums that read-and-clears returned since reset
   logic [11:0] stat_policy;
+  int stat_command_policy;
   stats_t stat_candidates[$];
+  stats_t stat_cleared[int];
 
   bit control_pending;
+  bit control_clear;
   bit control_skip_first;
   bit control_is_stat;
   bit control_raced;
@@ -74,7 +76,9 @@ class ldn_csr_model;
     key_route_method = '0;
     ctr_candidates.delete();
     stat_policy = '0;
+    stat_command_policy = 0;
     stat_candidates.delete();
+    stat_cleared.delete();
     control_pending = 1'b0;
     control_skip_first = 1'b0;
     control_raced = 1'b0;
@@ -145,16 +149,18 @@ class ldn_csr_model;
     control_skip_first = gated;
     control_raced = 1'b0;
     control_is_stat = addr == REG_STAT_CMD;
-    ctr_clear = data[0];
+    control_clear = data[0];
+    stat_command_policy = int'(stat_policy);
     ctr_candidates.delete();
     stat_candidates.delete();
-    if (!gated) control_sample(ctr_clear);
+    if (!gated) control_sample(control_clear);
   endfunction
 
+  // Statistics are only sampled here, because a clear is settled once its place is known
   function void control_sample(input bit clear);
     ctr_results_t result;
     if (control_is_stat) begin
-      stat_candidates.push_back(model.stat_request(int'(stat_policy), clear));
+      stat_candidates.push_back(model.stats[stat_command_policy]);
     end else begin
       model.ctr_request(staged_key(), clear, result);
       ctr_candidates.push_back(result);
@@ -167,14 +173,38 @@ class ldn_csr_model;
     if (!control_pending) return;
     if (control_skip_first) begin
       control_skip_first = 1'b0;
-      control_sample(ctr_clear);
+      control_sample(control_clear);
       return;
     end
-    if (ctr_clear) begin
+    if (control_clear && !control_is_stat) begin
       control_raced = 1'b1;
       return;
     end
     control_sample(1'b0);
+  endfunction
+
+  // First place of the last statistics command whose sums equal the result, or -1
+  function int stat_place(input stats_t seen);
+    foreach (stat_candidates[place]) begin
+      if (stat_candidates[place] == seen) return place;
+    end
+    return -1;
+  endfunction
+
+  // Take the sums at the clear's place off the model, so that later results stay exact. With no
+  // place found the latest one is taken, and the failure has been reported.
+  function void stat_clear_settle(input stats_t seen, input int place);
+    stats_t taken;
+    stats_t returned;
+    if (stat_candidates.size() == 0) return;
+    taken = place >= 0 ? stat_candidates[place] : stat_candidates[$];
+    model.stat_clear_at(stat_command_policy, taken);
+    returned = stat_cleared.exists(stat_command_policy) ? stat_cleared[stat_command_policy] : '0;
+    returned.allowed += seen.allowed;
+    returned.marked += seen.marked;
+    returned.denied += seen.denied;
+    returned.table_full += seen.table_full;
+    stat_cleared[stat_command_policy] = returned;
   endfunction
 
   function bit is_tier_register(input logic [11:0] offset, input logic [11:0] base,

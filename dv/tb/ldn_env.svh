@@ -16,6 +16,14 @@ class ldn_env;
   string test_name;
   string figures[$];
 
+  // Statistics commands and where they landed
+  stats_t stat_seen;
+  int unsigned stat_reads;
+  int unsigned stat_reads_raced;
+  int unsigned stat_clears;
+  int unsigned stat_clears_raced;
+  int unsigned stat_clears_inside;
+
   function new(virtual ldn_tb_if vif, input int num_tiers, input int ctr_entries,
                input bit events_present, input bit stats_present);
     this.vif = vif;
@@ -30,6 +38,11 @@ class ldn_env;
     mem.sb = sb;
     next_tag = 32'h1000_0000;
     ts = 64'd0;
+    stat_reads = 0;
+    stat_reads_raced = 0;
+    stat_clears = 0;
+    stat_clears_raced = 0;
+    stat_clears_inside = 0;
   endfunction
 
   task start();
@@ -414,10 +427,13 @@ class ldn_env;
     return text;
   endfunction
 
-  // Statistics read or read-and-clear, checked against the model
+  // Statistics read or read-and-clear, which must equal the model's sums at one of its places
   task stats_request(input int policy, input bit clear);
     logic [63:0] values[4];
-    bit matched;
+    stats_t first;
+    stats_t last;
+    int place;
+    bit raced;
     write(REG_STAT_POLICY, 32'(policy));
     write(REG_STAT_CMD, 32'(clear));
     read64(REG_STAT_ALLOWED, values[0]);
@@ -425,28 +441,74 @@ class ldn_env;
     read64(REG_STAT_DENIED, values[2]);
     read64(REG_STAT_TABLE_FULL, values[3]);
     wait_settled();
-    matched = 1'b0;
-    foreach (csr.stat_candidates[candidate]) begin
-      stats_t expected;
-      expected = csr.stat_candidates[candidate];
-      if (values[0] == expected.allowed && values[1] == expected.marked
-          && values[2] == expected.denied && values[3] == expected.table_full) begin
-        matched = 1'b1;
-      end
-    end
-    sb.check(matched, $sformatf(
-             "statistics of policy %0d: seen %0d/%0d/%0d/%0d, model %0d/%0d/%0d/%0d",
+    stat_seen.allowed = values[0];
+    stat_seen.marked = values[1];
+    stat_seen.denied = values[2];
+    stat_seen.table_full = values[3];
+    place = csr.stat_place(stat_seen);
+    first = csr.stat_candidates.size() != 0 ? csr.stat_candidates[0] : '0;
+    last = csr.stat_candidates.size() != 0 ? csr.stat_candidates[$] : '0;
+    sb.check(place >= 0, $sformatf(
+             "statistics %s of policy %0d: seen %s, none of %0d places fits, first %s, last %s",
+             clear ? "clear" : "read",
              policy,
-             values[0],
-             values[1],
-             values[2],
-             values[3],
-             model.stats[policy].allowed,
-             model.stats[policy].marked,
-             model.stats[policy].denied,
-             model.stats[policy].table_full
+             stats_text(
+                 stat_seen
+             ),
+             csr.stat_candidates.size(),
+             stats_text(
+                 first
+             ),
+             stats_text(
+                 last
+             )
+             ));
+
+    // Count the commands that requests of the same policy overtook, and the clears between them
+    raced = first != last;
+    if (clear) begin
+      stat_clears++;
+      if (raced) stat_clears_raced++;
+      if (place >= 0 && stat_seen != first && stat_seen != last) stat_clears_inside++;
+      csr.stat_clear_settle(stat_seen, place);
+    end else begin
+      stat_reads++;
+      if (raced) stat_reads_raced++;
+    end
+  endtask
+
+  // Final read with the block quiet: exact, and with the clears it adds up to every increment
+  task stats_balance(input int policy);
+    stats_t returned;
+    stats_t total;
+    stats_request(policy, 1'b0);
+    sb.check(csr.stat_candidates.size() == 1, $sformatf(
+             "final statistics read of policy %0d overtaken by %0d requests",
+             policy,
+             csr.stat_candidates.size() - 1
+             ));
+    returned = csr.stat_cleared.exists(policy) ? csr.stat_cleared[policy] : '0;
+    returned.allowed += stat_seen.allowed;
+    returned.marked += stat_seen.marked;
+    returned.denied += stat_seen.denied;
+    returned.table_full += stat_seen.table_full;
+    total = model.stats_total[policy];
+    sb.check(returned == total, $sformatf(
+             "policy %0d: clears and final read add up to %s, model counted %s",
+             policy,
+             stats_text(
+                 returned
+             ),
+             stats_text(
+                 total
+             )
              ));
   endtask
+
+  function string stats_text(input stats_t value);
+    return
+        $sformatf("%0d/%0d/%0d/%0d", value.allowed, value.marked, value.denied, value.table_full);
+  endfunction
 
   // Policy read: staged fields, reciprocal and a label and start on the policy's grid
   task policy_read(input int index);

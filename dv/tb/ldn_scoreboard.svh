@@ -321,7 +321,7 @@ class ldn_scoreboard;
         writes_checked.push_back(write);
         write_expects.push_back(csr.write(item.addr, item.data));
         if (item.addr == REG_CTR_CMD || item.addr == REG_STAT_CMD) begin
-          check(!csr.control_raced, "testbench raced a clear with traffic, result unchecked");
+          check(!csr.control_raced, "testbench raced a counter clear with traffic");
           check(!csr.control_skip_first,
                 "control request completed before the beat held by the time gate");
         end
