@@ -237,7 +237,7 @@ coverage on and leave one coverage database for each run that passes, so
    * - ``+max_cycles=N``
      - Watchdog limit in cycles.
    * - ``+requests=N``
-     - Requests of the random and throughput tests.
+     - Requests of the random, throughput and ``stats_clear_race`` tests.
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -461,6 +461,17 @@ fails.
        stream must be held at least once. Every policy is then read, half of
        them are cleared, and the run is repeated with statistics reads
        alongside. Every statistics result is compared with the model.
+     -
+   * - ``stats_clear_race``
+     - Three hot policies share the tiers of six tenants with four
+       background policies, and 12,000 requests run with gaps, costs of 1
+       to 4 and a full set of tier 0. Statistics reads and read-and-clears of
+       the hot policies are issued back to back or spaced by 1 to 300 cycles
+       while the requests run, and every result is checked as above.
+       Policies 0 to 7 are then balanced with ``stats_balance``. The run
+       reports how many clears were overtaken by requests of their own
+       policy and how many landed strictly inside that window (the result
+       differs from the sums at both ends), and it fails if none did.
      -
    * - ``expired_key``
      - A key uses up its quota, then returns in the coarse time unit of its

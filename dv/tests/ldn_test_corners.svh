@@ -1,10 +1,12 @@
-// Statistics pool hold and expired keys
+// Statistics corners and expired keys
 
 class ldn_test_corners extends ldn_test_cover;
 
   localparam int STAT_BANKS = 16;
   localparam int POOL_POLICIES = 96;
   localparam int POOL_REQUESTS = 3000;
+  localparam int RACE_REQUESTS = 12000;
+  localparam int RACE_POLICIES = 7;
 
   function new(ldn_env env);
     super.new(env);
@@ -63,7 +65,7 @@ class ldn_test_corners extends ldn_test_cover;
     for (int k = 0; k < POOL_POLICIES; k++) env.stats_request(STAT_BANKS * (k + 1), 1'(k % 2));
     for (int k = 0; k < POOL_POLICIES; k++) env.stats_request(STAT_BANKS * (k + 1), 1'b0);
 
-    // Clear only between runs, because the testbench cannot order a clear with traffic
+    // Read bank 0 alongside the traffic
     env.note("reads of bank 0 while the policies run again");
     fork
       for (int i = 0; i < POOL_REQUESTS; i++) begin
@@ -74,6 +76,115 @@ class ldn_test_corners extends ldn_test_cover;
     join
     env.drain();
     for (int k = 0; k < POOL_POLICIES; k++) env.stats_request(STAT_BANKS * (k + 1), 1'b0);
+    env.check_events();
+  endtask
+
+  // Statistics reads and clears of three hot policies while random traffic runs
+  task test_stats_clear_race();
+    logic [127:0] keys[$];
+    logic [127:0] set_keys[$];
+    logic [19:0] tenants[6];
+    logic [63:0] t;
+    int hot[3];
+    int requests;
+    int issued_busy;
+    int commands;
+    hot = '{1, 2, 3};
+    requests = RACE_REQUESTS;
+    void'($value$plusargs("requests=%d", requests));
+    env.bring_up(1'b0);
+    if (!model.stats_present) $fatal(1, "stats_clear_race needs the statistics");
+
+    // Pick tenants with room, keys and a full set of tier 0
+    foreach (tenants[i]) begin
+      do tenants[i] = 20'($urandom); while (!env.cls_room(tenants[i], ROUTE_A, METHOD_GET));
+    end
+    find_set_keys(0, 6, tenants[0], ROUTE_A, METHOD_GET, set_keys);
+    for (int i = 0; i < 300; i++) keys.push_back(env.random_digest());
+
+    // Program tight key quotas, looser tenant and route quotas
+    env.note("hot policies 1 to 3 share tiers with four background policies");
+    env.program_policy(1, 8, 4, MS, ACTION_DENY, 1'b1);
+    env.program_policy(2, 12, 6, 2 * MS, ACTION_MARK);
+    env.program_policy(3, 1_000_000, 600, MS, ACTION_ALLOW, 1'b1);
+    env.program_policy(4, 1_000_000, 1_000_000, MS);
+    env.program_policy(5, 400, 300, 64'd3_333_333);
+    env.program_policy(6, 10, 5, MS, ACTION_DENY);
+    env.program_policy(7, 20, 10, MS, ACTION_MARK);
+    env.place_profile(tenants[0], ROUTE_A, METHOD_GET, env.make_profile(
+                      tiers_mask(3'b111), 1, TEMPLATE_DIGEST, 3, TEMPLATE_TENANT, 4, TEMPLATE_ROUTE
+                      ));
+    env.place_profile(tenants[1], ROUTE_A, METHOD_GET, env.make_profile(
+                      tiers_mask(3'b011), 1, TEMPLATE_DIGEST, 5, TEMPLATE_TENANT));
+    env.place_profile(tenants[2], ROUTE_A, METHOD_GET, env.make_profile(
+                      tiers_mask(3'b111), 2, TEMPLATE_DIGEST, 3, TEMPLATE_TENANT, 4, TEMPLATE_ROUTE
+                      ));
+    env.place_profile(tenants[3], ROUTE_A, METHOD_GET, env.make_profile(
+                      tiers_mask(3'b101), 2, TEMPLATE_DIGEST, 0, TEMPLATE_NONE, 1, TEMPLATE_ROUTE));
+    env.place_profile(tenants[4], ROUTE_A, METHOD_GET, env.make_profile(
+                      tiers_mask(3'b111), 3, TEMPLATE_DIGEST, 5, TEMPLATE_TENANT, 2, TEMPLATE_ROUTE
+                      ));
+    env.place_profile(tenants[5], ROUTE_A, METHOD_GET, env.make_profile(
+                      tiers_mask(3'b011), 6, TEMPLATE_DIGEST, 2, TEMPLATE_TENANT));
+    env.set_default_profile(env.make_profile(3'b001, 7, TEMPLATE_DIGEST));
+    env.enable(1'b1);
+    env.req.gap_percent = 10;
+    env.dec.ready_percent = 80;
+
+    // Queue the traffic, set keys often enough to keep their set full
+    t = START_TS;
+    for (int i = 0; i < requests; i++) begin
+      logic [127:0] digest;
+      logic [ 19:0] tenant;
+      logic [ 15:0] cost;
+      t = t + $urandom_range(200);
+      digest = $urandom_range(99) < 15 ? set_keys[$urandom_range(5)] :
+          keys[$urandom_range(keys.size()-1)];
+      tenant = $urandom_range(49) == 0 ? 20'($urandom) : tenants[$urandom_range(5)];
+      cost = $urandom_range(3) == 0 ? 16'($urandom_range(4, 2)) : 16'd1;
+      env.send(digest, tenant, ROUTE_A, METHOD_GET, cost, t);
+    end
+    env.note($sformatf("%0d requests queued, statistics commands race them", requests));
+
+    // Issue reads and clears back to back or spaced, each with requests in flight
+    commands = 0;
+    issued_busy = 0;
+    while (!env.req.idle()) begin
+      int spacing;
+      bit clear;
+      spacing = $urandom_range(2);
+      if (spacing == 1) env.wait_cycles($urandom_range(20, 1));
+      else if (spacing == 2) env.wait_cycles($urandom_range(300, 50));
+      clear = $urandom_range(9) < 7;
+      if (env.sb.total_accepts != env.sb.decisions_taken) issued_busy++;
+      env.stats_request(hot[$urandom_range(2)], clear);
+      commands++;
+      if (commands % 50 == 0)
+        env.note($sformatf("%0d commands, %0d beats left", commands, env.req.beats.size()));
+    end
+    env.drain();
+
+    // Read every policy with the block quiet and balance it against the clears
+    env.note("final reads of every policy");
+    for (int policy = 0; policy <= RACE_POLICIES; policy++) env.stats_balance(policy);
+    foreach (hot[i]) begin
+      env.note($sformatf(
+               "policy %0d counted %s in all", hot[i], env.stats_text(model.stats_total[hot[i]])));
+    end
+    env.note($sformatf("%0d statistics commands, %0d with requests in flight", commands, issued_busy
+             ));
+    env.note($sformatf(
+             "%0d clears checked, %0d raced by requests of their policy, %0d strictly inside the race window",
+             env.stat_clears,
+             env.stat_clears_raced,
+             env.stat_clears_inside
+             ));
+    env.note($sformatf(
+             "%0d reads checked, %0d raced by requests of their policy",
+             env.stat_reads,
+             env.stat_reads_raced
+             ));
+    env.sb.check(env.stat_clears_inside != 0, "no clear landed strictly inside its race window");
     env.check_events();
   endtask
 

@@ -307,6 +307,7 @@ class ldn_tests extends ldn_test_corners;
       "host_errors": test_host_errors();
       "gate_commands": test_gate_commands();
       "stats_hold": test_stats_hold();
+      "stats_clear_race": test_stats_clear_race();
       "expired_key": test_expired_key();
       default: $fatal(1, "unknown test %s", name);
     endcase
