@@ -432,6 +432,7 @@ class ldn_env;
     logic [63:0] values[4];
     stats_t first;
     stats_t last;
+    string kind;
     int place;
     bit raced;
     write(REG_STAT_POLICY, 32'(policy));
@@ -446,11 +447,13 @@ class ldn_env;
     stat_seen.denied = values[2];
     stat_seen.table_full = values[3];
     place = csr.stat_place(stat_seen);
+    if (clear) kind = "clear";
+    else kind = "read";
     first = csr.stat_candidates.size() != 0 ? csr.stat_candidates[0] : '0;
-    last = csr.stat_candidates.size() != 0 ? csr.stat_candidates[$] : '0;
+    last  = csr.stat_candidates.size() != 0 ? csr.stat_candidates[$] : '0;
     sb.check(place >= 0, $sformatf(
              "statistics %s of policy %0d: seen %s, none of %0d places fits, first %s, last %s",
-             clear ? "clear" : "read",
+             kind,
              policy,
              stats_text(
                  stat_seen
