@@ -160,14 +160,28 @@ requests and the mismatches are reported. Everything that queued up behind
 the write is then replayed in order.
 
 A counter or statistics request is placed in its stolen slot, which lies
-between the cycle in which its write is accepted and the cycle of its
-response. The model computes the result for every slot position that traffic
-allows in that interval, and the test helper accepts the read-back result
-when it equals one of them. A beat that is held by the time gate when a table
-command or control request arrives must be accepted before it, and a command
-that completes first fails the run. A clear changes the tables, so tests
-issue clears only while the request stream is paused, and the scoreboard
-fails a run in which a request overtakes a clear.
+between the cycle in which its write is accepted and the cycle in which its
+response is first presented. The model computes the result for every slot
+position that traffic allows in that interval, and the test helper accepts
+the read-back result when it equals one of them. A beat that is held by the
+time gate when a table command or control request arrives must be accepted
+before it, and a command that completes first fails the run.
+
+A statistics read-and-clear is checked in the same way. The model keeps the
+sums of the policy at every allowed place and clears nothing until the
+result has been read back. The result must equal the sums at one of those
+places, and the model then subtracts the sums at that place, so the
+increments of the requests after it stay in the model and every later read
+or clear of the policy is again compared exactly. Beside these sums the model
+keeps a total of every increment since reset that no clear touches. When the
+block is quiet, ``stats_balance`` reads a policy, requires that no request
+overtook the read, and requires that this result plus every result of a
+read-and-clear of the policy equals that total. An increment that a clear
+loses or counts twice therefore fails the run.
+
+A counter clear changes a way that later decisions read, so tests issue
+counter clears only while the request stream is paused, and the scoreboard
+fails a run in which a request overtakes one.
 
 Beside the fixed-point estimate the model computes
 ``curr + prev * (1 - elapsed / W)`` in real arithmetic, and every test
@@ -225,7 +239,8 @@ coverage on and leave one coverage database for each run that passes, so
    * - ``+max_cycles=N``
      - Watchdog limit in cycles.
    * - ``+requests=N``
-     - Requests of the random, throughput and ``burst_storm`` tests.
+     - Requests of the random, throughput, ``burst_storm`` and
+       ``stats_clear_race`` tests.
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -453,6 +468,17 @@ fails.
        stream must be held at least once. Every policy is then read, half of
        them are cleared, and the run is repeated with statistics reads
        alongside. Every statistics result is compared with the model.
+     -
+   * - ``stats_clear_race``
+     - Three hot policies share the tiers of six tenants with four
+       background policies, and 12,000 requests run with gaps, costs of 1
+       to 4 and a full set of tier 0. Statistics reads and read-and-clears of
+       the hot policies are issued back to back or spaced by 1 to 300 cycles
+       while the requests run, and every result is checked as above.
+       Policies 0 to 7 are then balanced with ``stats_balance``. The run
+       reports how many clears were overtaken by requests of their own
+       policy and how many landed strictly inside that window (the result
+       differs from the sums at both ends), and it fails if none did.
      -
    * - ``expired_key``
      - A key uses up its quota, then returns in the coarse time unit of its
