@@ -14,6 +14,7 @@ ldn_event_queue_checker.sv
 ldn_event_checker.sv
 ldn_stats_tier_checker.sv
 ldn_stats_checker.sv
+ldn_top_checker.sv
 ldn_top_cover.sv
 ldn_ctr_cover.sv
 ldn_event_cover.sv

@@ -1,0 +1,148 @@
+// Top-level port checker
+
+module ldn_top_checker
+  import ldn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Request and decision streams
+    input logic s_req_tvalid,
+    input logic s_req_tready,
+    input logic m_dec_tvalid,
+    input logic m_dec_tready,
+
+    // Register port
+    input logic s_axil_awvalid,
+    input logic s_axil_awready,
+    input logic s_axil_wvalid,
+    input logic s_axil_wready,
+    input logic s_axil_bvalid,
+    input logic s_axil_bready,
+    input logic s_axil_arvalid,
+    input logic s_axil_arready,
+    input logic s_axil_rvalid,
+    input logic s_axil_rready,
+
+    // Host port
+    input logic m_axi_awvalid,
+    input logic m_axi_awready,
+    input logic m_axi_wvalid,
+    input logic m_axi_wready,
+    input logic m_axi_bvalid,
+    input logic m_axi_bready,
+
+    input logic irq
+);
+
+  // The ports open at the edge RESET_STAGES after the first edge that samples rst_n high
+  localparam int unsigned OPEN_EDGE = RESET_STAGES;
+  localparam int unsigned EDGE_W = $clog2(OPEN_EDGE + 2);
+
+  logic [      EDGE_W-1:0] high_edges;
+  logic [RESET_STAGES-1:0] low_history;
+  logic                    closed;
+  logic                    bready_closed;
+
+  // Count edges with rst_n high since it rose, up to the one after the ports open
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      high_edges <= '0;
+    end else if (high_edges <= EDGE_W'(OPEN_EDGE)) begin
+      high_edges <= high_edges + 1'b1;
+    end
+  end
+
+  // Keep rst_n of the last few edges. A shift, unlike a counter, becomes known from X.
+  always_ff @(posedge clk) begin
+    low_history <= {low_history[RESET_STAGES-2:0], !rst_n};
+  end
+
+  assign closed        = !rst_n || high_edges < EDGE_W'(OPEN_EDGE);
+  assign bready_closed = !rst_n || high_edges <= EDGE_W'(OPEN_EDGE);
+
+  // Reset held for the minimum
+  a_reset_length :
+  assert property (@(posedge clk) $rose(rst_n) |-> &low_history);
+
+  // No handshake while closed
+  a_closed_req :
+  assert property (@(posedge clk) closed |-> !(s_req_tvalid && s_req_tready));
+  a_closed_dec :
+  assert property (@(posedge clk) closed |-> !(m_dec_tvalid && m_dec_tready));
+  a_closed_axil_aw :
+  assert property (@(posedge clk) closed |-> !(s_axil_awvalid && s_axil_awready));
+  a_closed_axil_w :
+  assert property (@(posedge clk) closed |-> !(s_axil_wvalid && s_axil_wready));
+  a_closed_axil_b :
+  assert property (@(posedge clk) closed |-> !(s_axil_bvalid && s_axil_bready));
+  a_closed_axil_ar :
+  assert property (@(posedge clk) closed |-> !(s_axil_arvalid && s_axil_arready));
+  a_closed_axil_r :
+  assert property (@(posedge clk) closed |-> !(s_axil_rvalid && s_axil_rready));
+  a_closed_axi_aw :
+  assert property (@(posedge clk) closed |-> !(m_axi_awvalid && m_axi_awready));
+  a_closed_axi_w :
+  assert property (@(posedge clk) closed |-> !(m_axi_wvalid && m_axi_wready));
+  a_closed_axi_b :
+  assert property (@(posedge clk) closed |-> !(m_axi_bvalid && m_axi_bready));
+
+  // Outputs low while closed
+  a_low_req_tready :
+  assert property (@(posedge clk) closed |-> !s_req_tready);
+  a_low_dec_tvalid :
+  assert property (@(posedge clk) closed |-> !m_dec_tvalid);
+  a_low_axil_awready :
+  assert property (@(posedge clk) closed |-> !s_axil_awready);
+  a_low_axil_wready :
+  assert property (@(posedge clk) closed |-> !s_axil_wready);
+  a_low_axil_bvalid :
+  assert property (@(posedge clk) closed |-> !s_axil_bvalid);
+  a_low_axil_arready :
+  assert property (@(posedge clk) closed |-> !s_axil_arready);
+  a_low_axil_rvalid :
+  assert property (@(posedge clk) closed |-> !s_axil_rvalid);
+  a_low_axi_awvalid :
+  assert property (@(posedge clk) closed |-> !m_axi_awvalid);
+  a_low_axi_wvalid :
+  assert property (@(posedge clk) closed |-> !m_axi_wvalid);
+  a_low_irq :
+  assert property (@(posedge clk) closed |-> !irq);
+
+  // The event engine registers bready, so it also stays low at the first open edge.
+  // A build without events holds it high once the ports are open.
+`ifdef LDN_NO_EVENT
+  a_low_axi_bready :
+  assert property (@(posedge clk) closed |-> !m_axi_bready);
+`else
+  a_low_axi_bready :
+  assert property (@(posedge clk) bready_closed |-> !m_axi_bready);
+`endif
+
+endmodule
+
+bind ldn_top ldn_top_checker u_port_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_req_tvalid  (s_req_tvalid),
+    .s_req_tready  (s_req_tready),
+    .m_dec_tvalid  (m_dec_tvalid),
+    .m_dec_tready  (m_dec_tready),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .m_axi_awvalid (m_axi_awvalid),
+    .m_axi_awready (m_axi_awready),
+    .m_axi_wvalid  (m_axi_wvalid),
+    .m_axi_wready  (m_axi_wready),
+    .m_axi_bvalid  (m_axi_bvalid),
+    .m_axi_bready  (m_axi_bready),
+    .irq           (irq)
+);
