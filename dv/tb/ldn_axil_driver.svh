@@ -15,6 +15,7 @@ class ldn_axil_driver;
   bit w_on;
   bit ar_on;
   bit in_reset;
+  bit paused;
   int unsigned epoch;
   int unsigned writes_issued;
   int unsigned writes_done;
@@ -32,6 +33,7 @@ class ldn_axil_driver;
     ready_percent = 100;
     epoch = 0;
     in_reset = 1'b0;
+    paused = 1'b0;
     abandon();
   endfunction
 
@@ -92,7 +94,8 @@ class ldn_axil_driver;
     end
   endtask
 
-  // Drive the channels for the next cycle, at once when asked
+  // Drive the channels for the next cycle, at once when asked. A paused driver starts no
+  // new access but keeps presenting those it started.
   function void drive(input bit immediate);
     if (!vif.rst_n) begin
       if (!in_reset) begin
@@ -102,15 +105,15 @@ class ldn_axil_driver;
       in_reset = 1'b1;
     end else begin
       in_reset = 1'b0;
-      if (!aw_on && aw_items.size() != 0) begin
+      if (!paused && !aw_on && aw_items.size() != 0) begin
         if (immediate || aw_items[0].delay == 0) aw_on = 1'b1;
         else aw_items[0].delay--;
       end
-      if (!w_on && w_items.size() != 0) begin
+      if (!paused && !w_on && w_items.size() != 0) begin
         if (immediate || w_items[0].delay == 0) w_on = 1'b1;
         else w_items[0].delay--;
       end
-      if (!ar_on && ar_items.size() != 0) begin
+      if (!paused && !ar_on && ar_items.size() != 0) begin
         if (immediate || ar_items[0].delay == 0) ar_on = 1'b1;
         else ar_items[0].delay--;
       end

@@ -43,13 +43,24 @@ class ldn_env;
     join_none
   endtask
 
-  // Hold reset for some cycles, then release it with queued accesses presented at once
-  task reset(input int cycles);
+  // Hold rst_n low for some edges, then present the queued register accesses as it rises, or
+  // in the cycle after edge present_edge when that is 0 or more
+  task reset(input int cycles, input int present_edge = -1);
+    sb.check(cycles >= RESET_MIN_EDGES, $sformatf(
+             "reset of %0d edges is shorter than the minimum of %0d", cycles, RESET_MIN_EDGES));
     @(negedge vif.clk);
     vif.rst_n = 1'b0;
     req.flush();
     repeat (cycles) @(negedge vif.clk);
-    vif.rst_n = 1'b1;
+
+    // Release, holding the register driver back when asked
+    axil.paused = present_edge >= 0;
+    vif.rst_n   = 1'b1;
+    if (present_edge >= 0) begin
+      repeat (present_edge + 1) @(posedge vif.clk);
+      @(negedge vif.clk);
+      axil.paused = 1'b0;
+    end
     axil.drive(1'b1);
   endtask
 

@@ -260,9 +260,12 @@ class ldn_host_mem;
       fail("W payload changed while wvalid waited");
     end
     if (w_in_burst && !vif.m_axi_wvalid) fail("gap in the W beats of a burst");
-    // Check that the registered bready rises in the second cycle after reset
-    if (model.events_present && vif.m_axi_bready != (cycles_out_of_reset >= 2)) begin
-      fail($sformatf("bready %b in cycle %0d after reset", vif.m_axi_bready, cycles_out_of_reset));
+    // Check that the registered bready rises in the second cycle after the ports open
+    if (model.events_present && vif.m_axi_bready != (cycles_out_of_reset > OPEN_EDGE + 1)) begin
+      fail(
+          $sformatf(
+          "bready %b at edge %0d after the rise of rst_n", vif.m_axi_bready, cycles_out_of_reset - 1
+          ));
     end
 
     // Address channel

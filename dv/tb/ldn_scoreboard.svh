@@ -61,6 +61,7 @@ class ldn_scoreboard;
   int unsigned failed;
   bit in_reset;
   int unsigned resets;
+  int unsigned high_edges;
 
   // Decisions
   pending_decision_t expected[$];
@@ -144,6 +145,7 @@ class ldn_scoreboard;
     total_accepts = 0;
     decisions_taken = 0;
     in_reset = 1'b0;
+    high_edges = 0;
     in_flight_at_table_write_max = 0;
     writes_outstanding_max = 0;
     reads_outstanding_max = 0;
@@ -222,7 +224,8 @@ class ldn_scoreboard;
 
   function void sample ();
     if (!vif.rst_n) begin
-      check_quiet_in_reset();
+      high_edges = 0;
+      check_closed();
       if (!in_reset) begin
         resets++;
         clear();
@@ -233,6 +236,13 @@ class ldn_scoreboard;
       return;
     end
     in_reset = 1'b0;
+
+    // Count the closed edges after the rise of rst_n
+    if (high_edges < OPEN_EDGE) begin
+      check_closed();
+      high_edges++;
+      return;
+    end
     watch_responses();
     watch_requests();
     watch_register_requests();
@@ -243,13 +253,15 @@ class ldn_scoreboard;
     match_records();
   endfunction
 
-  // Nothing is accepted or offered while reset is asserted
-  function void check_quiet_in_reset();
+  // Nothing is accepted or offered while the ports are closed
+  function void check_closed();
     if (vif.s_req_tready || vif.s_axil_awready || vif.s_axil_wready || vif.s_axil_arready
         || vif.s_axil_bvalid || vif.s_axil_rvalid || vif.m_dec_tvalid || vif.m_axi_awvalid
-        || vif.m_axi_wvalid) begin
+        || vif.m_axi_wvalid || vif.m_axi_bready || vif.irq) begin
       check(1'b0, $sformatf(
-            "port active in reset: tready %b awready %b wready %b arready %b bvalid %b rvalid %b dec %b awvalid %b wvalid %b",
+            "port open while closed (rst_n %b, edge %0d after its rise): tready %b awready %b wready %b arready %b bvalid %b rvalid %b dec %b awvalid %b wvalid %b bready %b irq %b",
+            vif.rst_n,
+            high_edges,
             vif.s_req_tready,
             vif.s_axil_awready,
             vif.s_axil_wready,
@@ -258,7 +270,9 @@ class ldn_scoreboard;
             vif.s_axil_rvalid,
             vif.m_dec_tvalid,
             vif.m_axi_awvalid,
-            vif.m_axi_wvalid
+            vif.m_axi_wvalid,
+            vif.m_axi_bready,
+            vif.irq
             ));
     end
   endfunction

@@ -4,6 +4,10 @@ package ldn_tb_pkg;
   import ldn_regs_pkg::*;
   import ldn_ref_pkg::*;
 
+  // Edges that rst_n must stay low, and the edge after its rise at which the ports open
+  localparam int unsigned RESET_MIN_EDGES = ldn_pkg::RESET_STAGES;
+  localparam int unsigned OPEN_EDGE = ldn_pkg::RESET_STAGES;
+
   `include "ldn_req_driver.svh"
   `include "ldn_axil_driver.svh"
   `include "ldn_host_mem.svh"
