@@ -122,6 +122,38 @@ class ldn_test_base;
     end
   endfunction
 
+  // Watch a read and a write that wait for the end of a reset. Presented early, from the rise of
+  // rst_n, they must wait through the closed edges. Otherwise the test presents them in the
+  // cycle after the last closed edge. Either way they must be accepted at the edge where the
+  // ports open.
+  task check_open_edge(input bit early);
+    @(posedge env.vif.rst_n);
+    for (int edge_number = 0; edge_number < OPEN_EDGE; edge_number++) begin
+      @(posedge env.vif.clk);
+      if (early) begin
+        env.sb.check(env.vif.s_axil_arvalid && env.vif.s_axil_awvalid && env.vif.s_axil_wvalid,
+                     $sformatf("read and write not presented at edge %0d after reset", edge_number
+                     ));
+        env.sb.check(
+            !env.vif.s_axil_arready && !env.vif.s_axil_awready && !env.vif.s_axil_wready, $sformatf(
+            "register access accepted at edge %0d after reset, while closed", edge_number));
+      end else begin
+        env.sb.check(!env.vif.s_axil_arvalid && !env.vif.s_axil_awvalid && !env.vif.s_axil_wvalid,
+                     $sformatf("read or write presented before edge %0d after reset", OPEN_EDGE));
+      end
+    end
+
+    // Check the handshakes at the opening edge
+    @(posedge env.vif.clk);
+    env.sb.check(env.vif.s_axil_arvalid && env.vif.s_axil_arready, $sformatf(
+                 "read not accepted at edge %0d after reset, where the ports open", OPEN_EDGE));
+    env.sb.check(
+        env.vif.s_axil_awvalid && env.vif.s_axil_awready
+                 && env.vif.s_axil_wvalid && env.vif.s_axil_wready,
+        $sformatf("write not accepted at edge %0d after reset, where the ports open", OPEN_EDGE));
+    env.note($sformatf("read and write accepted at edge %0d after reset", OPEN_EDGE));
+  endtask
+
   function void expect_hits(input cover_e point, input string what);
     env.sb.check(model.hits[point] != 0, $sformatf("%s never happened (%s)", what, point.name()));
   endfunction

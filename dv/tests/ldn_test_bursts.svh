@@ -415,11 +415,11 @@ class ldn_test_bursts extends ldn_test_system;
     setup_bursts(48'h0000_0077_0000, 2048);
     stall_mid_burst(60);
 
-    env.note("reset, with a read and a write waiting for its end");
+    env.note("reset, with a read and a write presented in the cycle before the ports open");
     read_done  = 1'b0;
     write_done = 1'b0;
     fork
-      env.reset(6);
+      env.reset(6, OPEN_EDGE - 1);
       begin
         env.wait_cycles(3);
         fork
@@ -432,14 +432,7 @@ class ldn_test_bursts extends ldn_test_system;
             write_done = 1'b1;
           end
         join_none
-        @(posedge env.vif.rst_n);
-        @(posedge env.vif.clk);
-        env.sb.check(env.vif.s_axil_arvalid && env.vif.s_axil_arready,
-                     "read not accepted in the first cycle after reset");
-        env.sb.check(
-            env.vif.s_axil_awvalid && env.vif.s_axil_awready
-                     && env.vif.s_axil_wvalid && env.vif.s_axil_wready,
-            "write not accepted in the first cycle after reset");
+        check_open_edge(1'b0);
       end
     join
     env.mem.hold_w = 1'b0;

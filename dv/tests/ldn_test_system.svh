@@ -141,7 +141,7 @@ class ldn_test_system extends ldn_test_directed;
     env.check_events();
   endtask
 
-  // Reset in mid-traffic and register accesses in the first cycle after it
+  // Reset in mid-traffic and register accesses at the edge where the ports open
   task test_reset_traffic();
     logic [127:0] keys[8];
     logic [31:0] value;
@@ -172,14 +172,7 @@ class ldn_test_system extends ldn_test_directed;
           env.read(REG_ID, value);
           env.write(REG_POL_LIMIT, 32'd77);
         join_none
-        @(posedge env.vif.rst_n);
-        @(posedge env.vif.clk);
-        env.sb.check(env.vif.s_axil_arvalid && env.vif.s_axil_arready,
-                     "read not accepted in the first cycle after reset");
-        env.sb.check(
-            env.vif.s_axil_awvalid && env.vif.s_axil_awready
-                     && env.vif.s_axil_wvalid && env.vif.s_axil_wready,
-            "write not accepted in the first cycle after reset");
+        check_open_edge(1'b1);
       end
     join
     env.dec.ready_percent = 100;
@@ -210,6 +203,63 @@ class ldn_test_system extends ldn_test_directed;
     foreach (keys[i]) env.counter_request(keys[i], TENANT_A, ROUTE_A, METHOD_GET, 1'b0);
     env.check_events();
     env.sb.check(env.sb.resets >= 2, "reset was not seen");
+
+    short_reset_traffic(keys);
+  endtask
+
+  // Reset of the minimum length in mid-traffic, then a read and a write presented in the cycle
+  // before the ports open
+  task short_reset_traffic(input logic [127:0] keys[8]);
+    logic [31:0] value;
+    logic [1:0] resp;
+    bit completed;
+    int unsigned resets_before;
+    env.note($sformatf("reset of %0d edges in mid-traffic", RESET_MIN_EDGES));
+    env.dec.ready_percent = 50;
+    for (int i = 0; i < 2000; i++) begin
+      env.send(keys[$urandom_range(7)], TENANT_A, ROUTE_A, METHOD_GET, 16'd1,
+               START_TS + 64'(500 + i) * 700);
+    end
+    env.wait_cycles(800);
+    fork
+      env.axil.read(REG_CONFIG, value, resp, completed);
+    join_none
+    env.wait_cycles(1);
+    env.sb.check(!env.req.idle() && env.sb.expected.size() != 0,
+                 "no requests in flight at the short reset");
+    resets_before = env.sb.resets;
+    fork
+      env.reset(RESET_MIN_EDGES, OPEN_EDGE - 1);
+      begin
+        // Queue the accesses at the last low edge, after the driver abandoned what it held
+        @(negedge env.vif.rst_n);
+        repeat (RESET_MIN_EDGES) @(posedge env.vif.clk);
+        fork
+          env.read(REG_ID, value);
+          env.write(REG_POL_LIMIT, 32'd55);
+        join_none
+        check_open_edge(1'b0);
+      end
+    join
+    env.dec.ready_percent = 100;
+    env.req.flush();
+    env.sb.check(env.sb.resets == resets_before + 1, "short reset was not seen");
+
+    env.note("traffic after the short reset");
+    env.wait_init();
+    env.setup_ingress();
+    if (model.events_present) env.setup_ring(48'h0000_3400_0000, 128, 1'b1);
+    env.program_policy(1, 20, 20, MS);
+    env.place_profile(TENANT_A, ROUTE_A, METHOD_GET, env.make_profile(3'b001, 1, TEMPLATE_DIGEST));
+    env.enable(1'b1);
+    env.dec.ready_percent = 70;
+    for (int i = 0; i < 500; i++) begin
+      env.send(keys[$urandom_range(7)], TENANT_A, ROUTE_A, METHOD_GET, 16'd1,
+               START_TS + 64'(i) * 700);
+    end
+    env.drain();
+    foreach (keys[i]) env.counter_request(keys[i], TENANT_A, ROUTE_A, METHOD_GET, 1'b0);
+    env.check_events();
   endtask
 
   // Counter read and clear by key
