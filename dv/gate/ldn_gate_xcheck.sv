@@ -1,6 +1,8 @@
 // Known control outputs of the netlist
 
-module ldn_gate_xcheck (
+module ldn_gate_xcheck
+  import ldn_pkg::*;
+(
     input logic clk,
     input logic rst_n,
     input logic s_req_tready,
@@ -19,6 +21,7 @@ module ldn_gate_xcheck (
   logic            seen_reset = 1'b0;
   logic            checking;
   longint unsigned cycles = 0;
+  longint unsigned low_edges = 0;
 
   // Check from the first edge that samples rst_n high after it was seen low.
   // An unknown rst_n counts as neither, so an X start never opens the check.
@@ -27,11 +30,16 @@ module ldn_gate_xcheck (
   always @(posedge clk) begin
     if (rst_n === 1'b0) begin
       seen_reset <= 1'b1;
+      low_edges  <= low_edges + 1;
     end
     if (checking) begin
       cycles <= cycles + 1;
     end
   end
+
+  // The reset pipeline starts unknown and is filled only by enough edges with rst_n low
+  a_reset_length :
+  assert property (@(posedge clk) checking && cycles == 0 |-> low_edges >= RESET_STAGES);
 
   // Every control output known
   a_req_tready :
