@@ -39,7 +39,8 @@ rising edge, so the two never race.
      - ``dv/tb/ldn_axil_driver.svh``
      - AW and W presented independently with random delays, random
        ``bready`` and ``rready``, up to any number of accesses in flight.
-       A reset abandons every access in flight.
+       A reset abandons every access in flight. A test can hold back new
+       accesses and release them in a chosen cycle.
    * - Host memory
      - ``dv/tb/ldn_host_mem.svh``
      - AXI4 write subordinate. AW and W ready fall for random stretches and
@@ -92,8 +93,11 @@ The scoreboard applies these checks in every test, whatever the test does.
    * - Register port depth
      - At most four writes and four reads are outstanding.
    * - Reset
-     - In every cycle with ``rst_n`` low, the ready outputs of the request
-       stream and the register port, and every valid output, are low.
+     - At every edge with ``rst_n`` low and at edges 0 and 1 after it rises,
+       the ready outputs of the request stream and the register port, every
+       valid output, ``m_axi_bready`` and ``irq`` are low. In a build with
+       events ``m_axi_bready`` is also low at edge 2 and high from edge 3 on.
+       A test that asks for a reset shorter than two edges fails.
    * - Table writes
      - Every policy or classification write lands at one place among the
        requests accepted between its W beat and its response, and the
@@ -130,7 +134,17 @@ build. Each checker file holds its own ``bind`` statement, and
 described below. The four testbench file lists (``dv/tb/ldn_tb_default.f``,
 ``ldn_tb_1tier.f``, ``ldn_tb_no_event.f`` and ``ldn_tb_no_stats.f``) read it
 after the design, so the design's own file lists stay free of verification
-code. Assertions are on in every run, under Verilator through ``--assert``
+code. ``ldn_top_checker`` watches the ports of ``ldn_top`` and nothing inside it.
+It counts the edges since ``rst_n`` rose, with ``RESET_STAGES`` taken from
+``ldn_pkg``, and asserts that no handshake completes at a closed edge on the
+request or decision stream, on any channel of the register port or on the
+AW, W and B channels of the host port. It also asserts that ``irq`` and every
+valid and ready output are low at those edges, that ``m_axi_bready`` stays
+low at edge 2 in a build with events, and that ``rst_n`` is never held low
+for fewer than two edges. The assertions are single-cycle implications, so
+Verilator checks them as fully as the simulator does.
+
+Assertions are on in every run, under Verilator through ``--assert``
 and in the simulator by default. A run in which an assertion fails counts as
 failed whatever the scoreboard counted. The simulator exits with an error,
 and the runner reads the Verilator log for the failure, because the error
@@ -364,9 +378,12 @@ fails.
      - Reset with record bursts outstanding, then a full bring-up.
      -
    * - ``reset_traffic``
-     - Reset in mid-traffic with register reads outstanding, a read and a
-       write accepted in the first cycle after reset, and a policy write
-       issued before initialization that completes after it.
+     - Reset of ten edges in mid-traffic with register reads outstanding, a
+       read and a write held through edges 0 and 1 and accepted at edge 2,
+       and a policy write issued before initialization that completes after
+       it. Then a reset of exactly two edges in mid-traffic, a read and a
+       write presented in the cycle after edge 1 and accepted at edge 2, and
+       traffic again.
      -
    * - ``counter_access``
      - Counter read by key in every tier, absent keys, a key on the default
@@ -433,8 +450,8 @@ fails.
        in the first cycle after the drain.
      -
    * - ``burst_reset``
-     - ``rst_n`` with W beats half sent, and a read and a write accepted in
-       the first cycle after reset.
+     - ``rst_n`` with W beats half sent, and a read and a write presented in
+       the cycle after edge 1 and accepted at edge 2.
      -
    * - ``burst_storm``
      - A denial storm with a host that accepts every beat. Measured target,
@@ -457,6 +474,48 @@ fails.
    * - ``throughput_random``, ``throughput_hot``, ``one_bank``
      - Measured targets, below.
      -
+
+Reset tests
+~~~~~~~~~~~
+
+The block has two resets: ``rst_n``, which resets everything, and the soft
+reset of the event engine (``EVT_CTRL.soft_reset``). Each is tested alone, in
+mid-traffic, and with an access in the first cycle in which the
+specification allows one. Edge 0 is the first rising edge that samples
+``rst_n`` high, so after ``rst_n`` the first allowed handshake is at edge 2.
+Beside these tests, the scoreboard and ``ldn_top_checker`` check the closed
+ports at every reset of every run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 30 30
+
+   * - Reset
+     - Alone
+     - In mid-traffic
+     - Access at the first allowed edge
+   * - ``rst_n``
+     - The power-up reset of every test, at least five edges long.
+     - ``reset_traffic`` (ten edges, with requests, decisions and register
+       reads in flight), ``reset_dma`` (six edges, with record bursts owed a
+       response) and ``burst_reset`` (six edges, with W beats half sent).
+     - ``reset_traffic``: a read and a write presented as ``rst_n`` rises
+       must wait through edges 0 and 1 and be accepted at edge 2.
+       ``burst_reset``: a read and a write presented in the cycle after edge
+       1 must be accepted at edge 2.
+   * - ``rst_n`` held for exactly two edges
+     -
+     - ``reset_traffic``, second reset, with requests, decisions and a
+       register read in flight.
+     - ``reset_traffic``: a read and a write presented in the cycle after
+       edge 1 must be accepted at edge 2.
+   * - Event engine soft reset
+     - ``event_error``, after every record has been answered.
+     - ``burst_soft_reset`` (W beats half sent) and ``host_errors`` (bursts
+       owed a response).
+     - ``burst_soft_reset``: a read and a write presented in the cycle after
+       the last B response must be accepted in the first cycle after the
+       drain ends.
 
 Measured targets
 ----------------
@@ -859,9 +918,10 @@ The testbench reads the specification as follows where the text leaves room.
 - A seed write to a tier that the build leaves out is answered OKAY while
   the block is disabled, and its response is not compared while the block is
   enabled.
-- The reset check covers every valid and ready output in every cycle with
-  ``rst_n`` low, the first one included, as the reset section of the
-  interface specification lists them.
+- The reset check covers every output that the reset section of the
+  interface specification lists, at every edge with ``rst_n`` low, the first
+  one included, and at edges 0 and 1. In a build without events
+  ``m_axi_bready`` is low at those edges and high from edge 2 on.
 
 Coverage
 --------
