@@ -308,6 +308,7 @@ class ldn_tests extends ldn_test_corners;
       "gate_commands": test_gate_commands();
       "stats_hold": test_stats_hold();
       "expired_key": test_expired_key();
+      "policy_write_time": test_policy_write_time();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
