@@ -471,6 +471,13 @@ fails.
        would restart. The return must be allowed with the full quota less
        one remaining, and a counter read must show the fresh window.
      - EXPIRED_MATCH
+   * - ``policy_write_time``
+     - Policy write commands timed from the later of their AW and W
+       handshakes to ``BVALID``: eight on an idle block, eight while
+       requests stream, and one that meets a time gate hold. Each is checked
+       against the response time given in the interface specification
+       (section Policies), and the times are reported.
+     -
    * - ``throughput_random``, ``throughput_hot``, ``one_bank``
      - Measured targets, below.
      -
