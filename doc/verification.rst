@@ -93,11 +93,12 @@ The scoreboard applies these checks in every test, whatever the test does.
    * - Register port depth
      - At most four writes and four reads are outstanding.
    * - Reset
-     - At every edge with ``rst_n`` low and at edges 0 and 1 after it rises,
-       the ready outputs of the request stream and the register port, every
-       valid output, ``m_axi_bready`` and ``irq`` are low. In a build with
-       events ``m_axi_bready`` is also low at edge 2 and high from edge 3 on.
-       A test that asks for a reset shorter than two edges fails.
+     - At every edge with ``rst_n`` low and at the first two edges that
+       sample it high, the ready outputs of the request stream and the
+       register port, every valid output, ``m_axi_bready`` and ``irq`` are
+       low. In a build with events ``m_axi_bready`` is also low at the third
+       of those edges and high from the fourth on. A test that asks for a
+       reset shorter than two edges fails.
    * - Table writes
      - Every policy or classification write lands at one place among the
        requests accepted between its W beat and its response, and the
