@@ -141,8 +141,8 @@ It counts the edges since ``rst_n`` rose, with ``RESET_STAGES`` taken from
 request or decision stream, on any channel of the register port or on the
 AW, W and B channels of the host port. It also asserts that ``irq`` and every
 valid and ready output are low at those edges, that ``m_axi_bready`` stays
-low at edge 2 in a build with events, and that ``rst_n`` is never held low
-for fewer than two edges. The assertions are single-cycle implications, so
+low also at the edge where the ports open in a build with events, and that
+``rst_n`` is never held low for fewer than two edges. The assertions are single-cycle implications, so
 Verilator checks them as fully as the simulator does.
 
 Assertions are on in every run, under Verilator through ``--assert``
