@@ -1,4 +1,4 @@
-// Statistics pool hold, expired keys and policy write time
+// Statistics pool hold and expired keys
 
 class ldn_test_corners extends ldn_test_cover;
 
