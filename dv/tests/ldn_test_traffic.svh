@@ -309,6 +309,7 @@ class ldn_tests extends ldn_test_corners;
       "stats_hold": test_stats_hold();
       "stats_clear_race": test_stats_clear_race();
       "expired_key": test_expired_key();
+      "policy_write_time": test_policy_write_time();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
