@@ -26,6 +26,18 @@ module ldn_classify_checker (
     input logic [1:0] way_hit
 );
 
+  // Check from the first reset on, by the reset as sampled at the edge. The unit's reset is a
+  // register in the top level, and a disable condition reads the value after the edge.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen || (rst_n === 1'b0);
+  end
+
+  // verilog_format: off
+  let checks_off = !reset_seen || !$sampled(rst_n);
+  // verilog_format: on
+
   int unsigned outstanding;
   logic        granted;
 
@@ -49,43 +61,47 @@ module ldn_classify_checker (
 
   // Register window: one access at a time, one response each
   a_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 1);
+  assert property (@(posedge clk) disable iff (checks_off) outstanding <= 1);
   a_rsp_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> outstanding == 1);
+  assert property (@(posedge clk) disable iff (checks_off) rsp_valid |-> outstanding == 1);
   a_rsp_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |=> !rsp_valid);
+  assert property (@(posedge clk) disable iff (checks_off) rsp_valid |=> !rsp_valid);
 
   // Slot request held until its grant and through the response
   a_req_until_gnt :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       steal_req && !steal_gnt && !granted |=> steal_req);
   a_req_ends_at_rsp :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(steal_req) |-> $past(rsp_valid));
+  assert property (@(posedge clk) disable iff (checks_off) $fell(steal_req) |-> $past(rsp_valid));
   a_no_req_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !steal_req);
+  assert property (@(posedge clk) disable iff (checks_off) init_busy |-> !steal_req);
 
   // Grants and lookups never meet the command's table cycle
   a_gnt_needs_req :
-  assert property (@(posedge clk) disable iff (!rst_n) steal_gnt |-> steal_req);
+  assert property (@(posedge clk) disable iff (checks_off) steal_gnt |-> steal_req);
   a_slot_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) steal_gnt |=> !lookup_valid);
+  assert property (@(posedge clk) disable iff (checks_off) steal_gnt |=> !lookup_valid);
   a_port_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !(cmd_exec && s3_valid));
+  assert property (@(posedge clk) disable iff (checks_off) !(cmd_exec && s3_valid));
   a_no_lookup_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !lookup_valid);
+  assert property (@(posedge clk) disable iff (checks_off) init_busy |-> !lookup_valid);
   a_no_cmd_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !cmd_exec);
+  assert property (@(posedge clk) disable iff (checks_off) init_busy |-> !cmd_exec);
   a_init_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_busy |=> !init_busy);
+  assert property (@(posedge clk) disable iff (checks_off) !init_busy |=> !init_busy);
 
   // The profile is known at stage 5
   a_profile_known :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(s4_valid) |-> !$isunknown(profile));
+  assert property (@(posedge clk) disable iff (checks_off) $past(
+      s4_valid
+  ) |-> !$isunknown(
+      profile
+  ));
 
   c_gnt_after_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) steal_req && !steal_gnt ##1 steal_gnt);
+  cover property (@(posedge clk) disable iff (checks_off) steal_req && !steal_gnt ##1 steal_gnt);
   c_lookup_beside_cmd :
-  cover property (@(posedge clk) disable iff (!rst_n) cmd_exec && s4_valid);
+  cover property (@(posedge clk) disable iff (checks_off) cmd_exec && s4_valid);
 
   // Lookup outcomes at stage 4
   logic stash_hit_q;
@@ -93,13 +109,13 @@ module ldn_classify_checker (
   always_ff @(posedge clk) stash_hit_q <= stash_hit;
 
   c_way0_hit :
-  cover property (@(posedge clk) disable iff (!rst_n) s4_valid && way_hit[0]);
+  cover property (@(posedge clk) disable iff (checks_off) s4_valid && way_hit[0]);
   c_way1_hit :
-  cover property (@(posedge clk) disable iff (!rst_n) s4_valid && !way_hit[0] && way_hit[1]);
+  cover property (@(posedge clk) disable iff (checks_off) s4_valid && !way_hit[0] && way_hit[1]);
   c_stash_hit :
-  cover property (@(posedge clk) disable iff (!rst_n) s4_valid && way_hit == '0 && stash_hit_q);
+  cover property (@(posedge clk) disable iff (checks_off) s4_valid && way_hit == '0 && stash_hit_q);
   c_default_entry :
-  cover property (@(posedge clk) disable iff (!rst_n) s4_valid && way_hit == '0 && !stash_hit_q);
+  cover property (@(posedge clk) disable iff (checks_off) s4_valid && way_hit == '0 && !stash_hit_q);
 
 endmodule
 

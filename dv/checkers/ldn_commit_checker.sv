@@ -19,6 +19,18 @@ module ldn_commit_checker
     input logic                      ctr_valid
 );
 
+  // Check from the first reset on, by the reset as sampled at the edge. The unit's reset is a
+  // register in the top level, and a disable condition reads the value after the edge.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen || (rst_n === 1'b0);
+  end
+
+  // verilog_format: off
+  let checks_off = !reset_seen || !$sampled(rst_n);
+  // verilog_format: on
+
   localparam int unsigned LATENCY = STAGE_DECISION - STAGE_TIER;
 
   logic        [REQ_TAG_W-1:0] tags        [$];
@@ -45,42 +57,42 @@ module ldn_commit_checker
 
   // Every slot leaves after the same number of cycles
   a_decision_latency :
-  assert property (@(posedge clk) disable iff (!rst_n || !settled) dec_valid == $past(
+  assert property (@(posedge clk) disable iff (checks_off || !settled) dec_valid == $past(
       fe_valid && (fe_op == OP_REQUEST), LATENCY
   ));
   a_slot_latency :
-  assert property (@(posedge clk) disable iff (!rst_n || !settled) records_slot == $past(
+  assert property (@(posedge clk) disable iff (checks_off || !settled) records_slot == $past(
       fe_valid, LATENCY
   ) && stats_valid == $past(
       fe_valid, LATENCY
   ));
   a_counter_latency :
-  assert property (@(posedge clk) disable iff (!rst_n || !settled) ctr_valid == $past(
+  assert property (@(posedge clk) disable iff (checks_off || !settled) ctr_valid == $past(
       fe_valid && (fe_op inside {OP_CTR_READ, OP_CTR_CLEAR}), LATENCY
   ));
 
   // Decisions leave in slot order
   a_decision_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       dec_valid |-> tag_known && dec_beat.tag == oldest_tag);
 
   // Only decided requests carry records and updates
   a_record_in_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) (records_valid != '0) |-> dec_valid);
+  assert property (@(posedge clk) disable iff (checks_off) (records_valid != '0) |-> dec_valid);
   a_update_in_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) (stats_update_en != '0) |-> dec_valid);
+  assert property (@(posedge clk) disable iff (checks_off) (stats_update_en != '0) |-> dec_valid);
   a_verdict_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       dec_valid |-> dec_beat.verdict inside {VERDICT_ALLOW, VERDICT_MARK, VERDICT_DENY});
 
   c_deny :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (checks_off)
       dec_valid && dec_beat.verdict == VERDICT_DENY);
   c_mark :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (checks_off)
       dec_valid && dec_beat.verdict == VERDICT_MARK);
   c_record :
-  cover property (@(posedge clk) disable iff (!rst_n) records_valid != '0);
+  cover property (@(posedge clk) disable iff (checks_off) records_valid != '0);
 
 endmodule
 

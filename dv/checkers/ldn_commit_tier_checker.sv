@@ -38,6 +38,18 @@ module ldn_commit_tier_checker
     input logic        [POLICY_IDX_W-1:0] policy
 );
 
+  // Check from the first reset on, by the reset as sampled at the edge. The unit's reset is a
+  // register in the top level, and a disable condition reads the value after the edge.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen || (rst_n === 1'b0);
+  end
+
+  // verilog_format: off
+  let checks_off = !reset_seen || !$sampled(rst_n);
+  // verilog_format: on
+
   localparam int unsigned WRITE_DELAY = STAGE_DECISION - 4 - STAGE_TIER;
   localparam int unsigned ADDR_W = BANK_W + ROW_W_MAX + WAY_IDX_W;
 
@@ -134,43 +146,43 @@ module ldn_commit_tier_checker
 
   // Exactly one write strobe per slot, at a fixed stage
   a_one_write_per_slot :
-  assert property (@(posedge clk) disable iff (!rst_n || !settled) wr_valid == $past(
+  assert property (@(posedge clk) disable iff (checks_off || !settled) wr_valid == $past(
       fe_valid, WRITE_DELAY
   ));
   a_write_in_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> wr_valid);
+  assert property (@(posedge clk) disable iff (checks_off) wr_en |-> wr_valid);
 
   // Forwarded counts equal the youngest committed way
   a_forward_youngest :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       check_q |-> curr_sel_q == youngest_q.entry.curr && event_sel_q == youngest_q.event_sent &&
           prev_sel_q == youngest_q.entry.prev);
 
   // A key's current count equals the counted costs of its window, so no update is
   // lost or counted twice
   a_count_sums_costs :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       counted_q |-> wr_valid && wr_en && wr.data.entry.curr == counted_sum_q);
 
   // Commit decisions
   a_tier_compare :
-  assert property (@(posedge clk) disable iff (!rst_n) active && has_way |-> tier_ok == fits);
+  assert property (@(posedge clk) disable iff (checks_off) active && has_way |-> tier_ok == fits);
   a_inc_needs_way :
-  assert property (@(posedge clk) disable iff (!rst_n) inc |-> active && has_way);
+  assert property (@(posedge clk) disable iff (checks_off) inc |-> active && has_way);
   a_count_rises :
-  assert property (@(posedge clk) disable iff (!rst_n) inc |-> curr_new >= curr_sel);
+  assert property (@(posedge clk) disable iff (checks_off) inc |-> curr_new >= curr_sel);
   a_count_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) active && !inc |-> curr_new == curr_sel);
+  assert property (@(posedge clk) disable iff (checks_off) active && !inc |-> curr_new == curr_sel);
   a_candidates_ordered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       active && prev_pend |-> head_b <= head_a && prev_b >= prev_a);
 
   c_forward :
-  cover property (@(posedge clk) disable iff (!rst_n) active && forward);
+  cover property (@(posedge clk) disable iff (checks_off) active && forward);
   c_use_b :
-  cover property (@(posedge clk) disable iff (!rst_n) active && use_b);
+  cover property (@(posedge clk) disable iff (checks_off) active && use_b);
   c_fresh_hit :
-  cover property (@(posedge clk) disable iff (!rst_n) check_q);
+  cover property (@(posedge clk) disable iff (checks_off) check_q);
 
 endmodule
 

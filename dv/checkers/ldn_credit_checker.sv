@@ -11,6 +11,18 @@ module ldn_credit_checker #(
     input logic                         has_credit
 );
 
+  // Check from the first reset on, by the reset as sampled at the edge. The unit's reset is a
+  // register in the top level, and a disable condition reads the value after the edge.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen || (rst_n === 1'b0);
+  end
+
+  // verilog_format: off
+  let checks_off = !reset_seen || !$sampled(rst_n);
+  // verilog_format: on
+
   localparam int unsigned AVAIL_W = $clog2(CREDITS + 1);
   localparam logic [AVAIL_W-1:0] FULL = AVAIL_W'(CREDITS);
 
@@ -23,33 +35,33 @@ module ldn_credit_checker #(
 
   // Pulse rules
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({take, give}));
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown({take, give}));
   a_take_needs_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> has_credit);
+  assert property (@(posedge clk) disable iff (checks_off) take |-> has_credit);
   a_give_needs_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) give && !take |-> available < FULL);
+  assert property (@(posedge clk) disable iff (checks_off) give && !take |-> available < FULL);
 
   // Count bounds and updates
   a_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) available <= FULL);
+  assert property (@(posedge clk) disable iff (checks_off) available <= FULL);
   a_has_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) has_credit == (available != '0));
+  assert property (@(posedge clk) disable iff (checks_off) has_credit == (available != '0));
   a_reset_full :
   assert property (@(posedge clk) !rst_n |=> available == FULL);
   a_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       take && !give |=> available == available_prev - 1'b1);
   a_give :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       give && !take |=> available == available_prev + 1'b1);
   a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       take == give |=> available == available_prev);
 
   c_empty :
-  cover property (@(posedge clk) disable iff (!rst_n) !has_credit);
+  cover property (@(posedge clk) disable iff (checks_off) !has_credit);
   c_take_give :
-  cover property (@(posedge clk) disable iff (!rst_n) take && give);
+  cover property (@(posedge clk) disable iff (checks_off) take && give);
 
 endmodule
 

@@ -46,6 +46,18 @@ module ldn_csr_checker
     input logic [  NUM_WINDOWS-1:0][           1:0] child_rresp
 );
 
+  // Check from the first reset on, by the reset as sampled at the edge. The unit's reset is a
+  // register in the top level, and a disable condition reads the value after the edge.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen || (rst_n === 1'b0);
+  end
+
+  // verilog_format: off
+  let checks_off = !reset_seen || !$sampled(rst_n);
+  // verilog_format: on
+
   int unsigned                    aw_count;
   int unsigned                    w_count;
   int unsigned                    b_count;
@@ -170,50 +182,50 @@ module ldn_csr_checker
 
   // Upstream responses hold until taken
   a_b_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
     s_bvalid && !s_bready |=> s_bvalid && $stable(
       s_bresp
   ));
   a_r_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
     s_rvalid && !s_rready |=> s_rvalid && $stable(
       {s_rdata, s_rresp}
   ));
 
   // Accepted accesses stay within the queue depth
   a_write_depth :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
     aw_count - b_count <= DEPTH && w_count - b_count <= DEPTH);
   a_read_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_count - r_count <= DEPTH);
+  assert property (@(posedge clk) disable iff (checks_off) ar_count - r_count <= DEPTH);
   a_b_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
     s_bvalid |-> b_count < aw_count && b_count < w_count);
   a_r_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) s_rvalid |-> r_count < ar_count);
+  assert property (@(posedge clk) disable iff (checks_off) s_rvalid |-> r_count < ar_count);
 
   // Child requests hold until taken, to one child at a time
   a_child_one_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(child_awvalid));
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(child_awvalid));
   a_child_one_w :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(child_wvalid));
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(child_wvalid));
   a_child_one_ar :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(child_arvalid));
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(child_arvalid));
   a_child_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
     |(child_awvalid & ~child_awready) |=> $stable(
       child_awvalid
   ) && $stable(
       child_awaddr
   ));
   a_child_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) |(child_wvalid & ~child_wready) |=> $stable(
+  assert property (@(posedge clk) disable iff (checks_off) |(child_wvalid & ~child_wready) |=> $stable(
       child_wvalid
   ) && $stable(
       {child_wdata, child_wstrb}
   ));
   a_child_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
     |(child_arvalid & ~child_arready) |=> $stable(
       child_arvalid
   ) && $stable(
@@ -223,12 +235,12 @@ module ldn_csr_checker
   // Children hold their responses, as the decoder relies on
   for (genvar i = 0; i < NUM_WINDOWS; i++) begin : g_child
     a_child_b_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
       child_bvalid[i] && !child_bready[i] |=> child_bvalid[i] && $stable(
         child_bresp[i]
     ));
     a_child_r_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
       child_rvalid[i] && !child_rready[i] |=> child_rvalid[i] &&
         $stable(
         {child_rdata[i], child_rresp[i]}
@@ -237,37 +249,37 @@ module ldn_csr_checker
 
   // Response READY goes to the head child only, and with the upstream handshake
   a_one_bready :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(child_bready));
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(child_bready));
   a_one_rready :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(child_rready));
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(child_rready));
   a_b_child_order :
-  assert property (@(posedge clk) disable iff (!rst_n) b_child_taken |-> b_child_in_order);
+  assert property (@(posedge clk) disable iff (checks_off) b_child_taken |-> b_child_in_order);
   a_r_child_order :
-  assert property (@(posedge clk) disable iff (!rst_n) r_child_taken |-> r_child_in_order);
+  assert property (@(posedge clk) disable iff (checks_off) r_child_taken |-> r_child_in_order);
   a_b_child_upstream :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
     b_child_taken |-> s_bvalid && s_bready && s_bresp != RESP_DECERR);
   a_r_child_upstream :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
     r_child_taken |-> s_rvalid && s_rready && s_rresp != RESP_DECERR);
   a_b_decerr_local :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
     s_bvalid && s_bready && s_bresp == RESP_DECERR |-> !b_child_taken);
   a_r_decerr_local :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
     s_rvalid && s_rready && s_rresp == RESP_DECERR |-> !r_child_taken);
 
   // Each response answers the oldest access of its direction, from that access's
   // own child, or DECERR with zero data in its place when it is unmapped
   a_b_in_place :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
     s_bvalid && s_bready |-> write_expect_known && (write_expect_front == NUM_WINDOWS ?
       s_bresp == RESP_DECERR && !b_child_taken :
       b_child_taken && first_set(
       child_bvalid & child_bready
   ) == write_expect_front));
   a_r_in_place :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
     s_rvalid && s_rready |-> read_expect_known && (read_expect_front == NUM_WINDOWS ?
       s_rresp == RESP_DECERR && s_rdata == '0 && !r_child_taken :
       r_child_taken && first_set(
@@ -276,19 +288,19 @@ module ldn_csr_checker
 
   // Corner cases the tests must reach
   c_write_full :
-  cover property (@(posedge clk) disable iff (!rst_n) aw_count - b_count == DEPTH && s_awvalid);
+  cover property (@(posedge clk) disable iff (checks_off) aw_count - b_count == DEPTH && s_awvalid);
   c_read_full :
-  cover property (@(posedge clk) disable iff (!rst_n) ar_count - r_count == DEPTH && s_arvalid);
+  cover property (@(posedge clk) disable iff (checks_off) ar_count - r_count == DEPTH && s_arvalid);
   c_b_backpressure :
-  cover property (@(posedge clk) disable iff (!rst_n) s_bvalid && !s_bready);
+  cover property (@(posedge clk) disable iff (checks_off) s_bvalid && !s_bready);
   c_r_backpressure :
-  cover property (@(posedge clk) disable iff (!rst_n) s_rvalid && !s_rready);
+  cover property (@(posedge clk) disable iff (checks_off) s_rvalid && !s_rready);
   c_child_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) |(child_bvalid & ~child_bready));
+  cover property (@(posedge clk) disable iff (checks_off) |(child_bvalid & ~child_bready));
   c_decerr_write :
-  cover property (@(posedge clk) disable iff (!rst_n) s_bvalid && s_bresp == RESP_DECERR);
+  cover property (@(posedge clk) disable iff (checks_off) s_bvalid && s_bresp == RESP_DECERR);
   c_decerr_read :
-  cover property (@(posedge clk) disable iff (!rst_n) s_rvalid && s_rresp == RESP_DECERR);
+  cover property (@(posedge clk) disable iff (checks_off) s_rvalid && s_rresp == RESP_DECERR);
 
 endmodule
 

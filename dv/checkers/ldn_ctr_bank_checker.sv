@@ -28,6 +28,18 @@ module ldn_ctr_bank_checker
     input ctr_write_t                             wr
 );
 
+  // Check from the first reset on, by the reset as sampled at the edge. The unit's reset is a
+  // register in the top level, and a disable condition reads the value after the edge.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen || (rst_n === 1'b0);
+  end
+
+  // verilog_format: off
+  let checks_off = !reset_seen || !$sampled(rst_n);
+  // verilog_format: on
+
   localparam int unsigned WAY_ADDR_W = BANK_W + ROW_W + WAY_IDX_W;
 
   ctr_way_t                                        written     [logic [WAY_ADDR_W-1:0]];
@@ -58,51 +70,51 @@ module ldn_ctr_bank_checker
 
   // A read returns every way as written up to two cycles after it was issued
   a_youngest :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       read_q[CTR_RD_LATENCY-1] |-> rd_data_valid && rd_data == youngest);
 
   // Control outputs known
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(
       {rd_data_valid, hold, init_busy}
   ));
 
   // Fixed read latency
   a_read_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> ##CTR_RD_LATENCY rd_data_valid);
+  assert property (@(posedge clk) disable iff (checks_off) rd_valid |-> ##CTR_RD_LATENCY rd_data_valid);
   a_read_origin :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_data_valid |-> $past(
+  assert property (@(posedge clk) disable iff (checks_off) rd_data_valid |-> $past(
       rd_valid, CTR_RD_LATENCY
   ));
 
   // Single-port banks
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     a_single_port :
-    assert property (@(posedge clk) disable iff (!rst_n) !(bank_read[b] && bank_write[b]));
+    assert property (@(posedge clk) disable iff (checks_off) !(bank_read[b] && bank_write[b]));
   end
 
   // Write-back only to an idle bank
   for (genvar p = 0; p < WB_PORTS; p++) begin : g_port
     a_wb_idle_bank :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         wb_write[p] && look_valid |-> wb_bank[p] != look_bank);
     c_wb :
-    cover property (@(posedge clk) disable iff (!rst_n) wb_write[p]);
+    cover property (@(posedge clk) disable iff (checks_off) wb_write[p]);
   end
 
   // Quiet during the initialization pass
   a_init_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       init_busy |-> !rd_valid && !wr_valid && !accept);
   a_init_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> hold);
+  assert property (@(posedge clk) disable iff (checks_off) init_busy |-> hold);
   a_init_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> wb_data == '0);
+  assert property (@(posedge clk) disable iff (checks_off) init_busy |-> wb_data == '0);
 
   c_init_done :
-  cover property (@(posedge clk) disable iff (!rst_n) $fell(init_busy));
+  cover property (@(posedge clk) disable iff (checks_off) $fell(init_busy));
   c_all_writing :
-  cover property (@(posedge clk) disable iff (!rst_n) !init_busy && (wb_write == '1));
+  cover property (@(posedge clk) disable iff (checks_off) !init_busy && (wb_write == '1));
 
 endmodule
 

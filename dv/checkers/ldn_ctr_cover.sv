@@ -10,6 +10,18 @@ module ldn_ctr_cover
     input ctr_write_t wr
 );
 
+  // Check from the first reset on, by the reset as sampled at the edge. The unit's reset is a
+  // register in the top level, and a disable condition reads the value after the edge.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen || (rst_n === 1'b0);
+  end
+
+  // verilog_format: off
+  let checks_off = !reset_seen || !$sampled(rst_n);
+  // verilog_format: on
+
   localparam int unsigned ROW_KEY_W = BANK_W + ROW_W_MAX;
   localparam int unsigned ADDR_W = ROW_KEY_W + WAY_IDX_W;
 
@@ -114,30 +126,30 @@ module ldn_ctr_cover
   end
 
   c_allocate :
-  cover property (@(posedge clk) disable iff (!rst_n) allocate);
+  cover property (@(posedge clk) disable iff (checks_off) allocate);
   c_allocate_stale :
-  cover property (@(posedge clk) disable iff (!rst_n) allocate_stale);
+  cover property (@(posedge clk) disable iff (checks_off) allocate_stale);
   c_allocate_expired :
-  cover property (@(posedge clk) disable iff (!rst_n) allocate_expired);
+  cover property (@(posedge clk) disable iff (checks_off) allocate_expired);
   c_shared_row :
-  cover property (@(posedge clk) disable iff (!rst_n) shared_row);
+  cover property (@(posedge clk) disable iff (checks_off) shared_row);
   c_roll_one :
-  cover property (@(posedge clk) disable iff (!rst_n) roll_one);
+  cover property (@(posedge clk) disable iff (checks_off) roll_one);
   c_roll_stale :
-  cover property (@(posedge clk) disable iff (!rst_n) roll_stale);
+  cover property (@(posedge clk) disable iff (checks_off) roll_stale);
   c_expired_match :
-  cover property (@(posedge clk) disable iff (!rst_n) expired_match);
+  cover property (@(posedge clk) disable iff (checks_off) expired_match);
   c_straddle :
-  cover property (@(posedge clk) disable iff (!rst_n) straddle);
+  cover property (@(posedge clk) disable iff (checks_off) straddle);
   c_key_hazard :
-  cover property (@(posedge clk) disable iff (!rst_n) key_hazard);
+  cover property (@(posedge clk) disable iff (checks_off) key_hazard);
   c_row_hazard :
-  cover property (@(posedge clk) disable iff (!rst_n) row_hazard);
+  cover property (@(posedge clk) disable iff (checks_off) row_hazard);
   c_saturate :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (checks_off)
       write && wr.data.valid && wr.data.entry.curr == COUNT_MAX);
   c_prev_nonzero :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (checks_off)
       write && wr.data.valid && wr.data.entry.prev != '0);
 
 endmodule

@@ -31,6 +31,18 @@ module ldn_ctr_wb_pool_checker
     input logic [    WB_PORTS-1:0][POOL_ENTRIES-1:0] pick
 );
 
+  // Check from the first reset on, by the reset as sampled at the edge. The unit's reset is a
+  // register in the top level, and a disable condition reads the value after the edge.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen || (rst_n === 1'b0);
+  end
+
+  // verilog_format: off
+  let checks_off = !reset_seen || !$sampled(rst_n);
+  // verilog_format: on
+
   int unsigned                    in_use;
   int unsigned                    passed_over    [WB_PORTS][POOL_ENTRIES];
   logic        [POOL_ENTRIES-1:0] same_way;
@@ -67,65 +79,65 @@ module ldn_ctr_wb_pool_checker
 
   // Pool never overflows
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) in_use <= POOL_ENTRIES);
+  assert property (@(posedge clk) disable iff (checks_off) in_use <= POOL_ENTRIES);
   a_accept_room :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> in_use < POOL_ENTRIES);
+  assert property (@(posedge clk) disable iff (checks_off) accept |-> in_use < POOL_ENTRIES);
   a_alloc_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       commit_valid && commit_en && !commit_hit |-> live != '1);
 
   // Reservation count never negative
   a_resv_held :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> reserved != '0);
+  assert property (@(posedge clk) disable iff (checks_off) commit_valid |-> reserved != '0);
 
   // Counters agree with the entries
   a_used_count :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(used) == $countones(live));
+  assert property (@(posedge clk) disable iff (checks_off) int'(used) == $countones(live));
   a_avail_count :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(avail) + in_use == POOL_ENTRIES);
+  assert property (@(posedge clk) disable iff (checks_off) int'(avail) + in_use == POOL_ENTRIES);
 
   // Hold while fewer than the margin are free
   a_hold_margin :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       !init_busy && (int'(avail) < RESV_HOLD_MARGIN) |-> hold);
 
   // Registered commit match equals a direct compare
   a_commit_match :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       commit_valid && commit_en |-> commit_match == same_as_commit && commit_hit == (same_as_commit != '0));
 
   // One live entry per way
   a_one_entry_per_way :
-  assert property (@(posedge clk) disable iff (!rst_n) same_way == '0);
+  assert property (@(posedge clk) disable iff (checks_off) same_way == '0);
 
   a_pending_live :
-  assert property (@(posedge clk) disable iff (!rst_n) (pending & ~live) == '0);
+  assert property (@(posedge clk) disable iff (checks_off) (pending & ~live) == '0);
 
   for (genvar p = 0; p < WB_PORTS; p++) begin : g_port
     for (genvar i = 0; i < POOL_ENTRIES; i++) begin : g_entry
       a_fair_pick :
-      assert property (@(posedge clk) disable iff (!rst_n) passed_over[p][i] < POOL_ENTRIES);
+      assert property (@(posedge clk) disable iff (checks_off) passed_over[p][i] < POOL_ENTRIES);
     end
 
     a_staged_live :
-    assert property (@(posedge clk) disable iff (!rst_n) wb_staged[p] |-> $onehot(
+    assert property (@(posedge clk) disable iff (checks_off) wb_staged[p] |-> $onehot(
         wb_entry[p]
     ) && ((wb_entry[p] & live) != '0));
     a_write_staged :
-    assert property (@(posedge clk) disable iff (!rst_n) wb_write[p] |-> wb_staged[p]);
+    assert property (@(posedge clk) disable iff (checks_off) wb_write[p] |-> wb_staged[p]);
 
     c_blocked :
-    cover property (@(posedge clk) disable iff (!rst_n) wb_staged[p] && !wb_write[p]);
+    cover property (@(posedge clk) disable iff (checks_off) wb_staged[p] && !wb_write[p]);
   end
 
   c_hold :
-  cover property (@(posedge clk) disable iff (!rst_n) !init_busy && hold);
+  cover property (@(posedge clk) disable iff (checks_off) !init_busy && hold);
   c_pool_full :
-  cover property (@(posedge clk) disable iff (!rst_n) in_use == POOL_ENTRIES);
+  cover property (@(posedge clk) disable iff (checks_off) in_use == POOL_ENTRIES);
   c_all_live :
-  cover property (@(posedge clk) disable iff (!rst_n) live == '1);
+  cover property (@(posedge clk) disable iff (checks_off) live == '1);
   c_merge_written :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (checks_off)
       commit_valid && commit_en && commit_hit && ((wb_entry[0] & commit_match) != '0));
 
 endmodule

@@ -40,6 +40,18 @@ module ldn_event_checker
     input logic                  error
 );
 
+  // Check from the first reset on, by the reset as sampled at the edge. The unit's reset is a
+  // register in the top level, and a disable condition reads the value after the edge.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen || (rst_n === 1'b0);
+  end
+
+  // verilog_format: off
+  let checks_off = !reset_seen || !$sampled(rst_n);
+  // verilog_format: on
+
   localparam int unsigned PAGE_BYTES = 4096;
   localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
   localparam int unsigned MAX_BEATS = BURST_RECORDS * RECORD_BEATS;
@@ -91,25 +103,25 @@ module ldn_event_checker
 
   // Channels hold still until taken
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+  assert property (@(posedge clk) disable iff (checks_off) awvalid && !awready |=> awvalid && $stable(
       {awaddr, awlen, awsize, awburst, awcache, awprot, awid}
   ));
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+  assert property (@(posedge clk) disable iff (checks_off) wvalid && !wready |=> wvalid && $stable(
       {wdata, wstrb, wlast}
   ));
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({awvalid, wvalid, bready}));
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown({awvalid, wvalid, bready}));
 
   // Burst shape: whole records, at most 16 beats, WLAST where AWLEN puts it
   a_burst_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       awvalid |-> awlen[0] && awlen < AXI_LEN_W'(MAX_BEATS) && awsize == 3'd4 &&
       awburst == 2'b01 && awid == '0);
   a_wstrb :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wstrb == '1);
+  assert property (@(posedge clk) disable iff (checks_off) wvalid |-> wstrb == '1);
   a_wlast_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wlast || beat < MAX_BEATS - 1);
+  assert property (@(posedge clk) disable iff (checks_off) wvalid |-> wlast || beat < MAX_BEATS - 1);
 
   // Pair AW lengths with W bursts in order, since W may lead AW
   always_ff @(posedge clk) begin
@@ -133,17 +145,17 @@ module ldn_event_checker
     end
   end
   a_no_4k_crossing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       awvalid |-> (int'(awaddr[11:0]) + (int'(awlen) + 1) * BEAT_BYTES) <= PAGE_BYTES);
   a_record_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> awaddr[4:0] == '0);
+  assert property (@(posedge clk) disable iff (checks_off) awvalid |-> awaddr[4:0] == '0);
 
   // Responses only for bursts that were sent, and only with ID 0
   a_b_after_burst :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       b_fire |-> b_responses < aw_bursts + 32'(aw_fire) && b_responses < w_bursts + 32'(w_fire && wlast));
   a_bid :
-  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> bid == '0);
+  assert property (@(posedge clk) disable iff (checks_off) b_fire |-> bid == '0);
 
   // Count the records of every burst answered OKAY before the first error
   always_ff @(posedge clk) begin
@@ -169,9 +181,9 @@ module ldn_event_checker
 
   // A record completes only with the last B response of its burst
   a_prod_counts_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) prod_index == 32'(answered));
+  assert property (@(posedge clk) disable iff (checks_off) prod_index == 32'(answered));
   a_prod_moves_on_b :
-  assert property (@(posedge clk) disable iff (!rst_n) prod_index != $past(
+  assert property (@(posedge clk) disable iff (checks_off) prod_index != $past(
       prod_index
   ) |-> $past(
       b_fire
@@ -181,37 +193,37 @@ module ldn_event_checker
 
   // The producer index never passes the records issued
   a_prod_behind_issued :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       issued - prod_index <= MAX_OUTSTANDING * BURST_RECORDS);
 
   // One decision per head, in slot order
   a_issue_or_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) !(issue && drop_now));
+  assert property (@(posedge clk) disable iff (checks_off) !(issue && drop_now));
   a_merge_order :
-  assert property (@(posedge clk) disable iff (!rst_n) load && seq_seen |-> !seq_step[SEQ_W-1]);
+  assert property (@(posedge clk) disable iff (checks_off) load && seq_seen |-> !seq_step[SEQ_W-1]);
 
   // A soft reset never acknowledges with a burst outstanding
   a_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(draining) |-> dma_idle);
+  assert property (@(posedge clk) disable iff (checks_off) $fell(draining) |-> dma_idle);
 
   // Reset leaves the manager idle
   a_reset_idle :
   assert property (@(posedge clk) !rst_n |=> !awvalid && !wvalid && !bready);
 
   c_hold :
-  cover property (@(posedge clk) disable iff (!rst_n) resv_hold);
+  cover property (@(posedge clk) disable iff (checks_off) resv_hold);
   c_error :
-  cover property (@(posedge clk) disable iff (!rst_n) b_fire && bresp[1]);
+  cover property (@(posedge clk) disable iff (checks_off) b_fire && bresp[1]);
   c_drain_done :
-  cover property (@(posedge clk) disable iff (!rst_n) $fell(draining));
+  cover property (@(posedge clk) disable iff (checks_off) $fell(draining));
   c_drop :
-  cover property (@(posedge clk) disable iff (!rst_n) drop_now && !error);
+  cover property (@(posedge clk) disable iff (checks_off) drop_now && !error);
   c_aw_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) awvalid && !awready);
+  cover property (@(posedge clk) disable iff (checks_off) awvalid && !awready);
   c_lone_record :
-  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && awlen == 8'd1);
+  cover property (@(posedge clk) disable iff (checks_off) aw_fire && awlen == 8'd1);
   c_full_burst :
-  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && awlen == 8'(MAX_BEATS - 1));
+  cover property (@(posedge clk) disable iff (checks_off) aw_fire && awlen == 8'(MAX_BEATS - 1));
 
 endmodule
 

@@ -19,6 +19,18 @@ module ldn_event_cover
     input logic [RING_INDEX_W-1:0] ring_slot
 );
 
+  // Check from the first reset on, by the reset as sampled at the edge. The unit's reset is a
+  // register in the top level, and a disable condition reads the value after the edge.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen || (rst_n === 1'b0);
+  end
+
+  // verilog_format: off
+  let checks_off = !reset_seen || !$sampled(rst_n);
+  // verilog_format: on
+
   // Count bursts still owed a response
   int owed;
 
@@ -31,13 +43,13 @@ module ldn_event_cover
   end
 
   c_record :
-  cover property (@(posedge clk) disable iff (!rst_n) issue);
+  cover property (@(posedge clk) disable iff (checks_off) issue);
   c_record_drop :
-  cover property (@(posedge clk) disable iff (!rst_n) drop);
+  cover property (@(posedge clk) disable iff (checks_off) drop);
   c_ring_wrap :
-  cover property (@(posedge clk) disable iff (!rst_n) issue && ring_slot == '0 && issued != '0);
+  cover property (@(posedge clk) disable iff (checks_off) issue && ring_slot == '0 && issued != '0);
   c_soft_reset_owed :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(draining) && owed > 0);
+  cover property (@(posedge clk) disable iff (checks_off) $rose(draining) && owed > 0);
 
 endmodule
 

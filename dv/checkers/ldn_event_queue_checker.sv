@@ -18,6 +18,18 @@ module ldn_event_queue_checker #(
     input logic [FREE_W-1:0] stored
 );
 
+  // Check from the first reset on, by the reset as sampled at the edge. The unit's reset is a
+  // register in the top level, and a disable condition reads the value after the edge.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen || (rst_n === 1'b0);
+  end
+
+  // verilog_format: off
+  let checks_off = !reset_seen || !$sampled(rst_n);
+  // verilog_format: on
+
   int unsigned reserved;
 
   // Reservations not yet turned into records or released
@@ -30,38 +42,42 @@ module ldn_event_queue_checker #(
   end
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(
       {reserve, release_slot, write, read, pop}
   ));
   a_slot_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       (release_slot || write) |-> reserved != 0 || reserve);
   a_release_or_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(release_slot && write));
+  assert property (@(posedge clk) disable iff (checks_off) !(release_slot && write));
 
   // Never more records than the RAM holds
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       int'(stored) + int'(reserved) <= DEPTH && free <= FREE_W'(DEPTH));
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       int'(free) + int'(stored) + int'(reserved) == DEPTH);
   a_read_stored :
-  assert property (@(posedge clk) disable iff (!rst_n) read |-> stored != 0);
+  assert property (@(posedge clk) disable iff (checks_off) read |-> stored != 0);
 
   // One access per bank, one bank per request
   a_bank_port :
-  assert property (@(posedge clk) disable iff (!rst_n) (bank_write & bank_read) == '0);
+  assert property (@(posedge clk) disable iff (checks_off) (bank_write & bank_read) == '0);
   a_bank_single :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_write) && $onehot0(bank_read));
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(
+      bank_write
+  ) && $onehot0(
+      bank_read
+  ));
   a_bank_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       (bank_write != '0) == write && (bank_read != '0) == read);
   a_pop_head :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
+  assert property (@(posedge clk) disable iff (checks_off) pop |-> head_valid);
 
   c_nearly_full :
-  cover property (@(posedge clk) disable iff (!rst_n) int'(stored) >= DEPTH - 4);
+  cover property (@(posedge clk) disable iff (checks_off) int'(stored) >= DEPTH - 4);
 
 endmodule
 

@@ -15,6 +15,18 @@ module ldn_fifo_checker #(
     input logic [$clog2(DEPTH+1)-1:0] count
 );
 
+  // Check from the first reset on, by the reset as sampled at the edge. The unit's reset is a
+  // register in the top level, and a disable condition reads the value after the edge.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen || (rst_n === 1'b0);
+  end
+
+  // verilog_format: off
+  let checks_off = !reset_seen || !$sampled(rst_n);
+  // verilog_format: on
+
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
   logic [  WIDTH-1:0] model       [$];
@@ -39,32 +51,32 @@ module ldn_fifo_checker #(
 
   // Handshake rules
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push, pop}));
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown({push, pop}));
   a_no_push_full :
-  assert property (@(posedge clk) disable iff (!rst_n) !(push && full));
+  assert property (@(posedge clk) disable iff (checks_off) !(push && full));
   a_no_pop_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pop && empty));
+  assert property (@(posedge clk) disable iff (checks_off) !(pop && empty));
 
   // Count and flags
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (checks_off) count <= COUNT_W'(DEPTH));
   a_empty_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) empty == (count == '0));
+  assert property (@(posedge clk) disable iff (checks_off) empty == (count == '0));
   a_full_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) full == (count == COUNT_W'(DEPTH)));
+  assert property (@(posedge clk) disable iff (checks_off) full == (count == COUNT_W'(DEPTH)));
   a_count_model :
-  assert property (@(posedge clk) disable iff (!rst_n) count == model_count);
+  assert property (@(posedge clk) disable iff (checks_off) count == model_count);
   a_reset_empty :
   assert property (@(posedge clk) !rst_n |=> empty);
 
   // Data leaves in push order
   a_order :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> pop_data == model_head);
+  assert property (@(posedge clk) disable iff (checks_off) pop |-> pop_data == model_head);
 
   c_full :
-  cover property (@(posedge clk) disable iff (!rst_n) full);
+  cover property (@(posedge clk) disable iff (checks_off) full);
   c_push_pop :
-  cover property (@(posedge clk) disable iff (!rst_n) push && pop);
+  cover property (@(posedge clk) disable iff (checks_off) push && pop);
 
 endmodule
 

@@ -28,6 +28,18 @@ module ldn_hazard_checker
     input logic [     PEND-1:0] prev_pend
 );
 
+  // Check from the first reset on, by the reset as sampled at the edge. The unit's reset is a
+  // register in the top level, and a disable condition reads the value after the edge.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen || (rst_n === 1'b0);
+  end
+
+  // verilog_format: off
+  let checks_off = !reset_seen || !$sampled(rst_n);
+  // verilog_format: on
+
   logic request;
   logic control;
   logic [NUM_WAYS-1:0] below_way;
@@ -38,58 +50,58 @@ module ldn_hazard_checker
 
   // Bank read contract
   a_row_returns :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> ##CTR_RD_LATENCY rd_data_valid);
+  assert property (@(posedge clk) disable iff (checks_off) rd_valid |-> ##CTR_RD_LATENCY rd_data_valid);
   a_row_only_when_read :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_data_valid |-> $past(
+  assert property (@(posedge clk) disable iff (checks_off) rd_data_valid |-> $past(
       rd_valid, CTR_RD_LATENCY
   ));
   a_take_on_scrub :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       scrub_take |-> fe_valid && (fe_op == OP_SCRUB));
 
   // A key holds at most one way of its row, after the overlay
   a_one_way_per_key :
-  assert property (@(posedge clk) disable iff (!rst_n) (request || control) |-> $onehot0(
+  assert property (@(posedge clk) disable iff (checks_off) (request || control) |-> $onehot0(
       way_match
   ));
 
   // A hit takes its way, a miss the lowest free way, a full set none
   a_hit_way :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       (request || control) && hit |-> has_way == 1'b1 && way_match[way]);
   a_lowest_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       request && !hit && has_way |-> way_free[way] && ((way_free & below_way) == '0));
   a_full_set :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       request && !has_way |-> (way_free == '0) && (way_match == '0) && !wr_en);
   a_clear_on_hit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       me_uses && (me_op == OP_CTR_CLEAR) && wr_en |-> hit);
   a_read_no_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       me_uses && (me_op == OP_CTR_READ) |-> !wr_en);
 
   // Every pending increment belongs to a slot ahead that writes an entry
   for (genvar d = 1; d <= PEND; d++) begin : g_pend
     a_curr_pend_writer :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         out_uses && curr_pend[d-1] |-> writer_en[d+1] && writer_entry[d+1]);
     a_prev_pend_writer :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         out_uses && prev_pend[d-1] |-> writer_en[d+1] && writer_entry[d+1]);
     c_curr_pend :
-    cover property (@(posedge clk) disable iff (!rst_n) out_uses && curr_pend[d-1]);
+    cover property (@(posedge clk) disable iff (checks_off) out_uses && curr_pend[d-1]);
     c_prev_pend :
-    cover property (@(posedge clk) disable iff (!rst_n) out_uses && prev_pend[d-1]);
+    cover property (@(posedge clk) disable iff (checks_off) out_uses && prev_pend[d-1]);
   end
 
   c_full :
-  cover property (@(posedge clk) disable iff (!rst_n) request && !has_way);
+  cover property (@(posedge clk) disable iff (checks_off) request && !has_way);
   c_alloc :
-  cover property (@(posedge clk) disable iff (!rst_n) request && !hit && has_way);
+  cover property (@(posedge clk) disable iff (checks_off) request && !hit && has_way);
   c_scrub_clear :
-  cover property (@(posedge clk) disable iff (!rst_n) me_uses && (me_op == OP_SCRUB) && wr_en);
+  cover property (@(posedge clk) disable iff (checks_off) me_uses && (me_op == OP_SCRUB) && wr_en);
 
 endmodule
 

@@ -43,6 +43,18 @@ module ldn_ingress_checker
     input logic fe_valid
 );
 
+  // Check from the first reset on, by the reset as sampled at the edge. The unit's reset is a
+  // register in the top level, and a disable condition reads the value after the edge.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen || (rst_n === 1'b0);
+  end
+
+  // verilog_format: off
+  let checks_off = !reset_seen || !$sampled(rst_n);
+  // verilog_format: on
+
   localparam logic [$clog2(EGRESS_DEPTH+1)-1:0] CREDITS_FULL = EGRESS_DEPTH;
 
   req_beat_t beat;
@@ -54,79 +66,72 @@ module ldn_ingress_checker
   a_no_accept_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_req_tready);
 
-  // Manager rules on the stream, checked so a faulty source is caught here
-  a_tvalid_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_req_tvalid && !s_req_tready |=> s_req_tvalid && $stable(
-      s_req_tdata
-  ));
-
   // At most one slot or grant a cycle
   a_one_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(
       {beat_slot, ctl_slot, scrub_slot, cls_gnt, pol_gnt}
   ));
   a_accept_is_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) resv_accept == slot_valid);
+  assert property (@(posedge clk) disable iff (checks_off) resv_accept == slot_valid);
 
   // Stolen slots and table writes keep TREADY low
   a_gnt_no_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       cls_gnt || pol_gnt || ctl_ready |-> !s_req_tready);
   a_cls_req_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (checks_off) $past(
       cls_req
   ) && !$past(
       after_gate
   ) |-> !s_req_tready);
   a_pol_req_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (checks_off) $past(
       pol_req
   ) && !$past(
       after_gate
   ) |-> !s_req_tready);
   a_gnt_needs_req :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       (cls_gnt |-> cls_req) and (pol_gnt |-> pol_req));
   a_ctl_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_valid && !ctl_ready |=> ctl_valid);
+  assert property (@(posedge clk) disable iff (checks_off) ctl_valid && !ctl_ready |=> ctl_valid);
   a_ctl_ready_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_ready |=> !ctl_ready);
+  assert property (@(posedge clk) disable iff (checks_off) ctl_ready |=> !ctl_ready);
 
   // Holds decided a cycle ahead
   a_resv_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(resv_hold) |-> !resv_accept);
+  assert property (@(posedge clk) disable iff (checks_off) $past(resv_hold) |-> !resv_accept);
   a_init_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+  assert property (@(posedge clk) disable iff (checks_off) !$past(
       init_done
   ) |-> !resv_accept && !cls_gnt && !pol_gnt);
   a_disable_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(enable) |-> !s_req_tready);
+  assert property (@(posedge clk) disable iff (checks_off) !$past(enable) |-> !s_req_tready);
 
   // Credits never run out
   a_credit_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) credits <= CREDITS_FULL);
+  assert property (@(posedge clk) disable iff (checks_off) credits <= CREDITS_FULL);
   a_credit_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_slot |-> credits != '0);
+  assert property (@(posedge clk) disable iff (checks_off) beat_slot |-> credits != '0);
   a_credit_returned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       dec_pop && !beat_slot |-> credits != CREDITS_FULL);
 
   // Time gate
   a_gate_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (checks_off) $past(
       rst_n
   ) |-> gate_limit == $past(
       t_done
   ) + GATE_MARGIN);
   a_gate_open :
-  assert property (@(posedge clk) disable iff (!rst_n) s_req_tready |-> beat.ts < gate_limit);
+  assert property (@(posedge clk) disable iff (checks_off) s_req_tready |-> beat.ts < gate_limit);
   a_gate_req_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) gate_req |-> !gate_busy);
+  assert property (@(posedge clk) disable iff (checks_off) gate_req |-> !gate_busy);
   a_gate_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) gate_req |=> !gate_req);
+  assert property (@(posedge clk) disable iff (checks_off) gate_req |=> !gate_req);
   a_gate_after_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       ctl_slot || scrub_slot || cls_gnt || pol_gnt |=> !gate_req [* STAGE_TIER + 1]);
   // Track a beat held through a gate pass until it is taken
   always_ff @(posedge clk) begin
@@ -139,36 +144,36 @@ module ldn_ingress_checker
   end
 
   a_gate_beat_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       after_gate |-> !(ctl_slot || scrub_slot || cls_gnt || pol_gnt));
   a_gate_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (checks_off) $past(
       gate_busy
   ) |-> !ctl_ready && !cls_gnt && !pol_gnt);
 
   // Fixed stages of a slot
   a_stage_classify :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_valid |=> cls_req_valid);
+  assert property (@(posedge clk) disable iff (checks_off) slot_valid |=> cls_req_valid);
   a_stage_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       slot_valid |-> ##STAGE_POLICY_LOOKUP lookup_valid);
   a_stage_tier :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_valid |-> ##STAGE_TIER fe_valid);
+  assert property (@(posedge clk) disable iff (checks_off) slot_valid |-> ##STAGE_TIER fe_valid);
   a_tier_has_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_valid && $past(
+  assert property (@(posedge clk) disable iff (checks_off) fe_valid && $past(
       rst_n, STAGE_TIER
   ) |-> $past(
       slot_valid, STAGE_TIER
   ));
 
   c_credits_out :
-  cover property (@(posedge clk) disable iff (!rst_n) credits == '0);
+  cover property (@(posedge clk) disable iff (checks_off) credits == '0);
   c_gated_beat :
-  cover property (@(posedge clk) disable iff (!rst_n) s_req_tvalid && beat.ts == gate_limit);
+  cover property (@(posedge clk) disable iff (checks_off) s_req_tvalid && beat.ts == gate_limit);
   c_forced_scrub :
-  cover property (@(posedge clk) disable iff (!rst_n) scrub_slot && s_req_tvalid);
+  cover property (@(posedge clk) disable iff (checks_off) scrub_slot && s_req_tvalid);
   c_ctl_disabled :
-  cover property (@(posedge clk) disable iff (!rst_n) ctl_slot && !enable);
+  cover property (@(posedge clk) disable iff (checks_off) ctl_slot && !enable);
 
 endmodule
 

@@ -42,6 +42,18 @@ module ldn_policy_checker
     input logic rsp_valid
 );
 
+  // Check from the first reset on, by the reset as sampled at the edge. The unit's reset is a
+  // register in the top level, and a disable condition reads the value after the edge.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen || (rst_n === 1'b0);
+  end
+
+  // verilog_format: off
+  let checks_off = !reset_seen || !$sampled(rst_n);
+  // verilog_format: on
+
   localparam longint unsigned SWEEP_PERIOD = 64'(NUM_POLICIES);
 
   // Newest anchor row as written to copy 0
@@ -126,93 +138,99 @@ module ldn_policy_checker
 
   // Anchor copies
   a_one_copy_written :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_busy |-> !(&anchor_we));
+  assert property (@(posedge clk) disable iff (checks_off) !init_busy |-> !(&anchor_we));
   a_copy_pair :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       !init_busy && anchor_we[0] |=> anchor_we[1] && anchor_row == $past(
       anchor_row
   ) && anchor_wdata == $past(
       anchor_wdata
   ));
   a_copy_one_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_busy && anchor_we[1] |-> $past(
+  assert property (@(posedge clk) disable iff (checks_off) !init_busy && anchor_we[1] |-> $past(
       anchor_we[0]
   ));
 
   for (genvar t = 0; t < NUM_TIERS; t++) begin : g_tier
     for (genvar c = 0; c < ANCHOR_COPIES; c++) begin : g_copy
       a_read_not_written :
-      assert property (@(posedge clk) disable iff (!rst_n) anchor_read[t][c] |-> !anchor_we[c]);
+      assert property (@(posedge clk) disable iff (checks_off) anchor_read[t][c] |-> !anchor_we[c]);
     end
     a_one_copy_read :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(anchor_read[t]));
+    assert property (@(posedge clk) disable iff (checks_off) $onehot0(anchor_read[t]));
   end
 
   a_newest_anchor :
-  assert property (@(posedge clk) disable iff (!rst_n) check_c7 |-> tier0_anchor == expected_c7);
+  assert property (@(posedge clk) disable iff (checks_off) check_c7 |-> tier0_anchor == expected_c7);
 
   // Lookups only when the tables are stable
   a_no_lookup_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !lookup_valid);
+  assert property (@(posedge clk) disable iff (checks_off) init_busy |-> !lookup_valid);
   a_no_lookup_in_gate_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) gate_running |-> !lookup_valid);
+  assert property (@(posedge clk) disable iff (checks_off) gate_running |-> !lookup_valid);
 
   // Time base
   a_t_done_monotonic :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> t_done >= $past(t_done));
+  assert property (@(posedge clk) disable iff (checks_off) $past(
+      rst_n
+  ) |-> t_done >= $past(
+      t_done
+  ));
   a_gate_ends_at_gate_time :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(gate_busy) |-> t_done == gate_time);
+  assert property (@(posedge clk) disable iff (checks_off) $fell(
+      gate_busy
+  ) |-> t_done == gate_time);
   a_gate_pass_inside_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) gate_running |-> gate_busy);
+  assert property (@(posedge clk) disable iff (checks_off) gate_running |-> gate_busy);
 
   // Sweeper order and period
   a_visit_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       visit && visited_before && visit_row != '0 |-> visit_row == previous_row + 1'b1);
   a_visit_period :
-  assert property (@(posedge clk) disable iff (!rst_n) !visit_late);
+  assert property (@(posedge clk) disable iff (checks_off) !visit_late);
   a_table_access_paused :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       ext_read || cmd_table_write |-> paused || init_busy);
 
   // Stolen slot protocol
   a_response_after_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) steal_req && rsp_valid |-> granted);
+  assert property (@(posedge clk) disable iff (checks_off) steal_req && rsp_valid |-> granted);
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) steal_gnt |-> !granted);
+  assert property (@(posedge clk) disable iff (checks_off) steal_gnt |-> !granted);
   a_steal_until_response :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       steal_req && !rsp_valid && (granted || steal_gnt || !gate_busy) |=> steal_req);
   a_withdraw_only_for_gate :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       steal_req && !rsp_valid ##1 !steal_req |-> $past(
       gate_busy
   ) && !$past(
       granted
   ));
   a_steal_drop_after_response :
-  assert property (@(posedge clk) disable iff (!rst_n) steal_req && rsp_valid |=> !steal_req);
+  assert property (@(posedge clk) disable iff (checks_off) steal_req && rsp_valid |=> !steal_req);
   a_grant_needs_request :
-  assert property (@(posedge clk) disable iff (!rst_n) steal_gnt |-> steal_req);
+  assert property (@(posedge clk) disable iff (checks_off) steal_gnt |-> steal_req);
   a_static_write_in_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_static_we |-> $past(
+  assert property (@(posedge clk) disable iff (checks_off) cmd_static_we |-> $past(
       steal_gnt, STAGE_POLICY_LOOKUP
   ));
   a_slot_is_bubble :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (checks_off) $past(
       steal_gnt, STAGE_POLICY_LOOKUP
   ) |-> !lookup_valid);
   a_no_write_start_in_gate :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(pause_req) |-> !$past(gate_busy));
+  assert property (@(posedge clk) disable iff (checks_off) $rose(pause_req) |-> !$past(gate_busy));
 
   c_gate_pass :
-  cover property (@(posedge clk) disable iff (!rst_n) $fell(gate_busy));
+  cover property (@(posedge clk) disable iff (checks_off) $fell(gate_busy));
   c_forward :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (checks_off)
       anchor_we[0] && (anchor_read[0] != '0)
           && anchor_row == tier0_policy[POLICY_IDX_W-1:1]);
   c_paused :
-  cover property (@(posedge clk) disable iff (!rst_n) paused);
+  cover property (@(posedge clk) disable iff (checks_off) paused);
 
 endmodule
 

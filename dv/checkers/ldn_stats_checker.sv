@@ -17,6 +17,18 @@ module ldn_stats_checker #(
     input logic [NUM_TIERS-1:0] tier_ready
 );
 
+  // Check from the first reset on, by the reset as sampled at the edge. The unit's reset is a
+  // register in the top level, and a disable condition reads the value after the edge.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen || (rst_n === 1'b0);
+  end
+
+  // verilog_format: off
+  let checks_off = !reset_seen || !$sampled(rst_n);
+  // verilog_format: on
+
   localparam int unsigned RESULT_LATENCY = 8;
 
   int unsigned in_flight;
@@ -39,38 +51,38 @@ module ldn_stats_checker #(
   end
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(
       {hold, stat_valid, init_busy, tier_done}
   ));
 
   // Results answer requests, one at a time
   a_result_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) stat_valid |-> in_flight != 0);
+  assert property (@(posedge clk) disable iff (checks_off) stat_valid |-> in_flight != 0);
   a_result_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) request_in |-> ##RESULT_LATENCY stat_valid);
+  assert property (@(posedge clk) disable iff (checks_off) request_in |-> ##RESULT_LATENCY stat_valid);
   a_one_request :
-  assert property (@(posedge clk) disable iff (!rst_n) stat_request |-> in_flight == 0);
+  assert property (@(posedge clk) disable iff (checks_off) stat_request |-> in_flight == 0);
   a_tier_once :
-  assert property (@(posedge clk) disable iff (!rst_n) (tier_done & tier_ready) == '0);
+  assert property (@(posedge clk) disable iff (checks_off) (tier_done & tier_ready) == '0);
 
   // Every slot was accepted first, and none arrive during initialization
   a_slot_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_valid |-> slots_pending != 0 || accept);
+  assert property (@(posedge clk) disable iff (checks_off) slot_valid |-> slots_pending != 0 || accept);
   a_no_slot_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !accept && !slot_valid);
+  assert property (@(posedge clk) disable iff (checks_off) init_busy |-> !accept && !slot_valid);
 
   // Initialization takes one cycle per row
   a_init_length :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (checks_off) $fell(
       init_busy
   ) |-> init_cycles == INIT_ROWS);
   a_init_after_reset :
   assert property (@(posedge clk) !rst_n |=> init_busy);
 
   c_result :
-  cover property (@(posedge clk) disable iff (!rst_n) stat_valid);
+  cover property (@(posedge clk) disable iff (checks_off) stat_valid);
   c_hold :
-  cover property (@(posedge clk) disable iff (!rst_n) hold);
+  cover property (@(posedge clk) disable iff (checks_off) hold);
 
 endmodule
 

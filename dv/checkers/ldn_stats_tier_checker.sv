@@ -34,6 +34,18 @@ module ldn_stats_tier_checker
     input logic [POOL_COUNT_W-1:0]                              occupied
 );
 
+  // Check from the first reset on, by the reset as sampled at the edge. The unit's reset is a
+  // register in the top level, and a disable condition reads the value after the edge.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    reset_seen <= reset_seen || (rst_n === 1'b0);
+  end
+
+  // verilog_format: off
+  let checks_off = !reset_seen || !$sampled(rst_n);
+  // verilog_format: on
+
   // Round robin per bank bounds how long a dirty entry waits for its bank
   localparam int unsigned WAIT_LIMIT = 8 * POOL_ENTRIES;
 
@@ -89,48 +101,48 @@ module ldn_stats_tier_checker
   end
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown(
       {reserve, arrive, update_en, read_start, entry_valid, entry_busy, entry_dirty}
   ));
   a_hit_true :
-  assert property (@(posedge clk) disable iff (!rst_n) update_en |-> hit == held);
+  assert property (@(posedge clk) disable iff (checks_off) update_en |-> hit == held);
   a_one_match :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match));
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(match));
 
   // Reservations cover every allocation
   a_reserved_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) arrive |-> reserved != '0 || reserve);
+  assert property (@(posedge clk) disable iff (checks_off) arrive |-> reserved != '0 || reserve);
   a_pool_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       int'(reserved) + int'(occupied) <= POOL_ENTRIES);
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) update_en && !hit |-> free_first != '0);
+  assert property (@(posedge clk) disable iff (checks_off) update_en && !hit |-> free_first != '0);
   a_increment_width :
-  assert property (@(posedge clk) disable iff (!rst_n) update_en |-> fits);
+  assert property (@(posedge clk) disable iff (checks_off) update_en |-> fits);
 
   // Entry life: only idle entries start, only busy entries finish
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       (started & (entry_busy | ~entry_valid | ~entry_dirty)) == '0);
   a_finish_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) (finished & ~entry_busy) == '0);
+  assert property (@(posedge clk) disable iff (checks_off) (finished & ~entry_busy) == '0);
   // A bank that is not ready drops a start, which would strand the started entry
   a_start_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) (bank_start & ~bank_ready) == '0);
+  assert property (@(posedge clk) disable iff (checks_off) (bank_start & ~bank_ready) == '0);
   a_no_work_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n) init |-> started == '0);
+  assert property (@(posedge clk) disable iff (checks_off) init |-> started == '0);
 
   a_entry_progress :
-  assert property (@(posedge clk) disable iff (!rst_n || init) overdue == '0);
+  assert property (@(posedge clk) disable iff (checks_off || init) overdue == '0);
 
   // One read at a time
   a_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) read_start |-> !read_wait && !read_active);
+  assert property (@(posedge clk) disable iff (checks_off) read_start |-> !read_wait && !read_active);
 
   c_merge_busy :
-  cover property (@(posedge clk) disable iff (!rst_n) update_en && |(match & entry_busy));
+  cover property (@(posedge clk) disable iff (checks_off) update_en && |(match & entry_busy));
   c_pool_half :
-  cover property (@(posedge clk) disable iff (!rst_n) int'(occupied) >= POOL_ENTRIES / 2);
+  cover property (@(posedge clk) disable iff (checks_off) int'(occupied) >= POOL_ENTRIES / 2);
 
 endmodule
 

@@ -7,10 +7,11 @@ module ldn_top_checker
     input logic rst_n,
 
     // Request and decision streams
-    input logic s_req_tvalid,
-    input logic s_req_tready,
-    input logic m_dec_tvalid,
-    input logic m_dec_tready,
+    input logic                  s_req_tvalid,
+    input logic                  s_req_tready,
+    input logic [REQ_BEAT_W-1:0] s_req_tdata,
+    input logic                  m_dec_tvalid,
+    input logic                  m_dec_tready,
 
     // Register port
     input logic s_axil_awvalid,
@@ -87,6 +88,14 @@ module ldn_top_checker
   a_closed_axi_b :
   assert property (@(posedge clk) closed |-> !(m_axi_bvalid && m_axi_bready));
 
+  // Manager rules on the request stream, at the port because the ingress unit leaves reset
+  // two edges after the port has closed and sees TVALID fall in between
+  a_tvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_req_tvalid && !s_req_tready |=> s_req_tvalid && $stable(
+      s_req_tdata
+  ));
+
   // Outputs low while closed
   a_low_req_tready :
   assert property (@(posedge clk) closed |-> !s_req_tready);
@@ -126,6 +135,7 @@ bind ldn_top ldn_top_checker u_port_checker (
     .rst_n         (rst_n),
     .s_req_tvalid  (s_req_tvalid),
     .s_req_tready  (s_req_tready),
+    .s_req_tdata   (s_req_tdata),
     .m_dec_tvalid  (m_dec_tvalid),
     .m_dec_tready  (m_dec_tready),
     .s_axil_awvalid(s_axil_awvalid),
