@@ -762,6 +762,15 @@ commands and control requests wait while a beat is held by the time gate
 and while its sweeper pass runs, and the held beat is accepted before any of
 them.
 
+While no other access to the policy window and no earlier write is
+unanswered, a write command with ``W`` in range presents ``BVALID`` 96 or 97
+cycles after the later of its AW and W handshakes, and only the wait for its
+stolen slot can make it later: a command whose handshake comes before
+``STATUS.init_done`` rises is answered at most 97 cycles after that rise, one
+that meets a time gate hold at most 25 cycles after the held beat is
+accepted, and a classification command granted its slot in the same cycle
+adds one cycle.
+
 .. list-table::
    :header-rows: 1
 
