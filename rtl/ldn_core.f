@@ -43,6 +43,7 @@ policy/ldn_policy_advance.sv
 policy/ldn_policy_divider.sv
 policy/ldn_policy_lookup.sv
 policy/ldn_policy_regs.sv
+policy/ldn_policy_split_adder.sv
 policy/ldn_policy_sweeper.sv
 ctr/ldn_ctr_bank.sv
 ctr/ldn_ctr_path.sv

@@ -32,7 +32,6 @@ module ldn_policy_lookup
 );
 
   localparam int unsigned HALF_W = TS_W / 2;
-  localparam int unsigned ELAPSED_HI_W = WINDOW_W - HALF_W;
   localparam int unsigned EXPIRY_LO_W = EXPIRY_SHIFT;
   localparam int unsigned EXPIRY_SUM_W = EXPIRY_SHIFT + EXPIRY_W;
   localparam logic [EXPIRY_SUM_W-1:0] EXPIRY_ROUND = EXPIRY_SUM_W'((64'd1 << EXPIRY_SHIFT) - 1);
@@ -112,24 +111,10 @@ module ldn_policy_lookup
     logic        [     WINDOW_W-1:0] behind_sum;
     logic        [     WINDOW_W-1:0] behind_carry;
 
-    // Stage 9, low halves done
+    // Stage 9, fields carried beside the adders
     policy_t                         pol_c9;
     logic        [      EPOCH_W-1:0] label_c9;
-    logic        [       HALF_W-1:0] start_hi_c9;
-    logic        [       HALF_W-1:0] start_lo_c9;
-    logic        [         HALF_W:0] diff_lo_c9;
-    logic        [       HALF_W-1:0] diff_a_hi_c9;
-    logic        [       HALF_W-1:0] diff_b_hi_c9;
-    logic        [         HALF_W:0] ahead_lo_c9;
-    logic        [       HALF_W-1:0] ahead_a_hi_c9;
-    logic        [       HALF_W-1:0] ahead_b_hi_c9;
-    logic        [         HALF_W:0] behind_lo_c9;
-    logic        [ ELAPSED_HI_W-1:0] behind_a_hi_c9;
-    logic        [ ELAPSED_HI_W-1:0] behind_b_hi_c9;
-    logic        [         HALF_W:0] prev_lo_c9;
-    logic        [       HALF_W-1:0] prev_b_hi_c9;
-    logic        [         HALF_W:0] next_lo_c9;
-    logic        [       HALF_W-1:0] next_b_hi_c9;
+    logic        [         TS_W-1:0] start_c9;
 
     // Stage 10, full differences and window starts
     policy_t                         pol_c10;
@@ -264,52 +249,69 @@ module ldn_policy_lookup
       1'b1
     };
 
-    // Add the low halves
+    // Add low halves in stage 9 and high halves in stage 10
+    ldn_policy_split_adder #(
+        .WIDTH(TS_W),
+        .LOW_W(HALF_W)
+    ) u_diff (
+        .clk     (clk),
+        .a       (diff_sum),
+        .b       (diff_carry),
+        .carry_in(1'b1),
+        .sum     (diff_c10)
+    );
+
+    ldn_policy_split_adder #(
+        .WIDTH(TS_W),
+        .LOW_W(HALF_W)
+    ) u_ahead (
+        .clk     (clk),
+        .a       (ahead_sum),
+        .b       (ahead_carry),
+        .carry_in(1'b1),
+        .sum     (ahead_c10)
+    );
+
+    ldn_policy_split_adder #(
+        .WIDTH(WINDOW_W),
+        .LOW_W(HALF_W)
+    ) u_behind (
+        .clk     (clk),
+        .a       (behind_sum),
+        .b       (behind_carry),
+        .carry_in(1'b0),
+        .sum     (behind_c10)
+    );
+
+    ldn_policy_split_adder #(
+        .WIDTH(TS_W),
+        .LOW_W(HALF_W)
+    ) u_prev_start (
+        .clk     (clk),
+        .a       (anchor_c8.start),
+        .b       (~window_c8),
+        .carry_in(1'b1),
+        .sum     (prev_start_c10)
+    );
+
+    ldn_policy_split_adder #(
+        .WIDTH(TS_W),
+        .LOW_W(HALF_W)
+    ) u_next_start (
+        .clk     (clk),
+        .a       (anchor_c8.start),
+        .b       (window_c8),
+        .carry_in(1'b0),
+        .sum     (next_start_c10)
+    );
+
     always_ff @(posedge clk) begin
-      pol_c9 <= pol_c8;
-      label_c9 <= anchor_c8.label;
-      start_hi_c9 <= anchor_c8.start[TS_W-1:HALF_W];
-      start_lo_c9 <= anchor_c8.start[HALF_W-1:0];
-
-      diff_lo_c9 <= {1'b0, diff_sum[HALF_W-1:0]} + {1'b0, diff_carry[HALF_W-1:0]} + 1'b1;
-      diff_a_hi_c9 <= diff_sum[TS_W-1:HALF_W];
-      diff_b_hi_c9 <= diff_carry[TS_W-1:HALF_W];
-
-      ahead_lo_c9 <= {1'b0, ahead_sum[HALF_W-1:0]} + {1'b0, ahead_carry[HALF_W-1:0]} + 1'b1;
-      ahead_a_hi_c9 <= ahead_sum[TS_W-1:HALF_W];
-      ahead_b_hi_c9 <= ahead_carry[TS_W-1:HALF_W];
-
-      behind_lo_c9 <= {1'b0, behind_sum[HALF_W-1:0]} + {1'b0, behind_carry[HALF_W-1:0]};
-      behind_a_hi_c9 <= behind_sum[WINDOW_W-1:HALF_W];
-      behind_b_hi_c9 <= behind_carry[WINDOW_W-1:HALF_W];
-
-      prev_lo_c9 <= {1'b0, anchor_c8.start[HALF_W-1:0]} + {1'b0, ~window_c8[HALF_W-1:0]} + 1'b1;
-      prev_b_hi_c9 <= ~window_c8[TS_W-1:HALF_W];
-      next_lo_c9 <= {1'b0, anchor_c8.start[HALF_W-1:0]} + {1'b0, window_c8[HALF_W-1:0]};
-      next_b_hi_c9 <= window_c8[TS_W-1:HALF_W];
-    end
-
-    // Add the high halves
-    always_ff @(posedge clk) begin
-      pol_c10 <= pol_c9;
+      pol_c9    <= pol_c8;
+      label_c9  <= anchor_c8.label;
+      start_c9  <= anchor_c8.start;
+      pol_c10   <= pol_c9;
       label_c10 <= label_c9;
-      start_c10 <= {start_hi_c9, start_lo_c9};
-      diff_c10 <= {
-        diff_a_hi_c9 + diff_b_hi_c9 + HALF_W'(diff_lo_c9[HALF_W]), diff_lo_c9[HALF_W-1:0]
-      };
-      ahead_c10 <= {
-        ahead_a_hi_c9 + ahead_b_hi_c9 + HALF_W'(ahead_lo_c9[HALF_W]), ahead_lo_c9[HALF_W-1:0]
-      };
-      behind_c10 <= {
-        behind_a_hi_c9 + behind_b_hi_c9 + ELAPSED_HI_W'(behind_lo_c9[HALF_W]),
-        behind_lo_c9[HALF_W-1:0]
-      };
-      prev_start_c10 <= {
-        start_hi_c9 + prev_b_hi_c9 + HALF_W'(prev_lo_c9[HALF_W]), prev_lo_c9[HALF_W-1:0]
-      };
-      next_start_c10 <= {
-        start_hi_c9 + next_b_hi_c9 + HALF_W'(next_lo_c9[HALF_W]), next_lo_c9[HALF_W-1:0]
-      };
+      start_c10 <= start_c9;
     end
 
     // Choose the window before the anchor, the anchor's or the next
