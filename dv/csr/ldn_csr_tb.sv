@@ -393,7 +393,7 @@ module ldn_csr_tb #(
 
     // A drop in the cycle of the clear keeps the bit
     send_write(16'h0018, 32'h0000_0002, 4'hF, 1'b1, OKAY);
-    while (!(u_dut.window_reg[0].req_valid && u_dut.window_reg[0].req_write)) begin
+    while (!(u_dut.global_reg.req_valid && u_dut.global_reg.req_write)) begin
       @(negedge clk);
     end
     event_drop = 1'b1;

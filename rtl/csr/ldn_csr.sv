@@ -66,7 +66,8 @@ module ldn_csr
 
   logic [              5:0]                 unused_prot;
 
-  ldn_reg_if window_reg[NUM_WINDOWS] ();
+  ldn_reg_if global_reg ();
+  ldn_reg_if counter_reg ();
 
   // The protection bits carry no meaning here
   assign unused_prot = {s_axil.awprot, s_axil.arprot};
@@ -115,7 +116,7 @@ module ldn_csr
       .child_rresp  (child_rresp)
   );
 
-  // Bridges of the windows held here, and ties of windows left out
+  // Ties of windows left out
   for (genvar i = 0; i < NUM_WINDOWS; i++) begin : g_window
     if (!WINDOW_BUILT[i]) begin : g_absent
       logic [4:0] unused_requests;
@@ -130,29 +131,6 @@ module ldn_csr
       assign child_rvalid[i] = 1'b0;
       assign child_rdata[i] = '0;
       assign child_rresp[i] = RESP_DECERR;
-    end else if (i == WINDOW_GLOBAL || i == WINDOW_COUNTER || i == WINDOW_STATS) begin : g_local
-      ldn_csr_bridge u_bridge (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .awvalid(child_awvalid[i]),
-          .awready(child_awready[i]),
-          .awaddr (child_awaddr),
-          .wvalid (child_wvalid[i]),
-          .wready (child_wready[i]),
-          .wdata  (child_wdata),
-          .wstrb  (child_wstrb),
-          .bvalid (child_bvalid[i]),
-          .bready (child_bready[i]),
-          .bresp  (child_bresp[i]),
-          .arvalid(child_arvalid[i]),
-          .arready(child_arready[i]),
-          .araddr (child_araddr),
-          .rvalid (child_rvalid[i]),
-          .rready (child_rready[i]),
-          .rdata  (child_rdata[i]),
-          .rresp  (child_rresp[i]),
-          .target (window_reg[i])
-      );
     end
   end
 
@@ -257,7 +235,30 @@ module ldn_csr
     assign evt_reg.req_wstrb = '0;
   end
 
-  // Windows held here
+  // Windows held here, each behind its bridge
+  ldn_csr_bridge u_global_bridge (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(child_awvalid[WINDOW_GLOBAL]),
+      .awready(child_awready[WINDOW_GLOBAL]),
+      .awaddr (child_awaddr),
+      .wvalid (child_wvalid[WINDOW_GLOBAL]),
+      .wready (child_wready[WINDOW_GLOBAL]),
+      .wdata  (child_wdata),
+      .wstrb  (child_wstrb),
+      .bvalid (child_bvalid[WINDOW_GLOBAL]),
+      .bready (child_bready[WINDOW_GLOBAL]),
+      .bresp  (child_bresp[WINDOW_GLOBAL]),
+      .arvalid(child_arvalid[WINDOW_GLOBAL]),
+      .arready(child_arready[WINDOW_GLOBAL]),
+      .araddr (child_araddr),
+      .rvalid (child_rvalid[WINDOW_GLOBAL]),
+      .rready (child_rready[WINDOW_GLOBAL]),
+      .rdata  (child_rdata[WINDOW_GLOBAL]),
+      .rresp  (child_rresp[WINDOW_GLOBAL]),
+      .target (global_reg)
+  );
+
   ldn_csr_global #(
       .NUM_TIERS  (NUM_TIERS),
       .CTR_ENTRIES(CTR_ENTRIES),
@@ -266,7 +267,7 @@ module ldn_csr
   ) u_global (
       .clk        (clk),
       .rst_n      (rst_n),
-      .regs       (window_reg[WINDOW_GLOBAL]),
+      .regs       (global_reg),
       .enable     (enable),
       .init_done  (init_done),
       .gate_busy  (gate_busy),
@@ -275,12 +276,35 @@ module ldn_csr
       .irq        (irq)
   );
 
+  ldn_csr_bridge u_counter_bridge (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(child_awvalid[WINDOW_COUNTER]),
+      .awready(child_awready[WINDOW_COUNTER]),
+      .awaddr (child_awaddr),
+      .wvalid (child_wvalid[WINDOW_COUNTER]),
+      .wready (child_wready[WINDOW_COUNTER]),
+      .wdata  (child_wdata),
+      .wstrb  (child_wstrb),
+      .bvalid (child_bvalid[WINDOW_COUNTER]),
+      .bready (child_bready[WINDOW_COUNTER]),
+      .bresp  (child_bresp[WINDOW_COUNTER]),
+      .arvalid(child_arvalid[WINDOW_COUNTER]),
+      .arready(child_arready[WINDOW_COUNTER]),
+      .araddr (child_araddr),
+      .rvalid (child_rvalid[WINDOW_COUNTER]),
+      .rready (child_rready[WINDOW_COUNTER]),
+      .rdata  (child_rdata[WINDOW_COUNTER]),
+      .rresp  (child_rresp[WINDOW_COUNTER]),
+      .target (counter_reg)
+  );
+
   ldn_csr_counter #(
       .NUM_TIERS(NUM_TIERS)
   ) u_counter (
       .clk       (clk),
       .rst_n     (rst_n),
-      .regs      (window_reg[WINDOW_COUNTER]),
+      .regs      (counter_reg),
       .cmd_valid (counter_valid),
       .cmd_ready (counter_ready),
       .cmd_clear (counter_clear),
@@ -292,10 +316,35 @@ module ldn_csr
   );
 
   if (HAS_STATS) begin : g_stats
+    ldn_reg_if stats_reg ();
+
+    ldn_csr_bridge u_stats_bridge (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .awvalid(child_awvalid[WINDOW_STATS]),
+        .awready(child_awready[WINDOW_STATS]),
+        .awaddr (child_awaddr),
+        .wvalid (child_wvalid[WINDOW_STATS]),
+        .wready (child_wready[WINDOW_STATS]),
+        .wdata  (child_wdata),
+        .wstrb  (child_wstrb),
+        .bvalid (child_bvalid[WINDOW_STATS]),
+        .bready (child_bready[WINDOW_STATS]),
+        .bresp  (child_bresp[WINDOW_STATS]),
+        .arvalid(child_arvalid[WINDOW_STATS]),
+        .arready(child_arready[WINDOW_STATS]),
+        .araddr (child_araddr),
+        .rvalid (child_rvalid[WINDOW_STATS]),
+        .rready (child_rready[WINDOW_STATS]),
+        .rdata  (child_rdata[WINDOW_STATS]),
+        .rresp  (child_rresp[WINDOW_STATS]),
+        .target (stats_reg)
+    );
+
     ldn_csr_stats u_stats (
         .clk      (clk),
         .rst_n    (rst_n),
-        .regs     (window_reg[WINDOW_STATS]),
+        .regs     (stats_reg),
         .cmd_valid(stats_valid),
         .cmd_ready(stats_ready),
         .cmd_clear(stats_clear),
