@@ -159,6 +159,7 @@ module ldn_stats_tier
     assign preferred = candidates & after_mask[s];
     assign pool = (preferred != '0) ? preferred : (candidates & before_mask[s]);
 
+    // Use a log-depth OR prefix, not pool & -pool, to keep a pool-wide carry chain out of the pick
     always_comb begin
       below = pool << 1;
       for (int unsigned d = 1; d < POOL_ENTRIES; d = d * 2) begin
