@@ -149,8 +149,9 @@ Windows
 
 Every built window has an ``ldn_csr_bridge`` between its decoder child port
 and its ``ldn_reg_if``. The bridges of the ingress, classification, policy and
-event windows drive the ``ldn_reg_if`` ports of ``ldn_csr`` directly, and
-those of the windows held here drive interfaces inside it. The bridge holds
+event windows drive the ``ldn_reg_if`` ports of ``ldn_csr``, and those of the
+global, counter and statistics windows drive the interfaces ``global_reg``,
+``counter_reg`` and ``stats_reg`` inside it. The bridge holds
 one access at a time in both directions together. It takes a write only when
 AW and W are both offered, which the protocol allows because a manager must
 not wait for READY before it raises VALID. When a read and a write are offered

@@ -28,6 +28,9 @@ The unit is built from these modules.
      - Register window, command sequence, stolen slot.
    * - ``ldn_policy_divider``
      - Restoring divider for the reciprocal.
+   * - ``ldn_policy_split_adder``
+     - Adder that registers the low half and its carry in one stage and adds
+       the high half in the next, used for the five sums of stages 8 and 9.
    * - ``ldn_policy_pkg``
      - Table row types, reset values, register offsets.
 
@@ -373,9 +376,9 @@ The worst setup path of that layout runs from ``start_lo_e`` to ``out_entry``
 in the sweeper's time advance. The worst hold path is the static write data
 into its macros.
 
-In the whole design the latest path lies outside the unit. With
-``make synth SYNTH_CTR_ENTRIES=8192`` its latest path is in the sweeper's time
-advance with 44 ps to spare, followed by the lookup's ``ahead_lo_c9`` with
-46 ps. With ``make synth`` (65,536 entries) none of its paths is among the
-latest register paths that the estimate lists, all of which are in the
-counter path's cost interpolation.
+In the whole design the latest path lies outside the unit. With ``make synth
+SYNTH_CTR_ENTRIES=8192`` its latest path is in the sweeper's time advance with
+44 ps to spare, followed by the low half of the lookup's ``t - S - W`` add
+(``u_ahead``) with 46 ps. With ``make synth`` (65,536 entries) none of its
+paths is among the latest register paths that the estimate lists, all of which
+are in the counter path's cost interpolation.
