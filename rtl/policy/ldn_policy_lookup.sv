@@ -305,6 +305,7 @@ module ldn_policy_lookup
         .sum     (next_start_c10)
     );
 
+    // Carry the fields beside the adders
     always_ff @(posedge clk) begin
       pol_c9    <= pol_c8;
       label_c9  <= anchor_c8.label;
