@@ -351,7 +351,9 @@ revision. Every unit routes every net with no router violation, meets setup
 and hold at both corners, and its routed netlist is proved equivalent to its
 RTL. Cells and the estimate slack are those of the unit's synthesis, slacks
 are in ps, and the times are each step's wall time on a shared eight-core
-machine.
+machine. The rows of ``ldn_policy`` and ``ldn_csr`` were measured with ``make
+pnr UNIT=ldn_policy PNR_THREADS=2`` and ``make pnr UNIT=ldn_csr
+PNR_THREADS=2``.
 
 .. list-table::
    :header-rows: 1
@@ -390,12 +392,12 @@ machine.
      - 29,603
      - 61
      - 12
-     - 56.7
-     - 28.8
-     - 613.1
-     - 5.1
-     - 14 s
-     - 205 s
+     - 117.0
+     - 34.9
+     - 648.2
+     - 7.3
+     - 28 s
+     - 495 s
    * - ``ldn_ctr_bank`` (8,192 entries)
      - 74,076
      - 32
@@ -440,12 +442,12 @@ machine.
      - 6,070
      - 0
      - 23
-     - 512.8
+     - 494.0
      - 61.4
-     - 582.2
-     - 23.2
-     - 5 s
-     - 79 s
+     - 570.5
+     - 20.9
+     - 10 s
+     - 142 s
    * - ``ldn_fifo`` (egress queue)
      - 28,893
      - 0

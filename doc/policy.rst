@@ -366,15 +366,15 @@ equal to the RTL, and timing is met at both corners.
      - Setup slack
      - Hold slack
    * - WC
-     - 56.7 ps
-     - 28.8 ps
+     - 117.0 ps
+     - 34.9 ps
    * - BC
-     - 613.1 ps
-     - 5.1 ps
+     - 648.2 ps
+     - 7.3 ps
 
-The worst setup path of that layout runs from ``start_lo_e`` to ``out_entry``
-in the sweeper's time advance. The worst hold path is the static write data
-into its macros.
+The worst setup path of that layout runs from the registered anchor
+(``anchor_c8``) into the low half of the lookup's ``t - S + W`` add
+(``u_behind``). The worst hold path is the static write data into its macros.
 
 In the whole design the latest path lies outside the unit. With ``make synth
 SYNTH_CTR_ENTRIES=8192`` its latest path is in the sweeper's time advance with
