@@ -28,6 +28,9 @@ The unit is built from these modules.
      - Register window, command sequence, stolen slot.
    * - ``ldn_policy_divider``
      - Restoring divider for the reciprocal.
+   * - ``ldn_policy_split_adder``
+     - Adder that registers the low half and its carry in one stage and adds
+       the high half in the next, used for the five sums of stages 8 and 9.
    * - ``ldn_policy_pkg``
      - Table row types, reset values, register offsets.
 
@@ -363,19 +366,19 @@ equal to the RTL, and timing is met at both corners.
      - Setup slack
      - Hold slack
    * - WC
-     - 56.7 ps
-     - 28.8 ps
+     - 117.0 ps
+     - 34.9 ps
    * - BC
-     - 613.1 ps
-     - 5.1 ps
+     - 648.2 ps
+     - 7.3 ps
 
-The worst setup path of that layout runs from ``start_lo_e`` to ``out_entry``
-in the sweeper's time advance. The worst hold path is the static write data
-into its macros.
+The worst setup path of that layout runs from the registered anchor
+(``anchor_c8``) into the low half of the lookup's ``t - S + W`` add
+(``u_behind``). The worst hold path is the static write data into its macros.
 
-In the whole design the latest path lies outside the unit. With
-``make synth SYNTH_CTR_ENTRIES=8192`` its latest path is in the sweeper's time
-advance with 44 ps to spare, followed by the lookup's ``ahead_lo_c9`` with
-46 ps. With ``make synth`` (65,536 entries) none of its paths is among the
-latest register paths that the estimate lists, all of which are in the
-counter path's cost interpolation.
+In the whole design the latest path lies outside the unit. With ``make synth
+SYNTH_CTR_ENTRIES=8192`` its latest path is in the sweeper's time advance with
+44 ps to spare, followed by the low half of the lookup's ``t - S - W`` add
+(``u_ahead``) with 46 ps. With ``make synth`` (65,536 entries) none of its
+paths is among the latest register paths that the estimate lists, all of which
+are in the counter path's cost interpolation.
