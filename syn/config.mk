@@ -28,5 +28,10 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.72
 export MACRO_PLACE_HALO = 2 2
 
+# Handshake pins of the whole design on one edge, next to each other
+ifeq ($(DESIGN_NAME),ldn_top)
+export IO_CONSTRAINTS = $(dir $(DESIGN_CONFIG))ldn_top_io.tcl
+endif
+
 # Slack per corner and open nets after the final report
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_report.tcl
