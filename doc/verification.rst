@@ -142,8 +142,19 @@ request or decision stream, on any channel of the register port or on the
 AW, W and B channels of the host port. It also asserts that ``irq`` and every
 valid and ready output are low at those edges, that ``m_axi_bready`` stays
 low also at the edge where the ports open in a build with events, and that
-``rst_n`` is never held low for fewer than two edges. The assertions are single-cycle implications, so
-Verilator checks them as fully as the simulator does.
+``rst_n`` is never held low for fewer than two edges. The assertions are
+single-cycle implications, so Verilator checks them as fully as the simulator
+does. The manager rule of the request stream (``s_req_tvalid`` held with
+stable data until taken) is checked here at the port, because the ingress
+unit leaves reset two edges after the port closes and sees the valid fall in
+between.
+
+Inside the top level each unit is reset from a register, so a unit checker
+disables its assertions by the reset as sampled at the edge
+(``$sampled(rst_n)``), not by its value after the edge, which the simulator
+reads in a disable condition. A unit checker also stays off until it has seen
+its reset low once, because the unit runs from its power-up state for the
+first edges.
 
 Assertions are on in every run, under Verilator through ``--assert``
 and in the simulator by default. A run in which an assertion fails counts as
