@@ -107,7 +107,7 @@ Stage map
      - Products ``-c_k * w`` by bytes of ``c_k``, four slots ahead
      -
    * - 17
-     - ``ldn_hz_if`` valid
+     - ``ldn_hz_if`` valid, base taken from the slot five ahead
      - Products ``-base * w`` by bytes of ``base``, terms ``-c_k * w``, slot
        four ahead applied
      -
@@ -273,12 +273,12 @@ The counts of the chosen way depend on where its youngest state comes from.
      - ``curr``, ``prev`` and event bit of the row
      - ``curr = 0``, ``prev`` = row's ``curr``, event clear
      - All zero
-   * - Slot ``k`` = 5 or 6 (committed)
+   * - Slot ``k`` = 6 (committed)
      - Its committed ``curr``, ``prev`` and event bit
      - ``curr = 0``, ``prev`` = its committed ``curr``, event clear
      - All zero
-   * - Slot ``k`` = 1 to 4 (not yet committed)
-     - ``curr`` and event bit forwarded from slot ``k`` at commit, ``prev``
+   * - Slot ``k`` = 1 to 5 (pending)
+     - ``curr`` and event bit of slot ``k`` once it has committed, ``prev``
        as slot ``k``'s
      - ``curr = 0``, ``prev`` = slot ``k``'s new ``curr``, event clear
      - All zero
@@ -292,13 +292,37 @@ and without the expiry test. A scrub slot clears its way when the youngest
 state is valid and expired at its ``now_coarse``, and otherwise writes
 nothing.
 
-Each count is carried as a final base and a set of up to four slots ahead
+Each count is carried as a final base and a set of up to five slots ahead
 whose increments are still to come. A slot's new ``curr`` is its base plus
 the costs of the slots in its set that count, plus its own cost when it
-counts. The set is shifted by the writer's distance and cut at four, and the
-youngest slot that has already committed gives the base. The commit takes
-the current count of the nearest slot in the set: slot one ahead through the
-loop register, slots two to four ahead from the committed values at stage 19.
+counts. The set is shifted by the writer's distance and cut at five, and the
+youngest slot whose count has reached the hazard unit gives the base. The
+commit takes the current count of the nearest slot in the set: slot one ahead
+through the loop register, slots two to four ahead from the committed values
+at stage 19.
+
+Landing register
+~~~~~~~~~~~~~~~~
+
+The commit returns the count, event bit and ``prev`` of the slot just past it
+(``done_curr``, ``done_event``, ``done_prev``, stage 21), and the hazard unit
+registers them on arrival. It therefore sees a committed count one cycle
+later than the commit made it, and the slot five ahead, which committed in
+the cycle before, still counts as pending when the way is chosen at stage 16.
+At stage 17 that slot's count has landed, so the hazard unit takes it as the
+base of both expressions on their way out and cuts the set to four. Neither
+the commit nor the interpolation sees a difference. The loop allows this
+because the hazard unit only carries counts at stage 16. The way choice uses
+flags alone, and the first stage that needs a count is 17, for the products
+``-base * w``. The commit loop itself still forwards the new count to the
+next slot in the same cycle, and latency, decisions and throughput are
+unchanged.
+
+The commit keeps its own copies of the committed counts for the select of
+stage 19, and synthesis would join them with the hazard unit's registers,
+which hold the same values. The hazard unit's landing register carries the
+``keep`` attribute to stop this, so that only a wire crosses between the two
+units.
 
 Pending previous-window slots
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -404,9 +428,9 @@ Interfaces inside the path
    * - ``prev_base``, ``prev_pend``
      - hazard to interp and commit
      - ``prev`` likewise.
-   * - ``done_curr[0..3]``, ``done_event[0..1]``, ``done_prev[0..1]``
+   * - ``done_curr``, ``done_event``, ``done_prev``
      - commit to hazard
-     - Committed values at stages 21 to 24.
+     - Committed values of the slot at stage 21.
 
 .. list-table:: ``ldn_ip_if`` (one per tier, stage 20)
    :header-rows: 1

@@ -94,7 +94,7 @@ module ldn_hazard_checker
 endmodule
 
 bind ldn_hazard ldn_hazard_checker #(
-    .PEND  (PEND),
+    .PEND  (PEND_OUT),
     .WINDOW(WINDOW)
 ) u_checker (
     .clk(clk),

@@ -38,8 +38,7 @@ module ldn_commit_tier
   localparam int unsigned HZ_LAST = HZ_STAGES - 1;
   localparam int unsigned POST = STAGE_LAST - STAGE_COMMIT;
   localparam int unsigned PEND = 4;
-  localparam int unsigned DONE_CURR = 4;
-  localparam int unsigned DONE_WAY = 2;
+  localparam int unsigned DONE_CURR = PEND - 1;
   localparam int unsigned HEAD_W = 28;
   localparam int unsigned WIDE_W = HEAD_W + 1;
   localparam int unsigned SUM_W = COUNT_W + 1;
@@ -106,8 +105,8 @@ module ldn_commit_tier
   logic                                     forward_q;
 
   logic        [DONE_CURR-1:0][COUNT_W-1:0] done_curr_q;
-  logic        [DONE_CURR-2:0]              done_event_q;
-  logic        [ DONE_WAY-1:0][COUNT_W-1:0] done_prev_q;
+  logic        [DONE_CURR-1:0]              done_event_q;
+  logic        [  COUNT_W-1:0]              done_prev_q;
   logic                                     done_inc_q;
 
   logic                                     active;
@@ -266,13 +265,13 @@ module ldn_commit_tier
 
   always_ff @(posedge clk) begin
     done_curr_q <= {done_curr_q[DONE_CURR-2:0], curr_new};
-    done_event_q <= {done_event_q[DONE_CURR-3:0], event_new};
-    done_prev_q <= {done_prev_q[DONE_WAY-2:0], prev_sel};
+    done_event_q <= {done_event_q[DONE_CURR-2:0], event_new};
+    done_prev_q <= prev_sel;
     post_q <= {post_q[POST-2:0], done};
   end
 
-  assign hz.done_curr  = done_curr_q;
-  assign hz.done_event = done_event_q[DONE_WAY-1:0];
+  assign hz.done_curr  = done_curr_q[0];
+  assign hz.done_event = done_event_q[0];
   assign hz.done_prev  = done_prev_q;
   assign ip.done_inc   = done_inc_q;
 

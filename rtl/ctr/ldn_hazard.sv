@@ -15,11 +15,15 @@ module ldn_hazard
 
   localparam int unsigned STAGE_ROW = STAGE_TIER + CTR_RD_LATENCY;
   localparam int unsigned STAGE_HAZARD = STAGE_ROW + 1;
-  // The row misses the writes of the six slots ahead, and four of them have
-  // not committed when this slot picks its way.
-  localparam int unsigned PEND = 4;
+  // The row misses the writes of the six slots ahead. Committed counts land here a
+  // cycle after the commit, so five of those slots are still pending when this slot
+  // picks its way, and four by the time it leaves.
+  localparam int unsigned PEND = 5;
+  localparam int unsigned PEND_OUT = PEND - 1;
   localparam int unsigned WINDOW = 6;
   localparam int unsigned CHAIN = 2 * PEND;
+  localparam int unsigned LANDED = CHAIN - PEND;
+  localparam int unsigned LANDED_WAY = WINDOW - PEND;
   localparam int unsigned KEY_STAGES = STAGE_HAZARD + WINDOW - STAGE_TIER;
   localparam int unsigned KEY_ROW = STAGE_ROW - STAGE_TIER - 1;
   localparam int unsigned KEY_HAZARD = STAGE_HAZARD - STAGE_TIER - 1;
@@ -66,9 +70,11 @@ module ldn_hazard
     logic [WAY_IDX_W-1:0] way;
   } writer_t;
 
+  typedef logic [COUNT_W-1:0] count_t;
+
   typedef struct packed {
-    logic [COUNT_W-1:0] base;
-    logic [PEND-1:0]    pend;
+    count_t          base;
+    logic [PEND-1:0] pend;
   } count_expr_t;
 
   typedef struct packed {
@@ -95,6 +101,12 @@ module ldn_hazard
 
   writer_t     [      WINDOW:1]           writer_q;
   chain_t      [        PEND:1]           chain_q;
+
+  count_t      [    LANDED-1:0]           landed_curr_q;
+  logic        [LANDED_WAY-1:0]           landed_event_q;
+  count_t      [LANDED_WAY-1:0]           landed_prev_q;
+  logic                                   curr_landed;
+  logic                                   prev_landed;
 
   op_e                                    me_op;
   logic        [    BANK_W-1:0]           me_bank;
@@ -144,7 +156,7 @@ module ldn_hazard
 
   // Keep pending slots within reach and take the base from the youngest committed one
   function automatic count_expr_t prune(input logic [CHAIN:1] chain, input logic [COUNT_W-1:0] base,
-                                        input logic [CHAIN-PEND-1:0][COUNT_W-1:0] done);
+                                        input count_t [LANDED-1:0] done);
     count_expr_t expr;
     logic        found;
     expr.pend = chain[PEND:1];
@@ -243,6 +255,16 @@ module ldn_hazard
     row_q  <= row_d;
   end
 
+  // Land the committed counts a cycle after the commit. Keep the landing register apart
+  // from the commit's copies, which synthesis would otherwise join with it, so that only
+  // a wire crosses between the units.
+  (* keep *)
+  always_ff @(posedge clk) begin
+    landed_curr_q  <= {landed_curr_q[LANDED-2:0], hz.done_curr};
+    landed_event_q <= hz.done_event;
+    landed_prev_q  <= hz.done_prev;
+  end
+
   // Express each slot ahead's counts over the slots still to commit
   always_comb begin
     logic [CHAIN:1] curr_chain;
@@ -256,13 +278,13 @@ module ldn_hazard
           curr_chain[k+m] = chain_q[k].curr.pend[m-1];
           prev_chain[k+m] = chain_q[k].prev.pend[m-1];
         end
-        ahead_curr[k]  = prune(curr_chain, chain_q[k].curr.base, hz.done_curr);
-        ahead_prev[k]  = prune(prev_chain, chain_q[k].prev.base, hz.done_curr);
+        ahead_curr[k]  = prune(curr_chain, chain_q[k].curr.base, landed_curr_q);
+        ahead_prev[k]  = prune(prev_chain, chain_q[k].prev.base, landed_curr_q);
         ahead_event[k] = 1'b0;
       end else begin
-        ahead_curr[k]  = '{base: hz.done_curr[k-PEND-1], pend: '0};
-        ahead_prev[k]  = '{base: hz.done_prev[k-PEND-1], pend: '0};
-        ahead_event[k] = hz.done_event[k-PEND-1];
+        ahead_curr[k]  = '{base: landed_curr_q[k-PEND-1], pend: '0};
+        ahead_prev[k]  = '{base: landed_prev_q[k-PEND-1], pend: '0};
+        ahead_event[k] = landed_event_q[k-PEND-1];
       end
     end
   end
@@ -431,10 +453,15 @@ module ldn_hazard
   assign hz.wr_en = writer_q[1].wr_en;
   assign hz.wr_clear = out_wr_clear;
   assign hz.epoch = out_epoch;
-  assign hz.curr_base = chain_q[1].curr.base;
-  assign hz.curr_pend = chain_q[1].curr.pend;
-  assign hz.event_base = chain_q[1].event_base;
-  assign hz.prev_base = chain_q[1].prev.base;
-  assign hz.prev_pend = chain_q[1].prev.pend;
+
+  // Take the base from the slot five ahead when it is pending, since its count has landed
+  assign curr_landed = chain_q[1].curr.pend[PEND-1];
+  assign prev_landed = chain_q[1].prev.pend[PEND-1];
+
+  assign hz.curr_base = curr_landed ? landed_curr_q[0] : chain_q[1].curr.base;
+  assign hz.curr_pend = chain_q[1].curr.pend[PEND_OUT-1:0];
+  assign hz.event_base = curr_landed ? landed_event_q[0] : chain_q[1].event_base;
+  assign hz.prev_base = prev_landed ? landed_curr_q[0] : chain_q[1].prev.base;
+  assign hz.prev_pend = chain_q[1].prev.pend[PEND_OUT-1:0];
 
 endmodule

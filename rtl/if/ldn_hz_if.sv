@@ -4,31 +4,29 @@ interface ldn_hz_if;
   import ldn_pkg::*;
 
   localparam int unsigned PEND = 4;
-  localparam int unsigned DONE_CURR = 4;
-  localparam int unsigned DONE_WAY = 2;
 
   // Way and write, one stage after the hazard loop
-  logic                              has_way;
-  logic                              hit;
-  logic                              fresh;
-  logic [WAY_IDX_W-1:0]              way;
-  logic [   BANK_W-1:0]              bank;
-  logic [ROW_W_MAX-1:0]              row;
-  logic                              wr_en;
-  logic                              wr_clear;
-  logic [  EPOCH_W-1:0]              epoch;
+  logic                 has_way;
+  logic                 hit;
+  logic                 fresh;
+  logic [WAY_IDX_W-1:0] way;
+  logic [   BANK_W-1:0] bank;
+  logic [ROW_W_MAX-1:0] row;
+  logic                 wr_en;
+  logic                 wr_clear;
+  logic [  EPOCH_W-1:0] epoch;
 
   // Counts as a final base plus the pending increments of slots ahead
-  logic [  COUNT_W-1:0]              curr_base;
-  logic [     PEND-1:0]              curr_pend;
-  logic                              event_base;
-  logic [  COUNT_W-1:0]              prev_base;
-  logic [     PEND-1:0]              prev_pend;
+  logic [  COUNT_W-1:0] curr_base;
+  logic [     PEND-1:0] curr_pend;
+  logic                 event_base;
+  logic [  COUNT_W-1:0] prev_base;
+  logic [     PEND-1:0] prev_pend;
 
-  // Committed results of the slots just past the commit stage
-  logic [DONE_CURR-1:0][COUNT_W-1:0] done_curr;
-  logic [ DONE_WAY-1:0]              done_event;
-  logic [ DONE_WAY-1:0][COUNT_W-1:0] done_prev;
+  // Committed result of the slot just past the commit stage
+  logic [  COUNT_W-1:0] done_curr;
+  logic                 done_event;
+  logic [  COUNT_W-1:0] done_prev;
 
   modport hazard(
       output has_way,
