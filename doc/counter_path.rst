@@ -459,6 +459,13 @@ has five operands: ``(limit - c) * 2^32``, the three byte products of ``-base
 that slot does not count. Only the select of the slot three ahead remains at
 the end of the stage.
 
+Across the whole die the hazard units and the commit can be placed far
+apart. Synthesis joins registers that hold equal values, and in the whole
+design it joined the key registers of two hazard units with the commit's
+copies of the same fields, which moved the start of the row compare of stage
+15 to a register that the commit shares. The hazard unit's key register
+carries the ``keep`` attribute to prevent this.
+
 With this structure the whole design meets the clock in the synthesis
 estimate at both sizes. The figures are in *Loden-RL implementation*,
 section *Results*.

@@ -339,9 +339,19 @@ After clock tree synthesis the worst setup slack was -411 ps, on the path
 from ``rst_n`` through the reset gating of the top level to
 ``m_axi_wvalid``, which has only the 40% of the period left between the two
 port budgets and crosses the die. The worst register path was -143 ps, from
-``ldn_commit_tier``'s ``tier_q`` to ``ldn_hazard``'s ``row_q`` (the
-forwarded count). The first repair pass of global routing brought the worst
-slack to -137 ps, at ``m_axi_wvalid``.
+``ldn_commit_tier``'s ``tier_q`` to ``ldn_hazard``'s ``row_q``. The first
+repair pass of global routing brought the worst slack to -137 ps, at
+``m_axi_wvalid``.
+
+That register path is not the forwarded count, because no count reaches
+``row_q``. In the netlist of this synthesis the key registers of the hazard
+units of tiers 1 and 2 were joined with the equal stage of the commit's
+``tier_q``, so the compare of the returned row with the slot's key tag,
+policy and label started at a register that the commit shares. The hazard
+unit now keeps its key registers apart, and the committed counts reach it
+through a landing register of its own (see *Counter path*, sections
+*Landing register* and *Timing*). Neither change has been through a
+whole-design layout yet.
 
 Sign-off units
 ~~~~~~~~~~~~~~

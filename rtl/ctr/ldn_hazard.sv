@@ -205,6 +205,9 @@ module ldn_hazard
     end
   end
 
+  // Keep these registers apart from the commit's copies of the same key fields, which
+  // synthesis would otherwise join with them, so that the row compare stays beside the bank.
+  (* keep *)
   always_ff @(posedge clk) begin
     key_q <= {key_q[KEY_STAGES-2:0], key_in};
   end
