@@ -459,6 +459,10 @@ has five operands: ``(limit - c) * 2^32``, the three byte products of ``-base
 that slot does not count. Only the select of the slot three ahead remains at
 the end of the stage.
 
+With this structure the whole design meets the clock in the synthesis
+estimate at both sizes. The figures are in *Loden-RL implementation*,
+section *Results*.
+
 Across the whole die the hazard units and the commit can be placed far
 apart. Synthesis joins registers that hold equal values, and in the whole
 design it joined the key registers of two hazard units with the commit's
@@ -466,11 +470,7 @@ copies of the same fields, which moved the start of the row compare of stage
 15 to a register that the commit shares. The hazard unit's key register
 carries the ``keep`` attribute to prevent this.
 
-With this structure the whole design meets the clock in the synthesis
-estimate at both sizes. The figures are in *Loden-RL implementation*,
-section *Results*.
-
-A layout of the unit alone (``make pnr UNIT=ldn_ctr_path``, 82,645 cells)
+A layout of the unit alone (``make pnr UNIT=ldn_ctr_path``, 89,043 cells)
 routed without violations, and the routed netlist was proved equal to the
 RTL. Its worst slacks at the two corners are:
 
@@ -481,11 +481,16 @@ RTL. Its worst slacks at the two corners are:
      - Setup
      - Hold
    * - WC
-     - +111.4 ps
-     - +38.3 ps
+     - +57.4 ps
+     - +33.7 ps
    * - BC
-     - +449.8 ps
-     - +13.1 ps
+     - +452.9 ps
+     - +9.5 ps
+
+The worst setup path at WC runs from the row data at the unit's port to
+``row_q``. The landing register and the separate key registers added 2,929
+registers and 6,398 cells to the unit, and the setup slack at WC fell from
++111.4 ps to +57.4 ps.
 
 Verification
 ------------

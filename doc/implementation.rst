@@ -417,15 +417,15 @@ machine.
      - 45 s
      - 644 s
    * - ``ldn_ctr_path``
-     - 82,645
+     - 89,043
      - 0
-     - 28
-     - 111.4
-     - 38.3
-     - 449.8
-     - 13.1
-     - 36 s
-     - 248 s
+     - 36
+     - 57.4
+     - 33.7
+     - 452.9
+     - 9.5
+     - 124 s
+     - 780 s
    * - ``ldn_event``
      - 27,190
      - 6
