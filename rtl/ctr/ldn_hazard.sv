@@ -421,6 +421,9 @@ module ldn_hazard
     end
   end
 
+  // Keep the chain apart from the commit's copies of its pending bits, so that the prune
+  // selects read registers of this unit.
+  (* keep *)
   always_ff @(posedge clk) begin
     chain_q[1] <= state.chain;
     for (int k = 2; k <= PEND; k++) begin
