@@ -467,8 +467,10 @@ Across the whole die the hazard units and the commit can be placed far
 apart. Synthesis joins registers that hold equal values, and in the whole
 design it joined the key registers of two hazard units with the commit's
 copies of the same fields, which moved the start of the row compare of stage
-15 to a register that the commit shares. The hazard unit's key register
-carries the ``keep`` attribute to prevent this.
+15 to a register that the commit shares. It joined the pending bits of the
+count chain with the commit's ``hz_q`` as well. The hazard unit's key and
+chain registers carry the ``keep`` attribute to prevent this, so that only
+the landing register reads the commit.
 
 A layout of the unit alone (``make pnr UNIT=ldn_ctr_path``, 89,043 cells)
 routed without violations, and the routed netlist was proved equal to the

@@ -347,11 +347,20 @@ That register path is not the forwarded count, because no count reaches
 ``row_q``. In the netlist of this synthesis the key registers of the hazard
 units of tiers 1 and 2 were joined with the equal stage of the commit's
 ``tier_q``, so the compare of the returned row with the slot's key tag,
-policy and label started at a register that the commit shares. The hazard
-unit now keeps its key registers apart, and the committed counts reach it
-through a landing register of its own (see *Counter path*, sections
-*Landing register* and *Timing*). Neither change has been through a
-whole-design layout yet.
+policy and label started at a register that the commit shares. The pending
+bits of the hazard unit's count chain had been joined with the commit's
+``hz_q`` in the same way. The hazard unit now keeps its key and chain
+registers apart, and the committed counts reach it through a landing
+register of its own (see *Counter path*, sections *Landing register* and
+*Timing*).
+
+With these changes the same synthesis (``make synth-unit UNIT=ldn_top
+UNIT_FILES=rtl/ldn.f UNIT_PARAMS=CTR_ENTRIES=8192``, which runs the first
+step of ``make pnr-full``) gives 528,593 cells and 111,583 registers and
+meets the clock in its estimate with 9 ps to spare. In its netlist the
+landing registers are the only registers of the hazard units that read a
+register of the commit. The results table above still gives the revision
+before, and the changes have not been through a whole-design layout.
 
 Sign-off units
 ~~~~~~~~~~~~~~
