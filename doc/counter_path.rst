@@ -472,7 +472,7 @@ count chain with the commit's ``hz_q`` as well. The hazard unit's key and
 chain registers carry the ``keep`` attribute to prevent this, so that only
 the landing register reads the commit.
 
-A layout of the unit alone (``make pnr UNIT=ldn_ctr_path``, 89,043 cells)
+A layout of the unit alone (``make pnr UNIT=ldn_ctr_path``, 89,359 cells)
 routed without violations, and the routed netlist was proved equal to the
 RTL. Its worst slacks at the two corners are:
 
@@ -483,16 +483,16 @@ RTL. Its worst slacks at the two corners are:
      - Setup
      - Hold
    * - WC
-     - +57.4 ps
-     - +33.7 ps
+     - +124.9 ps
+     - +44.2 ps
    * - BC
-     - +452.9 ps
-     - +9.5 ps
+     - +441.4 ps
+     - +13.0 ps
 
-The worst setup path at WC runs from the row data at the unit's port to
-``row_q``. The landing register and the separate key registers added 2,929
-registers and 6,398 cells to the unit, and the setup slack at WC fell from
-+111.4 ps to +57.4 ps.
+The landing register and the key and chain registers that are kept apart
+add 2,938 registers and 6,714 cells to the unit. The worst setup path at WC
+is the rounding of the headroom candidates in ``ldn_interp`` (``acc_q`` to
+``head_b_q``).
 
 Verification
 ------------

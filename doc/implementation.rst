@@ -426,15 +426,15 @@ machine.
      - 45 s
      - 644 s
    * - ``ldn_ctr_path``
-     - 89,043
+     - 89,359
      - 0
-     - 36
-     - 57.4
-     - 33.7
-     - 452.9
-     - 9.5
-     - 124 s
-     - 780 s
+     - 21
+     - 124.9
+     - 44.2
+     - 441.4
+     - 13.0
+     - 91 s
+     - 704 s
    * - ``ldn_event``
      - 27,190
      - 6
