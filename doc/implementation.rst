@@ -340,9 +340,28 @@ After clock tree synthesis the worst setup slack was -411 ps, on the path
 from ``rst_n`` through the reset gating of the top level to
 ``m_axi_wvalid``, which has only the 40% of the period left between the two
 port budgets and crosses the die. The worst register path was -143 ps, from
-``ldn_commit_tier``'s ``tier_q`` to ``ldn_hazard``'s ``row_q`` (the
-forwarded count). The first repair pass of global routing brought the worst
-slack to -137 ps, at ``m_axi_wvalid``.
+``ldn_commit_tier``'s ``tier_q`` to ``ldn_hazard``'s ``row_q``. The first
+repair pass of global routing brought the worst slack to -137 ps, at
+``m_axi_wvalid``.
+
+That register path is not the forwarded count, because no count reaches
+``row_q``. In the netlist of this synthesis the key registers of the hazard
+units of tiers 1 and 2 were joined with the equal stage of the commit's
+``tier_q``, so the compare of the returned row with the slot's key tag,
+policy and label started at a register that the commit shares. The pending
+bits of the hazard unit's count chain had been joined with the commit's
+``hz_q`` in the same way. The hazard unit now keeps its key and chain
+registers apart, and the committed counts reach it through a landing
+register of its own (see *Counter path*, sections *Landing register* and
+*Timing*).
+
+With these changes the same synthesis (``make synth-unit UNIT=ldn_top
+UNIT_FILES=rtl/ldn.f UNIT_PARAMS=CTR_ENTRIES=8192``, which runs the first
+step of ``make pnr-full``) gives 528,593 cells and 111,583 registers and
+meets the clock in its estimate with 9 ps to spare. In its netlist the
+landing registers are the only registers of the hazard units that read a
+register of the commit. The results table above still gives the revision
+before, and the changes have not been through a whole-design layout.
 
 Sign-off units
 ~~~~~~~~~~~~~~
@@ -410,15 +429,15 @@ PNR_THREADS=2``.
      - 45 s
      - 644 s
    * - ``ldn_ctr_path``
-     - 82,645
+     - 89,359
      - 0
-     - 28
-     - 111.4
-     - 38.3
-     - 449.8
-     - 13.1
-     - 36 s
-     - 248 s
+     - 21
+     - 124.9
+     - 44.2
+     - 441.4
+     - 13.0
+     - 91 s
+     - 704 s
    * - ``ldn_event``
      - 27,190
      - 6
