@@ -54,6 +54,8 @@ module ldn_ingress
   logic                                              beat_slot;
   logic                                              ctl_slot;
   logic                                              scrub_slot;
+  logic                                              slot_pending;
+  logic                                              seed_hold;
 
   // Stage 1
   logic                                              s1_valid;
@@ -64,18 +66,18 @@ module ldn_ingress
   logic        [         TS_W-1:0]                   s1_ts_eff;
 
   // Stages 2 to 5
-  logic                                              front_valid [         2:FRONT_LAST];
-  slot_t                                             front_slot  [         2:FRONT_LAST];
-  logic        [   TEMPLATE_W-1:0]                   front_key   [         2:FRONT_LAST];
+  logic                                              front_valid  [         2:FRONT_LAST];
+  slot_t                                             front_slot   [         2:FRONT_LAST];
+  logic        [   TEMPLATE_W-1:0]                   front_key    [         2:FRONT_LAST];
   slot_t                                             s5_slot;
   profile_t                                          s5_profile;
   logic        [    NUM_TIERS-1:0]                   s5_en;
 
   // Stages 6 to 12
-  logic                                              back_valid  [BACK_FIRST:STAGE_TIER];
-  slot_t                                             back_slot   [BACK_FIRST:STAGE_TIER];
-  logic        [    NUM_TIERS-1:0]                   back_en     [BACK_FIRST:STAGE_TIER];
-  logic        [    NUM_TIERS-1:0][POLICY_IDX_W-1:0] back_policy [BACK_FIRST:STAGE_TIER];
+  logic                                              back_valid   [BACK_FIRST:STAGE_TIER];
+  slot_t                                             back_slot    [BACK_FIRST:STAGE_TIER];
+  logic        [    NUM_TIERS-1:0]                   back_en      [BACK_FIRST:STAGE_TIER];
+  logic        [    NUM_TIERS-1:0][POLICY_IDX_W-1:0] back_policy  [BACK_FIRST:STAGE_TIER];
   logic        [    NUM_TIERS-1:0][      HASH_W-1:0] tier_digest;
 
   // Register window contents
@@ -92,6 +94,7 @@ module ldn_ingress
       .rst_n    (rst_n),
       .regs     (regs),
       .enable   (enable),
+      .seed_hold(seed_hold),
       .now      (now),
       .t_done   (time_base.t_done),
       .cls_seed (cls_seed),
@@ -122,10 +125,19 @@ module ldn_ingress
       .slot_valid  (slot_valid),
       .beat_slot   (beat_slot),
       .ctl_slot    (ctl_slot),
-      .scrub_slot  (scrub_slot)
+      .scrub_slot  (scrub_slot),
+      .slot_pending(slot_pending)
   );
 
   assign resv.accept = slot_valid;
+
+  // Hold seed and template writes until no slot up to stage 5 can still hash with the old value
+  always_comb begin
+    seed_hold = slot_pending || s1_valid;
+    for (int k = 2; k <= FRONT_LAST; k++) begin
+      seed_hold = seed_hold || front_valid[k];
+    end
+  end
 
   // Register the slot and its kind
   always_ff @(posedge clk) begin

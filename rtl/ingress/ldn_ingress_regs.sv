@@ -11,6 +11,7 @@ module ldn_ingress_regs
     ldn_reg_if.target regs,
 
     input logic            enable,
+    input logic            seed_hold,
     input logic [TS_W-1:0] now,
     input logic [TS_W-1:0] t_done,
 
@@ -52,6 +53,7 @@ module ldn_ingress_regs
   logic [TEMPLATE_IDX_W-1:0]                                     template_sel;
   logic [               2:0]                                     template_word;
   logic                                                          writable;
+  logic                                                          write_held;
   logic [ WINDOW_ADDR_W-1:0]                                     word_addr;
   logic [    CSR_DATA_W-1:0]                                     read_data;
 
@@ -65,7 +67,9 @@ module ldn_ingress_regs
   logic [    CSR_DATA_W-1:0]                                     rsp_rdata_q;
   logic                                                          rsp_error_q;
 
-  assign regs.req_ready = !rsp_valid_q;
+  // A seed or template write waits while a slot in flight may still read the old value
+  assign write_held = regs.req_write && writable && !enable && seed_hold;
+  assign regs.req_ready = !rsp_valid_q && !write_held;
   assign accept = regs.req_valid && regs.req_ready;
 
   for (genvar b = 0; b < CSR_STRB_W; b++) begin : g_mask

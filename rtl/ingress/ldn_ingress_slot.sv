@@ -35,7 +35,10 @@ module ldn_ingress_slot
     output logic slot_valid,
     output logic beat_slot,
     output logic ctl_slot,
-    output logic scrub_slot
+    output logic scrub_slot,
+
+    // A beat or control request may take this cycle, or a held beat waits on its gate pass
+    output logic slot_pending
 );
 
   localparam int unsigned CREDIT_W = $clog2(EGRESS_DEPTH + 1);
@@ -88,6 +91,7 @@ module ldn_ingress_slot
   logic                     gate_pass;
   logic                     gate_block;
   logic                     gate_release;
+  logic                     release_beat;
   logic [      QUIET_W-1:0] quiet;
   logic                     stolen_now;
 
@@ -145,8 +149,12 @@ module ldn_ingress_slot
       !ctl_ready_d;
   assign stolen_d = cls_gnt_d || pol_gnt_d || ctl_ready_d || force_scrub_d;
 
-  assign tready_d = rst_n && init_done && enable && credit_ok && !resv_hold && !gate_pass &&
-      (gate_release || (!cls_req && !pol_req && !ctl_pending && !force_due)) && !stolen_d;
+  // A beat held through a gate pass still goes in after a disable, because the pass has
+  // already applied its window restart and every stolen slot waits behind the beat.
+  assign release_beat = gate_release && !beat_slot;
+  assign tready_d = rst_n && init_done && (enable || release_beat) && credit_ok && !resv_hold &&
+      !gate_pass && (gate_release || (!cls_req && !pol_req && !ctl_pending && !force_due)) &&
+      !stolen_d;
 
   assign idle_scrub_d = rst_n && init_done && !resv_hold && !gate_block && !stolen_d &&
       !force_due && (since_scrub_next >= SCRUB_IDLE);
@@ -209,6 +217,8 @@ module ldn_ingress_slot
   end
 
   assign gate_req = gate_req_q;
-  assign gate_ts  = gate_ts_q;
+  assign gate_ts = gate_ts_q;
+
+  assign slot_pending = tready_q || ctl_ready_q || gate_pass || gate_release;
 
 endmodule
