@@ -26,6 +26,7 @@ module ldn_ingress_checker
     input logic resv_hold,
     input logic init_done,
     input logic enable,
+    input logic seed_write,
 
     // Decision credits
     input logic                              dec_pop,
@@ -105,8 +106,13 @@ module ldn_ingress_checker
   assert property (@(posedge clk) disable iff (checks_off) !$past(
       init_done
   ) |-> !resv_accept && !cls_gnt && !pol_gnt);
+  // After a disable only the beat held through a gate pass may still go in
   a_disable_hold :
-  assert property (@(posedge clk) disable iff (checks_off) !$past(enable) |-> !s_req_tready);
+  assert property (@(posedge clk) disable iff (checks_off) !$past(
+      enable
+  ) && !$past(
+      after_gate && !beat_slot
+  ) |-> !s_req_tready);
 
   // Credits never run out
   a_credit_bound :
@@ -146,6 +152,13 @@ module ldn_ingress_checker
   a_gate_beat_first :
   assert property (@(posedge clk) disable iff (checks_off)
       after_gate |-> !(ctl_slot || scrub_slot || cls_gnt || pol_gnt));
+  // Seeds and templates stay put while a held beat waits and until slots pass stage 5
+  a_seed_held_beat :
+  assert property (@(posedge clk) disable iff (checks_off) seed_write |-> !after_gate && !gate_busy);
+  a_seed_after_slot :
+  assert property (@(posedge clk) disable iff (checks_off)
+      beat_slot || ctl_slot |-> !seed_write ##1 !seed_write [* STAGE_POLICY_LOOKUP]);
+
   a_gate_quiet :
   assert property (@(posedge clk) disable iff (checks_off) $past(
       gate_busy
@@ -174,6 +187,8 @@ module ldn_ingress_checker
   cover property (@(posedge clk) disable iff (checks_off) scrub_slot && s_req_tvalid);
   c_ctl_disabled :
   cover property (@(posedge clk) disable iff (checks_off) ctl_slot && !enable);
+  c_beat_disabled :
+  cover property (@(posedge clk) disable iff (checks_off) beat_slot && !$past(enable));
 
 endmodule
 
@@ -197,6 +212,7 @@ bind ldn_ingress ldn_ingress_checker u_checker (
     .resv_hold    (resv.hold),
     .init_done    (init_done),
     .enable       (enable),
+    .seed_write   (u_regs.accept && regs.req_write && u_regs.writable && !enable),
     .dec_pop      (dec_pop),
     .credits      (u_slot.credits),
     .gate_req     (time_base.gate_req),
