@@ -222,8 +222,11 @@ package ldn_fe_model_pkg;
       bus.req_wdata = wdata;
       bus.req_wstrb = wstrb;
       waited = 0;
+
+      // Sample req_ready at the edge that takes the access, because it may depend on the request
+      @(posedge clock.clk);
       while (!bus.req_ready && waited < limit) begin
-        @(negedge clock.clk);
+        @(posedge clock.clk);
         waited++;
       end
       @(negedge clock.clk);

@@ -153,6 +153,7 @@ module ldn_ingress_tb #(
   longint unsigned min_scrub_gap;
   longint unsigned pop_cycle;
   longint unsigned last_stolen;
+  longint unsigned window_write_cycle;
   logic [63:0] last_gate_ts;
 
   // Previous cycle, for holds decided a cycle ahead
@@ -315,7 +316,8 @@ module ldn_ingress_tb #(
         check(!prev_hold, "slot in the cycle after a reservation hold");
       end
       if (beat_hs) begin
-        check(prev_enable, "beat accepted while disabled");
+        check(prev_enable || held_by_gate,
+              "beat accepted while disabled, other than one held through a gate pass");
         check(held_by_gate || (!prev_cls_req && !prev_pol_req),
               "beat accepted while a table write held the stream");
         check(beat.ts < prev_t_done + MARGIN, $sformatf(
@@ -500,6 +502,9 @@ module ldn_ingress_tb #(
       end
     end
 
+    if (rst_n && ingress_regs.req_valid && ingress_regs.req_ready && ingress_regs.req_write) begin
+      window_write_cycle = cycle;
+    end
     prev_enable = enable;
     prev_init_done = init_done;
     prev_hold = resv.hold;
@@ -1036,6 +1041,8 @@ module ldn_ingress_tb #(
     longint unsigned accepted_at;
     req_key_t key;
     bit taken;
+    bit error;
+    logic [31:0] seed_word;
     $display("ingress: time gate");
     drain();
     enable = 1'b1;
@@ -1111,6 +1118,38 @@ module ldn_ingress_tb #(
     earlier = beats;
     idle_cycles(SWEEP_CYCLES + 40);
     check(beats == earlier + 1 && gate_reqs == gates_before + 1, "gated beat after enable");
+
+    // Disable in a pass: the held beat still goes in alone, ahead of a control request, and a
+    // seed write waits until the beat is past stage 5
+    gate_cycles = 300;
+    earlier = beats;
+    gates_before = gate_reqs;
+    limit = time_base.t_done + MARGIN;
+    directed.push_back(make_beat(key, 16'd1, limit + 64'd9, 32'hCAFE_0004));
+    directed.push_back(make_beat(key, 16'd1, limit + 64'd10, 32'hCAFE_0005));
+    while (gate_reqs == gates_before) @(negedge clk);
+    enable = 1'b0;
+    seed_word = $urandom;
+    fork
+      control_request(OP_CTR_READ, key, 2000, taken);
+      ing_host.write(ING_TIER_SEED, seed_word, error);
+    join
+    tier_seed_m[0][31:0] = seed_word;
+    check(taken, "control request lost behind a held beat while disabled");
+    expect_ok(error, "TIER_SEED write behind a held beat");
+    check(beats == earlier + 1, $sformatf(
+          "%0d beats taken after a disable in the pass, expected the held one", beats - earlier));
+    check(window_write_cycle > last_beat_cycle + STAGE_POLICY_LOOKUP, $sformatf(
+          "seed write landed in cycle %0d, the held beat was taken in cycle %0d",
+          window_write_cycle,
+          last_beat_cycle
+          ));
+    idle_cycles(100);
+    check(beats == earlier + 1, "beat behind the held one taken while disabled");
+    enable = 1'b1;
+    idle_cycles(20);
+    check(beats == earlier + 2, "beat behind the held one not taken after enable");
+    $display("ingress: held beat taken alone after a disable in its gate pass");
     gate_cycles = 40;
     sweeps_on = 1'b1;
     next_ts = now_m;
