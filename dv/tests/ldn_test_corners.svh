@@ -12,15 +12,6 @@ class ldn_test_corners extends ldn_test_cover;
     super.new(env);
   endfunction
 
-  // Decision beat of one tag, as the sink takes it
-  task decision_wait(input logic [31:0] tag, output decision_t decision);
-    forever begin
-      @(posedge env.vif.clk);
-      decision = decision_t'(env.vif.m_dec_tdata);
-      if (env.vif.m_dec_tvalid && env.vif.m_dec_tready && decision.tag == tag) return;
-    end
-  endtask
-
   // Every request a new policy of one statistics bank, one request per cycle
   task test_stats_hold();
     logic [19:0] tenants[POOL_POLICIES];
@@ -246,7 +237,6 @@ class ldn_test_corners extends ldn_test_cover;
   // Response time of a policy write command
   localparam int POLICY_ANSWER_MIN = 96;
   localparam int POLICY_ANSWER_MAX = 97;
-  localparam int GATE_ANSWER_MAX = 25;
 
   typedef struct {
     int latency;

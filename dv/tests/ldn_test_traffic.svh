@@ -306,6 +306,7 @@ class ldn_tests extends ldn_test_corners;
       "stall": test_stall();
       "host_errors": test_host_errors();
       "gate_commands": test_gate_commands();
+      "disable_held_beat": test_disable_held_beat();
       "stats_hold": test_stats_hold();
       "stats_clear_race": test_stats_clear_race();
       "expired_key": test_expired_key();
