@@ -154,9 +154,10 @@ Second review
        policy write during the pass restarts windows at a stale time.
      - high
      - The pass waits for lookups in flight, policy and table commands wait
-       for the pass, and the held beat is accepted before any stolen slot.
-     - ``ldn_policy`` (commands meeting a gate pass) and ``ldn_ingress``
-       (gate pass with stolen slots pending).
+       for the pass, and the held beat is accepted before any stolen slot,
+       also when the block has been disabled since.
+     - ``ldn_policy`` (commands meeting a gate pass), ``ldn_ingress`` (gate
+       pass with stolen slots pending) and top-level ``disable_held_beat``.
    * - S5
      - Whether a policy advances or restarts after a time jump depends on
        the sweeper's position.

@@ -174,7 +174,8 @@ later.
      - ``init_done`` low
      - registered
    * - Disabled
-     - ``enable`` low
+     - ``enable`` low, unless ``gate_release`` holds a beat through a gate
+       pass
      - registered
    * - Decision credits
      - No credit left after this cycle's beat and ``dec_pop``
@@ -231,7 +232,9 @@ Grants, control requests and forced scrubs wait while a gate pass runs or a
 beat waits at the time gate with the block enabled. A gated beat while the
 block is disabled blocks nothing, so control requests still run (design
 review R5). Grants and control requests run while the block is disabled,
-once ``init_done`` is high.
+once ``init_done`` is high. A beat whose pass was requested before the
+disable still blocks them until it is taken, and it is taken as described
+below.
 
 Time gate
 ~~~~~~~~~
@@ -244,6 +247,14 @@ pass begins. No new request goes out until ``gate_busy`` has risen and fallen
 again. The policy unit must raise ``gate_busy`` after the request and must
 present the new ``t_done`` no later than the cycle in which ``gate_busy``
 falls. The beat is taken at the earliest two cycles after ``gate_busy`` falls.
+
+``gate_release`` is high from the cycle after ``gate_busy`` falls until the
+beat is taken. It keeps every stolen slot behind the beat, because the pass
+has already applied the beat's window restart. It also stands in for
+``enable`` in the registered term, so a disable during the pass or while the
+beat waits after it cannot leave the beat, and every stolen slot with it,
+waiting for the next enable. The override ends in the cycle in which the beat
+is taken, so the disable holds the beat behind it.
 
 Scrub slots
 ~~~~~~~~~~~
@@ -340,13 +351,27 @@ Ingress registers
 
 The window follows the register map of the interface specification. Seeds and
 templates are written only while ``enable`` is low, and a write while enabled
-answers with ``rsp_error`` and changes nothing. Tier seeds of absent tiers
+answers with ``rsp_error`` and changes nothing. A write while disabled is not
+taken (``req_ready`` low) while ``seed_hold`` is high, which covers every slot
+that could still read the old value:
+
+- ``tready_q`` or ``ctl_ready_q``, so a beat or control request can be taken
+  in this cycle;
+- a gate pass requested or running, or ``gate_release``, so a held beat is
+  still to come;
+- a slot at stages 1 to 5.
+
+The classification hash reads its seed at stage 1, the template mask is
+applied at stage 5 and the tier hash reads its seed at stage 6. A write taken
+in cycle ``a`` is seen from cycle ``a + 1``, so it changes nothing for a slot
+taken in cycle ``a - 6`` or earlier. Scrub slots are left out of the first
+item because their key fields mean nothing. Tier seeds of absent tiers
 read as zero. Template word 5 keeps bits 7:0. ``NOW`` and ``TDONE`` are read
 live, so the two halves of a value are read in two accesses. A write to them
 is ignored. Byte strobes apply to every writable register, and address bits
 1:0 are ignored. Offsets that the map does not name answer with
 ``rsp_error``. The response comes in the cycle
-after the request.
+after the request is taken.
 
 Classification
 --------------
@@ -435,7 +460,9 @@ first vector carries its round-by-round trace for checking by hand.
        ``T_done + 1 ms`` taken at once and one on it taken only after a gate
        pass, stolen slots and control requests held during the pass, a beat
        gated right after a classification or policy grant, a gated beat while
-       disabled, a full 4,096-cycle pass after enable. Late
+       disabled, a full 4,096-cycle pass after enable. A disable during a
+       pass, after which the held beat alone is taken, ahead of a control
+       request, while a seed write waits until the beat is past stage 5. Late
        timestamps and ``NOW``, ``TDONE``. Scrub slots exactly 64 cycles apart
        when idle and 131,072 apart under full-rate traffic. SLVERR for seed
        and template writes while enabled. Reset in mid-traffic and a register
@@ -454,7 +481,10 @@ The bound checkers assert in every run:
      - ``s_req_tready`` low in reset. TVALID and TDATA held until taken. At
        most one slot or grant a cycle. ``s_req_tready`` low in grant and
        control cycles and after a cycle with a steal request. No slot after a
-       reservation hold or before ``init_done``. Credits within 0 to 64 and
+       reservation hold or before ``init_done``. No beat after a cycle with
+       ``enable`` low, other than one held through a gate pass. No seed or
+       template write while a held beat waits, during a pass, or in the six
+       cycles from a beat or control slot. Credits within 0 to 64 and
        never taken at 0. The gate limit follows ``t_done`` by one cycle, no
        beat is taken at or above it, ``gate_req`` is a pulse outside a pass
        and comes no sooner than ``STAGE_TIER + 1`` cycles after a control,

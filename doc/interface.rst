@@ -192,7 +192,9 @@ in flight, so no beat needs one.
      - From reset until the initialization pass has cleared every table
        (``STATUS.init_done`` high).
    * - Disabled
-     - ``CTRL.enable`` is low.
+     - ``CTRL.enable`` is low. A beat whose time gate pass has begun is the
+       exception, and is accepted at the end of the pass as if the disable
+       had come after it (see below).
    * - Decision credits
      - The decision queue could not take one more decision.
    * - Write-back space
@@ -214,6 +216,16 @@ in flight, so no beat needs one.
 With random keys, with a single hot key, and with random policies none of
 these holds occurs in steady traffic apart from the time gate. Distinct keys
 aimed at one bank are held to about one request every second cycle.
+
+A beat that the time gate holds while the block is enabled starts a sweeper
+pass, and ``STATUS`` bit 1 is high while the pass runs. Once its pass has
+begun, the beat is accepted after the pass even when ``CTRL.enable`` is
+cleared during the pass or while the beat still waits after it (for a
+decision credit, for example). The disable then holds every later beat.
+Table commands and control requests wait behind such a beat in either case,
+so they never wait for the block to be enabled again. Whether a disable that
+lands before ``STATUS`` bit 1 rises for the beat still lets it in is not
+specified.
 
 Time
 ----
@@ -686,7 +698,13 @@ Ingress
 ~~~~~~~
 
 Seeds and templates can be written only while ``CTRL.enable`` is low. A
-write while enabled answers SLVERR and changes nothing.
+write while enabled answers SLVERR and changes nothing. Every request and
+control request is keyed with the seeds and templates as they were when it
+was accepted. To keep this, a write while disabled waits, with its response,
+while a beat held by the time gate has still to be accepted and until the
+requests and control requests accepted before it have been hashed. You can
+therefore write seeds as soon as the write that clears ``CTRL.enable`` has
+been answered.
 
 .. list-table::
    :header-rows: 1
@@ -775,7 +793,7 @@ the order is free. ``W`` outside 1 ms to 3,600 s answers SLVERR and writes nothi
 A policy read also takes a stolen slot. Policy commands, classification
 commands and control requests wait while a beat is held by the time gate
 and while its sweeper pass runs, and the held beat is accepted before any of
-them.
+them, also after a disable (see `Flow control and latency`_).
 
 While no other access to the policy window and no earlier write is
 unanswered, a write command with ``W`` in range presents ``BVALID`` 96 or 97
@@ -784,7 +802,10 @@ stolen slot can make it later: a command whose handshake comes before
 ``STATUS.init_done`` rises is answered at most 97 cycles after that rise, one
 that meets a time gate hold at most 25 cycles after the held beat is
 accepted, and a classification command granted its slot in the same cycle
-adds one cycle.
+adds one cycle. While no other command or control request waits, a
+classification write command that meets a time gate hold presents ``BVALID``
+at most 10 cycles after the held beat is accepted, and a counter read or
+clear at most 32 cycles after it.
 
 .. list-table::
    :header-rows: 1

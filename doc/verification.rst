@@ -446,6 +446,16 @@ fails.
        gate, counter reads of a hot key while its requests are in flight, and
        a DECERR write between two writes that succeed.
      -
+   * - ``disable_held_beat``
+     - A beat 2 ms ahead is held by the time gate and ``CTRL.enable`` is
+       cleared during its pass, then a policy write, a classification write
+       and a counter read are issued, one per held beat. The same again with
+       the block disabled after the pass while a full egress queue still holds
+       the beat. Each command must answer within the bound of the interface
+       specification (section Policies) after the held beat, which must be
+       accepted exactly once and decided under the old entry, while the beat
+       behind it waits until the block is enabled again.
+     -
    * - ``burst_lengths``
      - Bursts of exactly one to eight records, and a lone record that
        leaves at once as a two-beat burst.
