@@ -300,68 +300,75 @@ Full design
      - ``make synth`` (65,536 entries)
      - ``make pnr-full``, synthesis step (8,192 entries)
    * - Cells
-     - 526,698
-     - 521,252
+     - 533,402
+     - 527,719
    * - Registers
-     - 109,263
-     - 108,486
+     - 112,767
+     - 111,990
    * - Macros
      - 511
      - 223
    * - Area, all cells (um²)
-     - 1,750,830
-     - 726,400
+     - 1,752,003
+     - 727,540
    * - Area, macros (um²)
      - 1,673,908
      - 650,207
    * - Setup slack, layout estimate
-     - 19 ps
-     - 0 ps
+     - 17 ps
+     - 33 ps
    * - Latest path of the estimate
-     - ``u_stats.tier_totals`` to ``low_carry``
-     - ``ldn_commit_tier`` ``tier_q`` to ``tier_q``
+     - ``ldn_policy_lookup`` ``anchor_c8`` to ``u_prev_start``
+     - ``ldn_interp`` ``prod_q`` to ``sum16_q``
    * - Setup slack, netlist
-     - -405 ps
-     - -305 ps
+     - -341 ps
+     - -302 ps
 
 Both builds meet the clock in the layout estimate. The netlist slack is
-negative on wide nets that layout buffers (the interpolation's cost operands
-at 65,536 entries, the statistics bank select into the macro data pins at
-8,192), as described under *Reading the results*. The same targets on the
-revision before, which differed only in the event unit, gave 30 ps at 8,192
-entries and 3 ps at 65,536, so the margin of the whole design is a few tens
-of picoseconds at most.
+negative on the statistics bank select into the macro data pins, a wide net
+that layout buffers, as described under *Reading the results*.
 
-The whole-design layout of ``make pnr-full`` at 8,192 entries was started
-from this synthesis and had not finished after 70 minutes on four threads,
-when it was in the timing repair of global routing. It is therefore not a
-sign-off figure. Its reports so far show the clock missed in the full die.
-After clock tree synthesis the worst setup slack was -411 ps, on the path
-from ``rst_n`` through the reset gating of the top level to
-``m_axi_wvalid``, which has only the 40% of the period left between the two
-port budgets and crosses the die. The worst register path was -143 ps, from
-``ldn_commit_tier``'s ``tier_q`` to ``ldn_hazard``'s ``row_q``. The first
-repair pass of global routing brought the worst slack to -137 ps, at
-``m_axi_wvalid``.
+Whole-design layout
+~~~~~~~~~~~~~~~~~~~
 
-That register path is not the forwarded count, because no count reaches
-``row_q``. In the netlist of this synthesis the key registers of the hazard
-units of tiers 1 and 2 were joined with the equal stage of the commit's
-``tier_q``, so the compare of the returned row with the slot's key tag,
-policy and label started at a register that the commit shares. The pending
-bits of the hazard unit's count chain had been joined with the commit's
-``hz_q`` in the same way. The hazard unit now keeps its key and chain
-registers apart, and the committed counts reach it through a landing
-register of its own (see *Counter path*, sections *Landing register* and
-*Timing*).
+``make pnr-full`` ran to the end once, on the revision that first reset every
+unit from its own registered copy of ``rst_n`` (before the policy split adder,
+the landing register of the counter path, the kept hazard registers and the
+held beat after a disable). It took 104 minutes on four threads of a shared
+eight-core machine. Every net is routed with no router violation, and the
+figures at the corners are:
 
-With these changes the same synthesis (``make synth-unit UNIT=ldn_top
-UNIT_FILES=rtl/ldn.f UNIT_PARAMS=CTR_ENTRIES=8192``, which runs the first
-step of ``make pnr-full``) gives 528,593 cells and 111,583 registers and
-meets the clock in its estimate with 9 ps to spare. In its netlist the
-landing registers are the only registers of the hazard units that read a
-register of the commit. The results table above still gives the revision
-before, and the changes have not been through a whole-design layout.
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Setup
+     - Hold
+   * - WC
+     - -227.0 ps
+     - 34.3 ps
+   * - BC
+     - 104.5 ps
+     - -2.5 ps
+
+The layout therefore does not sign off. The worst setup path is the port
+gate from ``rst_n`` to ``m_dec_tvalid``. It has only the 40% of the period
+left between the two port budgets, and with the pins placed freely it crosses
+the die (-620 ps after clock tree synthesis, -307 ps after global routing).
+The worst register path is -105.2 ps, in the window start add of
+``ldn_policy_lookup`` (``pol_c8`` into the low half at stage 9), which meets
+the clock by 117 ps when the unit is laid out alone. The hold miss is on a
+data pin of an ``ldn_event`` record queue macro. The path from the commit to
+the hazard unit, which missed by 143 ps in the layout of the revision
+before, is not among the failing paths.
+
+To shorten the port gates, the whole-design layout now places every valid and
+ready, ``irq``, ``rst_n`` and the request timestamp together on one edge
+(``syn/ldn_top_io.tcl``, read through ``IO_CONSTRAINTS`` for ``ldn_top``
+only). A second run of ``make pnr-full`` with this placement on the present
+revision was started, and what it reached is given below.
+
+PNR_FULL_SECOND_RUN
 
 Sign-off units
 ~~~~~~~~~~~~~~
