@@ -498,6 +498,8 @@ The bound checkers assert in every run:
        cycle. Profile known at stage 5.
 
 Both tests pass in the simulator and under Verilator, and lint is clean under
-Verilator ``-Wall`` and slang for one and three tiers. Synthesis of the front
-end alone at the slow corner met 1,739 ps by the synthesis estimate. Layout
-has not been run.
+Verilator ``-Wall`` and slang for one and three tiers. Synthesis of
+``ldn_ingress`` alone at the slow corner (``make synth-unit UNIT=ldn_ingress``)
+meets 1,739 ps by the layout estimate with 1 ps to spare, and its layout
+(``make pnr UNIT=ldn_ingress``) meets setup and hold at both corners, with the
+figures given in the implementation notes (section Results).

@@ -698,13 +698,15 @@ Ingress
 ~~~~~~~
 
 Seeds and templates can be written only while ``CTRL.enable`` is low. A
-write while enabled answers SLVERR and changes nothing. Every request and
-control request is keyed with the seeds and templates as they were when it
-was accepted. To keep this, a write while disabled waits, with its response,
-while a beat held by the time gate has still to be accepted and until the
-requests and control requests accepted before it have been hashed. You can
-therefore write seeds as soon as the write that clears ``CTRL.enable`` has
-been answered.
+write while enabled answers SLVERR and changes nothing. A request is keyed
+with the seeds and templates as they were when it was accepted. A control
+request is keyed with those of every write answered before its command write
+was accepted, and whether a write issued while the command is unanswered
+applies to it is free. To keep this, a write while disabled waits, with its
+response, while a beat held by the time gate has still to be accepted and
+until the requests and control requests taken before it have been hashed.
+You can therefore write seeds as soon as the write that clears
+``CTRL.enable`` has been answered.
 
 .. list-table::
    :header-rows: 1
