@@ -371,9 +371,9 @@ revision. Every unit routes every net with no router violation, meets setup
 and hold at both corners, and its routed netlist is proved equivalent to its
 RTL. Cells and the estimate slack are those of the unit's synthesis, slacks
 are in ps, and the times are each step's wall time on a shared eight-core
-machine. The rows of ``ldn_policy`` and ``ldn_csr`` were measured with ``make
-pnr UNIT=ldn_policy PNR_THREADS=2`` and ``make pnr UNIT=ldn_csr
-PNR_THREADS=2``.
+machine. The rows of ``ldn_ingress``, ``ldn_policy`` and ``ldn_csr`` were
+measured with ``make pnr UNIT=ldn_ingress PNR_THREADS=2``, ``make pnr
+UNIT=ldn_policy PNR_THREADS=2`` and ``make pnr UNIT=ldn_csr PNR_THREADS=2``.
 
 .. list-table::
    :header-rows: 1
@@ -389,15 +389,15 @@ PNR_THREADS=2``.
      - Equivalence
      - Layout time
    * - ``ldn_ingress``
-     - 37,098
+     - 37,394
      - 0
      - 1
-     - 180.0
-     - 39.5
-     - 420.4
-     - 11.5
-     - 18 s
-     - 166 s
+     - 159.5
+     - 40.7
+     - 407.8
+     - 12.8
+     - 31 s
+     - 156 s
    * - ``ldn_classify``
      - 7,506
      - 12
