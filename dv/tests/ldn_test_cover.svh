@@ -284,12 +284,11 @@ class ldn_test_cover extends ldn_test_bursts;
     int limit;
     int waited;
     bit seen;
+    string when;
     completed = 1'b0;
+    when = after_pass ? "after" : "during";
     env.note($sformatf(
-             "%s while a held beat waits, block disabled %s the gate pass",
-             kind.name(),
-             after_pass ? "after" : "during"
-             ));
+             "%s while a held beat waits, block disabled %s the gate pass", kind.name(), when));
 
     // A full egress queue keeps the beat held once its pass is over
     if (after_pass) begin
@@ -378,7 +377,7 @@ class ldn_test_cover extends ldn_test_bursts;
     env.figure($sformatf(
                "%s %s the pass: held beat taken %0d cycles after shown, response %0d after it",
                kind.name(),
-               after_pass ? "after" : "during",
+               when,
                held_taken - held_shown,
                command_answered - held_taken
                ));
