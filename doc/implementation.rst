@@ -378,9 +378,11 @@ revision. Every unit routes every net with no router violation, meets setup
 and hold at both corners, and its routed netlist is proved equivalent to its
 RTL. Cells and the estimate slack are those of the unit's synthesis, slacks
 are in ps, and the times are each step's wall time on a shared eight-core
-machine. The rows of ``ldn_ingress``, ``ldn_policy`` and ``ldn_csr`` were
-measured with ``make pnr UNIT=ldn_ingress PNR_THREADS=2``, ``make pnr
-UNIT=ldn_policy PNR_THREADS=2`` and ``make pnr UNIT=ldn_csr PNR_THREADS=2``.
+machine. The rows of ``ldn_ingress``, ``ldn_policy``, ``ldn_csr`` and
+``ldn_ctr_path``, whose RTL changed in this revision, were measured with
+``make pnr UNIT=<unit> PNR_THREADS=2`` on that RTL. The other five units have
+the same logic as in the revision before (``ldn_stats`` gained a comment
+only), and their rows are the figures of ``make pnr`` on that revision.
 
 .. list-table::
    :header-rows: 1
@@ -494,9 +496,9 @@ Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 Measured with ``make gate`` on the synthesized netlist of ``make
-pnr-full`` (default build, 8,192 entries, 521,252 cells, 223 macros), which
-meets the clock in the synthesis estimate. Time is the wall time of each run
-on a shared eight-core machine.
+pnr-full`` (default build, 8,192 entries, 527,719 cells, 223 macros) of this
+revision, which meets the clock in the synthesis estimate. Time is the wall
+time of each run on a shared eight-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -507,23 +509,23 @@ on a shared eight-core machine.
      - Time
    * - ``smoke-zero``
      - Passed, 9 decisions checked exactly, latency 26 cycles
-     - 9,434
-     - 30 s
+     - 9,452
+     - 55 s
    * - ``smoke-x``
      - Passed, no unknown control output
-     - 9,434
-     - 30 s
+     - 9,452
+     - 69 s
 
 Not run
 -------
 
-* The whole-design layout did not finish (see *Full design*), so it has no
-  corner report, and no netlist of the whole design has been proved equal
-  to the RTL. Only the routed netlists of the sign-off units have.
-* The logic of ``ldn_top`` itself (the reset gating of the valid and ready
-  outputs, the ORs into the initialization and hold terms) and the paths
-  between units are timed only by the synthesis estimate of the whole design
-  and the unfinished full layout, which misses on them.
+* The whole-design layout does not meet setup or hold (see *Whole-design
+  layout*), and no netlist of the whole design has been proved equal to the
+  RTL. Only the routed netlists of the sign-off units have.
+* The logic of ``ldn_top`` itself (the reset pipeline, the port gates, the
+  ORs into the initialization and hold terms) and the paths between units
+  are timed only by the synthesis estimate of the whole design and by the
+  whole-design layout, which misses on the port gates.
 * The gate-level runs cover the test ``smoke`` with seed 1 on the default
   build only, with zero delays and no annotated timing.
 * ``ldn_commit`` alone was not laid out. It is laid out as part of
