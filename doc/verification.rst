@@ -279,39 +279,50 @@ aim is thirty minutes on eight cores. The job is stopped after two hours.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 56 30
+   :widths: 14 50 18 18
 
    * - Target
      - What it runs
-     - Time measured
+     - Six cores
+     - Two cores
    * - ``make lint``
      - Verilator and slang lint of the four shipped builds.
-     - 11 s
+     - 14 s
+     - 20 s
    * - ``make test``
      - Every unit test of ``dv/tests.mk`` on its seeds and every entry of
        ``dv/tests/tests.list``, each in the simulator and under Verilator
        with assertions and coverage on. Every checker is bound in every run.
-     - 780 s
+     - 2,056 s
+     - 3,037 s
    * - ``make elab``
      - Synthesis lint of the four shipped builds.
+     - 1 s
      - 1 s
    * - ``make coverage``
      - Inventories of the four builds, then the merged report of the
        databases of ``make test``.
-     - 73 s
+     - 83 s
+     - 201 s
    * - ``make formal``
      - Every task of every ``.sby`` file in ``dv/formal/``.
-     - 268 s
+     - 314 s
+     - 456 s
    * - ``make mutants``
      - Every row of ``dv/mutants/mutants.tsv``.
-     - 160 s
+     - 217 s
+     - 461 s
 
-The times are those of one run of ``.ci/run`` on a fresh clone with an
-empty home folder, on eight cores, while a layout ran beside it at low
-priority. The whole run took 21 minutes 33 seconds and closed with 261
-passed, 0 failed, and two known issues (mutants M013 and M027). Most of
-``make test`` is the compilation of the Verilator testbenches, the four
-top-level builds above all. The run was not timed on two cores.
+Both columns are runs of ``.ci/run`` on a fresh clone with an empty home
+folder. The six-core run (``taskset -c 2-7``) ran on this revision beside a
+layout and took 44 minutes 45 seconds, closing with 271 passed, 0 failed and the two known issues
+(mutants M013 and M027). The two-core run (``taskset -c 0,1``, with every
+other process of the machine kept off those cores) ran on the revision before
+the landing register of the counter path and the held beat after a disable,
+which add one top-level test. It took 69 minutes 44 seconds, closing with 269
+passed, 0 failed and the same two known issues, so it stays well inside the
+two hours at which CI is stopped. Most of ``make test`` is the compilation of
+the Verilator testbenches, the four top-level builds above all.
 
 Tests
 -----

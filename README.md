@@ -7,6 +7,10 @@ hashed SRAM, and returns an allow, mark or deny decision a fixed number of
 cycles later, in request order. Quota exhaustion is written to a ring in host
 memory.
 
+This revision is release 1.0. Every feature below belongs to it, and nothing
+has been added since. The checks that the release passed are listed under
+*Release 1.0*.
+
 ```
              +-------------------------------------------------------------+
  s_req  ---> | ldn_ingress -> ldn_classify -> key templates, tier hashes   |
@@ -48,6 +52,9 @@ memory.
   with read-and-clear.
 - AXI4-Lite register port with ordered responses and indirect access to
   every table. The C register header is `include/ldn_regs.h`.
+- One synchronous reset, taken through a two-register pipeline with one copy
+  per unit. Every port is closed from the cycle in which `rst_n` falls until
+  the second edge after it rises.
 
 `doc/interface.rst` specifies the ports and registers. The other documents in
 `doc/` describe the units, the verification and the implementation.
@@ -63,7 +70,7 @@ memory.
 | `make coverage` | Line and branch coverage and the cover points, from the Verilator runs of `make test`. |
 | `make formal` | The SymbiYosys proofs. |
 | `make mutants` | The mutant table, each row against its test. |
-| `make model` | The Murphi models (outside CI). |
+| `make model` | The Murphi models (outside CI, needs the Debian package `rumur`). |
 | `make accuracy` | Over-admission against an exact sliding log (outside CI). |
 | `make synth` | Synthesis of the default build at 65,536 entries (outside CI). |
 | `make pnr` | Sign-off layout unit by unit at 8,192 entries, with equivalence of each routed netlist (outside CI). |
@@ -72,6 +79,27 @@ memory.
 
 The tool commands, their versions and which tool runs each step are in
 `tools/README.rst`.
+
+## Release 1.0
+
+| Check | Make target | Result |
+|---|---|---|
+| Lint of the four shipped builds | `make lint` (CI) | 8 passed |
+| Unit and top-level tests, both simulators | `make test` (CI) | 220 passed, 0 failed (unit tests and 68 top-level runs, each in both simulators) |
+| Synthesis lint | `make elab` (CI) | 4 passed |
+| Line, branch and cover point coverage | `make coverage` (CI) | 99.6% of lines, 99.4% of branches, 104 of 106 cover points hit and 2 waived with their reasons |
+| SymbiYosys proofs | `make formal` (CI) | 5 proofs pass |
+| Mutants | `make mutants` (CI) | 25 of 30 killed, M003 and M030 proved equivalent, M005 waived with its reason, M013 and M027 survive and are listed as known issues |
+| Full design at 65,536 entries | `make synth` | meets 575 MHz in the layout estimate, 17 ps to spare |
+| Sign-off layout and equivalence, unit by unit | `make pnr` | all nine units pass |
+| Synthesized netlist, test `smoke` | `make gate` | passes from zero and from X |
+| Murphi models | `make model` | both pass, no error found |
+| Over-admission against an exact sliding log | `make accuracy` | runs and reports (it does not gate) |
+
+`.ci/run` on a fresh clone with an empty home folder passed in 44 minutes 45
+seconds on six cores beside a layout run. Held to two cores (`taskset -c
+0,1`) it passed in 69 minutes 44 seconds, on the revision before the last
+two design changes, against the two hours at which CI is stopped.
 
 ## Measured results
 
@@ -89,17 +117,19 @@ given for comparison.
 | Estimate above the exact formula | never below, under 1/64 | never below, at most 0.0039 (top level) and 0.0141 (counter path, 20,000 samples) | `make test` (`random`, `ldn_ctr_path`) |
 | Time gate hold after a 1 ms step | one sweeper pass | 4,134 cycles | `make test` (`time_gate`) |
 | Record throughput in a denial storm, host accepting every beat | one W beat per cycle | 1.0000 in the default and one-tier builds | `make test` (`burst_storm`) |
-| Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate, 19 ps to spare | `make synth` |
-| Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate, 0 ps to spare | `make pnr-full`, synthesis step |
-| Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 56.7 ps (WC, `ldn_policy`), worst hold 5.1 ps (BC, `ldn_policy`) | `make pnr` |
+| Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate, 17 ps to spare | `make synth` |
+| Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate, 33 ps to spare | `make pnr-full`, synthesis step |
+| Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 117.0 ps (WC, `ldn_policy`), worst hold 7.3 ps (BC, `ldn_policy`) | `make pnr` |
 | Routed netlists equal to the RTL | every sign-off unit | all nine proved equivalent | `make pnr` |
 | Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` |
-| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | not finished after 70 minutes; -411 ps after clock tree synthesis (`rst_n` to `m_axi_wvalid`), -143 ps between registers | `make pnr-full` |
-| Line and branch coverage of `rtl/` | 90% | 99.5% of lines, 99.2% of branches | `make coverage` |
-| Cover points of the test plan | every point hit or waived with its reason | 103 of 105 hit, the other two waived with their reasons | `make coverage` |
+| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | not met: every net routed with no router violation in 104 minutes, setup -227.0 ps at WC (`rst_n` to `m_dec_tvalid`; -105.2 ps between registers), hold -2.5 ps at BC | `make pnr-full` |
+| Line and branch coverage of `rtl/` | 90% | 99.6% of lines, 99.4% of branches | `make coverage` |
+| Cover points of the test plan | every point hit or waived with its reason | 104 of 106 hit, the other two waived with their reasons | `make coverage` |
 
-The design signs off unit by unit because it is far past the size that a
-layout of a few minutes can take. Synthesis and layout figures are in
+The design signs off unit by unit, as the requirements allow past 40,000
+cells, because its layout takes far longer than that of a unit. The
+whole-design layout was measured on the revision that introduced the reset
+pipeline, before the last timing changes of this release. Synthesis and layout figures are in
 `doc/implementation.rst`, coverage and cover points in `doc/verification.rst`
 and the formal proofs in `doc/formal.rst`. The known
 issues are listed in `dv/known_issues.txt`.
