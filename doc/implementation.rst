@@ -366,9 +366,35 @@ To shorten the port gates, the whole-design layout now places every valid and
 ready, ``irq``, ``rst_n`` and the request timestamp together on one edge
 (``syn/ldn_top_io.tcl``, read through ``IO_CONSTRAINTS`` for ``ldn_top``
 only). A second run of ``make pnr-full`` with this placement on the present
-revision was started, and what it reached is given below.
+revision follows.
 
-PNR_FULL_SECOND_RUN
+The second run (``make pnr-full`` on this revision, 527,719 cells) finished
+in 78.5 minutes on three threads of the same shared machine. Every net is
+routed with no router violation, and setup is met at both corners:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Setup
+     - Hold
+   * - WC
+     - 29.9 ps
+     - 14.2 ps
+   * - BC
+     - 324.9 ps
+     - -2.3 ps
+
+The worst setup path is ``ldn_commit_tier`` ``tier_q`` to ``tier_q`` in the
+commit loop. With the pins placed together the port gate path went from -620
+ps to -230 ps after clock tree synthesis and was repaired in global routing,
+after which the worst setup slack was 12.5 ps, from the request timestamp to
+``s_req_tready``. The one failing check is hold at BC by 2.3 ps, from
+``record_q`` to a data pin of an ``ldn_event`` record queue macro, the same
+pin that missed in the first run. ``ldn_event`` laid out alone meets hold
+there by 10.8 ps. The layout therefore does not sign off the whole design,
+and its routed netlist was not checked for equivalence. The next step is a
+hold margin on the macro data pins in the layout settings.
 
 Sign-off units
 ~~~~~~~~~~~~~~
@@ -519,13 +545,13 @@ time of each run on a shared eight-core machine.
 Not run
 -------
 
-* The whole-design layout does not meet setup or hold (see *Whole-design
-  layout*), and no netlist of the whole design has been proved equal to the
-  RTL. Only the routed netlists of the sign-off units have.
+* The whole-design layout of this revision misses hold at BC by 2.3 ps (see
+  *Whole-design layout*), and no netlist of the whole design has been proved
+  equal to the RTL. Only the routed netlists of the sign-off units have.
 * The logic of ``ldn_top`` itself (the reset pipeline, the port gates, the
   ORs into the initialization and hold terms) and the paths between units
   are timed only by the synthesis estimate of the whole design and by the
-  whole-design layout, which misses on the port gates.
+  whole-design layout, which meets setup on them.
 * The gate-level runs cover the test ``smoke`` with seed 1 on the default
   build only, with zero delays and no annotated timing.
 * ``ldn_commit`` alone was not laid out. It is laid out as part of

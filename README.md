@@ -122,14 +122,13 @@ given for comparison.
 | Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 117.0 ps (WC, `ldn_policy`), worst hold 7.3 ps (BC, `ldn_policy`) | `make pnr` |
 | Routed netlists equal to the RTL | every sign-off unit | all nine proved equivalent | `make pnr` |
 | Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` |
-| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | not met: every net routed with no router violation in 104 minutes, setup -227.0 ps at WC (`rst_n` to `m_dec_tvalid`; -105.2 ps between registers), hold -2.5 ps at BC | `make pnr-full` |
+| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | not met: every net routed with no router violation in 78.5 minutes, setup met at WC (29.9 ps) and BC, hold met at WC, hold at BC -2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` |
 | Line and branch coverage of `rtl/` | 90% | 99.6% of lines, 99.4% of branches | `make coverage` |
 | Cover points of the test plan | every point hit or waived with its reason | 104 of 106 hit, the other two waived with their reasons | `make coverage` |
 
 The design signs off unit by unit, as the requirements allow past 40,000
-cells, because its layout takes far longer than that of a unit. The
-whole-design layout was measured on the revision that introduced the reset
-pipeline, before the last timing changes of this release. Synthesis and layout figures are in
+cells, because its layout takes far longer than that of a unit and still
+misses hold by 2.3 ps at one macro pin. Synthesis and layout figures are in
 `doc/implementation.rst`, coverage and cover points in `doc/verification.rst`
 and the formal proofs in `doc/formal.rst`. The known
 issues are listed in `dv/known_issues.txt`.
