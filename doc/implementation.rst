@@ -131,7 +131,7 @@ failure.
 Layout
 ------
 
-At 8,192 counter entries per tier the design holds about 505,000 cells,
+At 8,192 counter entries per tier the design holds about 528,000 cells,
 far more than a layout of a few minutes can take, so it signs off unit by
 unit. Every unit is synthesized and laid out alone with the same
 constraints and the same settings.
