@@ -116,7 +116,6 @@ module ldn_top
   logic                              port_open;
   logic                              s_req_valid;
   logic                              s_req_ready;
-  logic                              dec_valid;
   logic                              enable;
   logic                              init_done;
   logic                              classify_init_busy;
@@ -288,8 +287,7 @@ module ldn_top
 
   // Egress queue
   assign dec_push = decisions.valid;
-  assign dec_valid = !dec_empty;
-  assign m_dec_tvalid = port_open && dec_valid;
+  assign m_dec_tvalid = port_open && !dec_empty;
   assign dec_pop = m_dec_tvalid && m_dec_tready;
 
   ldn_fifo #(
