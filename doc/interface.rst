@@ -155,7 +155,8 @@ Decision beat
      - Smallest remaining quota over the enabled tiers that hold an entry.
    * - 111:64
      - ``reset_ns``
-     - Nanoseconds until the reported tier's window ends.
+     - Nanoseconds until the reported tier's window ends, or for a bucket
+       policy with an entry until its bucket is full.
    * - 127:112
      - reserved
      - Zero.
@@ -165,7 +166,7 @@ Flow control and latency
 
 A request is accepted in a cycle in which ``s_req_tvalid`` and
 ``s_req_tready`` are both high. Its decision is presented on ``m_dec``
-exactly ``DECISION_LATENCY`` cycles later (26 cycles) when the decision queue
+exactly ``DECISION_LATENCY`` cycles later (28 cycles) when the decision queue
 is empty, which holds whenever ``m_dec_tready`` has been high. Decisions
 leave in acceptance order. Nothing behind the handshake waits, so every
 stall is a cycle with ``s_req_tready`` low. The decision queue holds 64
@@ -255,8 +256,9 @@ A restart can happen only on a timestamp that also closes the time gate, and
 the block applies it during the gate's sweeper pass.
 
 A policy write that changes ``W`` restarts that policy at ``now``: ``S``
-becomes ``now`` and ``A`` becomes ``A_n + 3``. A write that keeps ``W`` keeps
-the windows and the counts.
+becomes ``now`` and ``A`` becomes ``A_n + 3``. So does a write that changes
+the type, or that writes a bucket type and changes ``limit`` or ``B``. Any
+other write keeps the windows and the counts.
 
 Keys and hashing
 ----------------
@@ -357,9 +359,15 @@ Policies
    * - ``count_denied``
      - 1
      - Denied calls are counted too.
+   * - ``type``
+     - 2
+     - 0 sliding window, 1 token bucket, 2 GCRA, 3 reserved.
+   * - ``burst``
+     - 24
+     - ``B`` of a bucket policy, 1 to ``limit``.
 
 After reset every policy has limit 0, soft mark 0, ``W`` = 1,000,000, action
-allow, ``count_denied`` 0, ``A = 0`` and ``S = 0``.
+allow, ``count_denied`` 0, type sliding window, ``burst`` 0, ``A = 0`` and ``S = 0``.
 
 The estimate
 ------------
@@ -379,6 +387,126 @@ For a policy of window ``W``, let ``p = floor(log2(W))``,
 ``est`` is never below ``curr + prev * (1 - elapsed / W)`` and exceeds it by
 less than 1/64 for every ``W`` from 1 ms to 3,600 s and counts up to
 2^24 - 1.
+
+Bucket policies
+---------------
+
+A policy of type token bucket or GCRA limits a key to a burst of ``B`` calls
+that refills at ``limit`` per ``W``. The policy keeps its windows, labels and
+anchor as a sliding window does, and its counter entry holds one value ``U``
+instead of the two counts. ``U`` is the amount admitted since the start of
+the entry's window, held in units of 2^-10 (25 integer and 10 fraction bits)
+across the entry's two count fields: ``curr`` holds bits 23:0 and ``prev``
+bits 34:24 of the 35-bit value ``Uq = U x 2^10``, and ``prev`` bits 23:11 are
+zero. A counter read returns the two fields as stored.
+
+At time ``elapsed = e`` in a window, the bucket has drained ``D(e)`` since the
+window start, and the level is ``U - D(e)``. A call of cost ``c`` conforms
+when ``c <= B`` and ``max(0, level) + c <= B``. The level is never negative
+in use, because a call on a drained bucket restarts ``U`` at the drain.
+
+Drain
+~~~~~
+
+The drain comes from the product of the estimate. With ``s`` and ``R`` as in
+`The estimate`_ and ``P = (elapsed << s) x R`` (exact, below 2^73):
+
+.. code-block:: text
+
+   qd = floor(P / 2^33)                      (elapsed / W, 40 fraction bits, low)
+   qu = ceil((P + (elapsed << s)) / 2^33)    (the same with R + 1, high)
+
+   Token bucket, in units of 2^-10:
+     Dd = floor(qd x limit / 2^40) x 2^10
+     Du = floor(qu x limit / 2^40) x 2^10
+   GCRA, in units of 2^-10:
+     Dd = floor(qd x limit / 2^30)
+     Du = ceil(qu x limit / 2^30)
+
+``qd`` is never above ``elapsed / W`` and ``qu`` never below it, because
+``R <= 2^(p+32) / W <= R + 1``. ``Dd`` is the drain that is subtracted from
+``U`` (the conformance bound and the drained test), and ``Du`` the drain that
+enters ``U`` (a restart and the count-denied cap). A token-bucket policy
+therefore never receives a token before its instant ``k x W / limit`` and
+may receive it up to a few nanoseconds after it. For GCRA the level is never
+below the level of a GCRA in real arithmetic with emission interval
+``W / limit`` and tolerance ``(B - 1) x W / limit``, and never more than
+``limit x W / 2^(p+32) + 2^-9 + 2^-15``, below 1/64 of a call, above it.
+
+Decision and update
+~~~~~~~~~~~~~~~~~~~
+
+The way is found and rolled forward as for a sliding window, except that a
+bucket entry with ``d = 1`` keeps its value as ``U_old`` in the frame of the
+previous window, and its event-sent bit is clear. With ``d >= 2``, an expired
+way or a new way, ``U = 0``. In the previous frame the tests and updates
+below use ``U_old - limit`` for ``U``, which is exact, because a whole window
+drains exactly ``limit``. A bucket tier with a way allows when
+
+.. code-block:: text
+
+   c <= B  and  U + c <= B + Dd
+
+and the tier is drained when ``U <= Dd``. The request is allowed when every
+enabled tier allows, whatever the mix of types. Then each enabled bucket
+tier with a way sets
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - New ``U``
+   * - Allowed, drained
+     - ``Du + c``
+   * - Allowed, not drained
+     - ``U + c``
+   * - Denied, ``count_denied`` set, drained
+     - ``Du + min(c, B)``
+   * - Denied, ``count_denied`` set, not drained
+     - ``min(U + c, Du + B)``
+   * - Denied, ``count_denied`` clear, drained, previous frame
+     - ``Dd``
+   * - Denied, ``count_denied`` clear, otherwise
+     - ``U`` unchanged
+
+``U`` stays below ``limit + B``, so it never saturates. With
+``count_denied`` set, a denied call still moves the level, capped at ``B``.
+For GCRA this moves the theoretical arrival time on calls that do not
+conform, which a plain GCRA never does. A request whose tier finds a full set
+takes the policy's overflow action and writes nothing, as for a sliding
+window.
+
+Reported values
+~~~~~~~~~~~~~~~
+
+After the decision, with ``U'`` the new value and ``level = U' - Dd``:
+
+- ``remaining_t = max(0, floor(B - max(0, level)))``, the calls of cost one
+  that would still conform.
+- The request is marked when it is allowed and an enabled bucket tier with a
+  way has ``level > soft_mark``.
+- The tier's reset time is ``max(0, ceil(Uq x T / 2^(z + 10)) - e)``, the
+  time until the bucket is full again, with ``T`` and ``z`` from the policy
+  write below. It is never below the exact time ``U' x W / limit - e`` and
+  exceeds it by at most ``U' x W / limit / 2^30 + 1`` ns.
+
+A bucket tier without a way reports ``W - elapsed`` as a sliding window does.
+The tier ranking, the verdict, the records (one per key per window of the
+policy), the statistics and the time gate are those of the sliding window.
+
+Policy fields of a bucket
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A policy write of a bucket type checks ``1 <= B <= limit`` and answers
+SLVERR, writing nothing, otherwise. Type 3 is reserved and answers SLVERR.
+The write computes, besides ``R``, the rate ``T = ceil(W x 2^z / limit)``
+with ``z = 31 + floor(log2(limit)) - floor(log2(W))``, so ``2^30 < T <= 2^32``
+and ``0 <= z + 10 <= 45``. A write that changes the type, or that writes a
+bucket type and changes ``W``, ``limit`` or ``B``, restarts the policy's
+windows at ``now`` (``S`` becomes ``now`` and ``A`` becomes ``A_n + 3``), so
+every bucket of the policy is full again and no entry written under the old
+fields is read under the new ones. A sliding-window policy keeps ``B`` as
+written and does not use it.
 
 Counter tables
 --------------
@@ -431,37 +559,41 @@ policies until the scrubber clears it.
 Decision rules
 --------------
 
-All tiers decide together. For each enabled tier ``t`` with cost ``c`` (the
-request's ``cost``, or 1 when the profile counts per call), the tier allows
-when
+All tiers decide together. For each enabled sliding-window tier ``t`` with
+cost ``c`` (the request's ``cost``, or 1 when the profile counts per call),
+the tier allows when
 
 .. code-block:: text
 
    curr_t + c + pw_int_t <= limit_t
 
 A tier with a full set allows under action allow or mark, and denies under
-action deny. The request is allowed when every enabled tier allows. Then:
+action deny. A bucket tier decides as `Bucket policies`_ gives. The request
+is allowed when every enabled tier allows. Then:
 
-- every enabled tier with a way adds ``c`` to its ``curr``, saturating at
+- every enabled sliding-window tier with a way adds ``c`` to its ``curr``, saturating at
   16,777,215;
 - when the request is denied, only the tiers whose policy has
   ``count_denied`` set add ``c``.
 
-An allowed request is marked when an enabled tier with a way has
-``curr_t + c + pw_int_t > soft_mark_t``, or a full tier's action is mark.
+An allowed request is marked when an enabled sliding-window tier with a way
+has ``curr_t + c + pw_int_t > soft_mark_t``, a bucket tier marks it, or a
+full tier's action is mark.
 The verdict is deny, mark or allow, in that order of precedence. A request
 with no enabled tier is allowed. A cost above the limit is always denied.
 
 Remaining quota and reset time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For an enabled tier with a way, ``remaining_t = max(0, limit_t - (curr'_t +
-pw_int_t))``, with ``curr'`` the count after this request. ``remaining`` is
+For an enabled sliding-window tier with a way, ``remaining_t = max(0,
+limit_t - (curr'_t + pw_int_t))``, with ``curr'`` the count after this
+request, and a bucket tier with a way gives its own ``remaining_t``. ``remaining`` is
 the smallest of these, or 16,777,215 when no enabled tier has a way. The
 reported tier is the lowest-numbered tier that denied when the request is
 denied, and otherwise the lowest-numbered tier with the smallest
-``remaining_t``. ``reset_ns = W - elapsed`` of the reported tier, and 0 when
-no tier is reported.
+``remaining_t``. ``reset_ns`` is ``W - elapsed`` of the reported tier, or its
+reset time when it is a bucket tier with a way, and 0 when no tier is
+reported.
 
 Requests on one key
 ~~~~~~~~~~~~~~~~~~~
@@ -669,7 +801,7 @@ Global
    * - ``0x004``
      - ``VERSION``
      - RO
-     - ``0x00010000``.
+     - ``0x00010001``.
    * - ``0x008``
      - ``CONFIG``
      - RO
@@ -791,7 +923,8 @@ A write command checks ``W``, computes its reciprocal and then takes one
 stolen slot that updates every tier. Requests accepted before the write's W
 beat is accepted use the old policy, and requests accepted after its write
 response is presented use the new policy. For requests accepted in between
-the order is free. ``W`` outside 1 ms to 3,600 s answers SLVERR and writes nothing.
+the order is free. ``W`` outside 1 ms to 3,600 s, type 3, and a bucket type with ``B`` of zero
+or above ``limit`` answer SLVERR and write nothing.
 A policy read also takes a stolen slot. Policy commands, classification
 commands and control requests wait while a beat is held by the time gate
 and while its sweeper pass runs, and the held beat is accepted before any of
@@ -831,7 +964,7 @@ clear at most 32 cycles after it.
    * - ``0x010``
      - ``POL_FLAGS``
      - RW
-     - [1:0] action, [4] ``count_denied``.
+     - [1:0] action, [4] ``count_denied``, [9:8] type.
    * - ``0x014``
      - ``POL_CMD``
      - WO
@@ -849,6 +982,10 @@ clear at most 32 cycles after it.
      - ``POL_START_LO``, ``POL_START_HI``
      - RO
      - Start ``S`` of window ``A``.
+   * - ``0x028``
+     - ``POL_BURST``
+     - RW
+     - [23:0] ``B``.
 
 Counters
 ~~~~~~~~
@@ -1027,9 +1164,9 @@ Errors
      - Outcome
    * - Unmapped register address
      - DECERR in its place in the order.
-   * - Out-of-range stash slot, ``W`` out of range, seed or template write
-       while enabled, ring write while the engine is enabled, bad ring base
-       or size
+   * - Out-of-range stash slot, ``W`` out of range, reserved policy type,
+       bucket ``B`` of zero or above ``limit``, seed or template write while
+       enabled, ring write while the engine is enabled, bad ring base or size
      - SLVERR, nothing written.
    * - No classification match
      - Default entry.
@@ -1037,7 +1174,7 @@ Errors
      - Overflow action, ``table_full`` flag and count.
    * - Count above 16,777,215
      - Saturates.
-   * - Cost above the limit
+   * - Cost above the limit, or above ``B`` of a bucket tier
      - Denied.
    * - Timestamp below ``now``
      - Counted at ``now``, ``late`` flag.

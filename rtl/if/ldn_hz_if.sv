@@ -16,15 +16,16 @@ interface ldn_hz_if;
   logic                 wr_clear;
   logic [  EPOCH_W-1:0] epoch;
 
-  // Counts as a final base plus the pending increments of slots ahead
-  logic [  COUNT_W-1:0] curr_base;
+  // Counts as a final base plus the pending increments of slots ahead. A current count
+  // carries the label low bit of the slot that wrote it above the bucket level U.
+  logic [      BKT_W:0] curr_base;
   logic [     PEND-1:0] curr_pend;
   logic                 event_base;
   logic [  COUNT_W-1:0] prev_base;
   logic [     PEND-1:0] prev_pend;
 
   // Committed result of the slot just past the commit stage
-  logic [  COUNT_W-1:0] done_curr;
+  logic [      BKT_W:0] done_curr;
   logic                 done_event;
   logic [  COUNT_W-1:0] done_prev;
 

@@ -64,6 +64,15 @@ package ldn_pkg;
   localparam int unsigned FRAC_W = 32;
   localparam int unsigned EST_FRAC_W = 8;
 
+  // Bucket level U in units of 2^-BKT_FRAC_W, and the rate W / limit as a mantissa and shift
+  localparam int unsigned BKT_FRAC_W = 10;
+  localparam int unsigned BKT_INT_W = COUNT_W + 1;
+  localparam int unsigned BKT_W = BKT_INT_W + BKT_FRAC_W;
+  localparam int unsigned BKT_CMP_W = BKT_W + 3;
+  localparam int unsigned DRAIN_FRAC_W = 40;
+  localparam int unsigned RATE_W = 33;
+  localparam int unsigned RATE_SHIFT_W = 6;
+
   // Control path
   localparam int unsigned CSR_ADDR_W = 16;
   localparam int unsigned CSR_DATA_W = 32;
@@ -86,6 +95,7 @@ package ldn_pkg;
   localparam int unsigned STAGE_POLICY_LOOKUP = 5;
   localparam int unsigned STAGE_TIER = 12;
   localparam int unsigned CTR_RD_LATENCY = 3;
+  localparam int unsigned STAGE_COMMIT = 20;
   localparam int unsigned STAGE_DECISION = 25;
   localparam int unsigned DECISION_LATENCY = 26;
   localparam int unsigned EGRESS_DEPTH = 64;
@@ -106,6 +116,13 @@ package ldn_pkg;
     ACTION_MARK  = 2'd1,
     ACTION_DENY  = 2'd2
   } action_e;
+
+  typedef enum logic [1:0] {
+    PTYPE_SLIDING = 2'd0,
+    PTYPE_TOKEN   = 2'd1,
+    PTYPE_GCRA    = 2'd2,
+    PTYPE_RSVD    = 2'd3
+  } ptype_e;
 
   typedef enum logic [2:0] {
     OP_REQUEST    = 3'd0,
@@ -152,6 +169,8 @@ package ldn_pkg;
 
   // Written through the register file
   typedef struct packed {
+    ptype_e              ptype;
+    logic [COUNT_W-1:0]  burst;
     logic                count_denied;
     action_e             action;
     logic [COUNT_W-1:0]  soft_mark;
@@ -160,7 +179,10 @@ package ldn_pkg;
   } policy_cfg_t;
 
   // Static fields held per tier
+  // Static fields held per tier. The rate fields are zero for a sliding window.
   typedef struct packed {
+    logic [RATE_SHIFT_W-1:0] rate_shift;
+    logic [RATE_W-1:0]       rate;
     logic [NORM_SHIFT_W-1:0] norm_shift;
     logic [RECIP_W-1:0]      recip;
     policy_cfg_t             cfg;

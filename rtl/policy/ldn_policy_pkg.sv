@@ -47,9 +47,13 @@ package ldn_policy_pkg;
   localparam sweep_entry_t INIT_SWEEP_ENTRY = '{window: INIT_WINDOW, anchor: '0};
 
   localparam policy_t INIT_POLICY = '{
+      rate_shift: '0,
+      rate: '0,
       norm_shift: INIT_NORM_SHIFT,
       recip: INIT_RECIP,
       cfg: '{
+          ptype: PTYPE_SLIDING,
+          burst: '0,
           count_denied: 1'b0,
           action: ACTION_ALLOW,
           soft_mark: '0,
