@@ -208,7 +208,7 @@ module ldn_csr_tb #(
       4'h0: begin
         case (offset)
           'h000: return 32'h4C44_4E52;
-          'h004: return 32'h0001_0000;
+          'h004: return 32'h0001_0001;
           'h008:
           return 32'(NUM_TIERS) | (32'(HAS_EVENT) << 8) | (32'(HAS_STATS) << 9) | (32'($clog2(
               CTR_ENTRIES

@@ -164,12 +164,14 @@ class ldn_env;
 
   task program_policy(input int index, input int limit, input int soft_mark,
                       input longint unsigned window, input int action = ACTION_ALLOW,
-                      input bit count_denied = 1'b0, input logic [1:0] expect_resp = RESP_OKAY);
+                      input bit count_denied = 1'b0, input logic [1:0] expect_resp = RESP_OKAY,
+                      input int policy_type = POLICY_SLIDING, input int burst = 0);
     write(REG_POL_LIMIT, 32'(limit));
     write(REG_POL_SOFT, 32'(soft_mark));
     write(REG_POL_WINDOW_LO, window[31:0]);
     write(REG_POL_WINDOW_HI, window[63:32]);
-    write(REG_POL_FLAGS, {27'd0, count_denied, 2'b00, 2'(action)});
+    if (policy_type != POLICY_SLIDING || burst != 0) write(REG_POL_BURST, 32'(burst));
+    write(REG_POL_FLAGS, {22'd0, 2'(policy_type), 3'd0, count_denied, 2'b00, 2'(action)});
     write(REG_POL_CMD, 32'(index), expect_resp);
   endtask
 

@@ -22,7 +22,7 @@ package ldn_regs_pkg;
   localparam logic [15:0] REG_IRQ_ENABLE = WIN_GLOBAL + 16'h01C;
 
   localparam logic [31:0] ID_VALUE = 32'h4C44_4E52;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
 
   localparam int CONFIG_TIERS_LSB = 0;
   localparam int CONFIG_EVENTS_BIT = 8;
@@ -77,8 +77,16 @@ package ldn_regs_pkg;
   localparam logic [15:0] REG_POL_LABEL = WIN_POLICY + 16'h01C;
   localparam logic [15:0] REG_POL_START_LO = WIN_POLICY + 16'h020;
   localparam logic [15:0] REG_POL_START_HI = WIN_POLICY + 16'h024;
+  localparam logic [15:0] REG_POL_BURST = WIN_POLICY + 16'h028;
 
   localparam int POL_FLAGS_COUNT_DENIED_BIT = 4;
+  localparam int POL_FLAGS_TYPE_LSB = 8;
+
+  // Policy types
+  localparam int POLICY_SLIDING = 0;
+  localparam int POLICY_TOKEN = 1;
+  localparam int POLICY_GCRA = 2;
+  localparam int POLICY_RESERVED = 3;
 
   // Counters
   localparam logic [15:0] REG_KEY_DIGEST = WIN_COUNTER + 16'h000;

@@ -27,7 +27,6 @@ module ldn_commit_tier
 );
 
   localparam int unsigned STAGE_HAZARD_OUT = STAGE_TIER + CTR_RD_LATENCY + 2;
-  localparam int unsigned STAGE_COMMIT = STAGE_DECISION - 5;
   localparam int unsigned STAGE_LAST = STAGE_DECISION - 1;
   localparam int unsigned STAGES = STAGE_LAST - STAGE_TIER;
   localparam int unsigned AT_COMMIT = STAGE_COMMIT - STAGE_TIER - 1;
@@ -195,7 +194,7 @@ module ldn_commit_tier
     hz_in.wr_en = hz.wr_en;
     hz_in.wr_clear = hz.wr_clear;
     hz_in.epoch = hz.epoch;
-    hz_in.curr_base = hz.curr_base;
+    hz_in.curr_base = hz.curr_base[COUNT_W-1:0];
     hz_in.curr_pend = hz.curr_pend;
     hz_in.event_base = hz.event_base;
     hz_in.prev_pend = hz.prev_pend[0];
@@ -270,7 +269,7 @@ module ldn_commit_tier
     post_q <= {post_q[POST-2:0], done};
   end
 
-  assign hz.done_curr  = done_curr_q[0];
+  assign hz.done_curr  = (BKT_W + 1)'(done_curr_q[0]);
   assign hz.done_event = done_event_q[0];
   assign hz.done_prev  = done_prev_q;
   assign ip.done_inc   = done_inc_q;

@@ -263,7 +263,7 @@ module ldn_hazard
   // a wire crosses between the units.
   (* keep *)
   always_ff @(posedge clk) begin
-    landed_curr_q  <= {landed_curr_q[LANDED-2:0], hz.done_curr};
+    landed_curr_q  <= {landed_curr_q[LANDED-2:0], hz.done_curr[COUNT_W-1:0]};
     landed_event_q <= hz.done_event;
     landed_prev_q  <= hz.done_prev;
   end
@@ -464,7 +464,7 @@ module ldn_hazard
   assign curr_landed = chain_q[1].curr.pend[PEND-1];
   assign prev_landed = chain_q[1].prev.pend[PEND-1];
 
-  assign hz.curr_base = curr_landed ? landed_curr_q[0] : chain_q[1].curr.base;
+  assign hz.curr_base = (BKT_W + 1)'(curr_landed ? landed_curr_q[0] : chain_q[1].curr.base);
   assign hz.curr_pend = chain_q[1].curr.pend[PEND_OUT-1:0];
   assign hz.event_base = curr_landed ? landed_event_q[0] : chain_q[1].event_base;
   assign hz.prev_base = prev_landed ? landed_curr_q[0] : chain_q[1].prev.base;

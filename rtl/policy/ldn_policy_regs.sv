@@ -374,9 +374,13 @@ module ldn_policy_regs
   assign static_we = (state == CMD_APPLY) && !cmd_read && (apply_count == APPLY_WRITE);
   assign static_addr = cmd_policy;
   assign static_wdata = '{
+          rate_shift: '0,
+          rate: '0,
           norm_shift: new_shift,
           recip: new_recip,
           cfg: '{
+              ptype: PTYPE_SLIDING,
+              burst: '0,
               count_denied: denied_q,
               action: action_q,
               soft_mark: soft_q,
