@@ -30,19 +30,34 @@ module ldn_interp
   localparam int unsigned LEFT_W = COUNT_W + 3;
   localparam int unsigned TERM_W = COST_W + FRAC_W + 2;
   localparam int unsigned COST_STAGES = 2 * PEND + 1;
+  localparam int unsigned DRAIN_SHIFT = FULL_W - DRAIN_FRAC_W;
+  localparam int unsigned DRAIN_TOP_W = DRAIN_FRAC_W - 2 * HALF;
+  localparam int unsigned DRAIN_ROW_W = HALF + COUNT_W;
+  localparam int unsigned DRAIN_PROD_W = DRAIN_FRAC_W + COUNT_W;
+  localparam int unsigned LIMIT_BYTES = COUNT_W / BYTE;
+  localparam int unsigned STEP_W = WINDOW_W - DRAIN_SHIFT + 1;
+  localparam int unsigned STEP_SUM_W = WINDOW_W + 1;
+  localparam int unsigned STEP_PROD_W = STEP_W + COUNT_W + 1;
+  localparam int unsigned GCRA_SHIFT = DRAIN_FRAC_W - BKT_FRAC_W;
+  localparam int unsigned BKT_INT_CMP_W = BKT_CMP_W - BKT_FRAC_W;
+  localparam int unsigned SCALED_STAGES = 3;
+  localparam int unsigned BUCKET_STAGES = 6;
 
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic [PREV_SUM_W-1:0] prev_sum_t;
   typedef logic signed [WEIGHT_W-1:0] weight_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
+  typedef logic [DRAIN_PROD_W-1:0] drain_prod_t;
+  typedef logic signed [BKT_INT_CMP_W-1:0] bkt_int_t;
+  typedef logic signed [BKT_CMP_W-1:0] bkt_cmp_t;
 
   localparam weight_t WHOLE = weight_t'({1'b1, FRAC_W'(0)});
 
   // Products of elapsed and the reciprocal
   logic        [      WINDOW_W-1:0]             scaled_q;
   logic        [       RECIP_W-1:0]             recip_q;
-  logic        [        PROD_W-1:0]             prod_q             [          3] [         4];
+  logic        [        PROD_W-1:0]             prod_q             [            3] [          4];
   logic        [        2*HALF-1:0]             part00;
   logic        [        2*HALF-1:0]             part01;
   logic        [        2*HALF-1:0]             part10;
@@ -54,7 +69,7 @@ module ldn_interp
   logic        [         SUM_W-1:0]             sum32_q;
   logic        [    HALF+TOP_W-1:0]             sum48_q;
   logic        [        FRAC_W-1:0]             frac;
-  logic        [       Q_SHIFT-1:0]             low_unused;
+  logic        [       Q_SHIFT-1:0]             frac_low;
   logic        [        FRAC_W-1:0]             frac_early_q;
   logic        [        FRAC_W-1:0]             frac_q;
   weight_t                                      early_minus_weight;
@@ -62,16 +77,16 @@ module ldn_interp
 
   // Limit less cost, carried to the products
   logic        [       COUNT_W-1:0]             limit_q;
-  logic signed [        LEFT_W-1:0]             left_q             [          5];
-  logic        [        COST_W-1:0]             cost_q             [COST_STAGES];
+  logic signed [        LEFT_W-1:0]             left_q             [            5];
+  logic        [        COST_W-1:0]             cost_q             [  COST_STAGES];
 
   // Products of prev and of each pending cost with minus the weight
   logic        [          PEND-1:0]             pend_q;
   logic signed [        LEFT_W-1:0]             left_max_q;
-  wide_t                                        base_prod_q        [ BASE_BYTES];
+  wide_t                                        base_prod_q        [   BASE_BYTES];
   logic        [COUNT_W+FRAC_W-1:0]             max_frac_q;
   logic        [          PEND-1:1][COST_W-1:0] ahead_cost_q;
-  wide_t                                        cost_prod_q        [     1:PEND] [COST_BYTES];
+  wide_t                                        cost_prod_q        [       1:PEND] [ COST_BYTES];
 
   // Sums as increments of the slots ahead become known
   term_t       [            PEND:1]             term;
@@ -91,12 +106,46 @@ module ldn_interp
   logic        [        COST_W-1:0]             cost1_q;
   logic                                         pend2_q;
 
-  logic signed [        HEAD_W-1:0]             head_cand          [          4];
-  logic        [       COUNT_W-1:0]             prev_cand          [          4];
+  logic signed [        HEAD_W-1:0]             head_cand          [            4];
+  logic        [       COUNT_W-1:0]             prev_cand          [            4];
   logic signed [        HEAD_W-1:0]             head_a_q;
   logic signed [        HEAD_W-1:0]             head_b_q;
   logic        [       COUNT_W-1:0]             prev_a_q;
   logic        [       COUNT_W-1:0]             prev_b_q;
+
+  // Drain of a bucket, from the product kept to 40 fraction bits
+  logic        [      WINDOW_W-1:0]             scaled_dly_q       [SCALED_STAGES];
+  logic        [  DRAIN_FRAC_W-1:0]             qd_q;
+  logic        [   DRAIN_SHIFT-1:0]             qd_rest_q;
+  logic        [    STEP_SUM_W-1:0]             step_sum;
+  logic        [        STEP_W-1:0]             step_q;
+  logic        [        PROD_W-1:0]             drain_prod_q       [            3] [LIMIT_BYTES];
+  logic        [   DRAIN_ROW_W-1:0]             drain_row_q        [            3];
+  logic        [   STEP_PROD_W-1:0]             step_prod_q;
+  drain_prod_t                                  drain_low;
+  drain_prod_t                                  drain_high;
+  logic        [         BKT_W-1:0]             drain_down_q;
+  logic        [         BKT_W-1:0]             drain_up_q;
+
+  // Bucket constants carried to the last stage
+  logic        [       COUNT_W-1:0]             limit_dly_q        [BUCKET_STAGES];
+  logic        [       COUNT_W-1:0]             burst_dly_q        [BUCKET_STAGES];
+  logic        [ BUCKET_STAGES-1:0]             gcra_dly_q;
+  logic        [ BUCKET_STAGES-1:0]             own_label_dly_q;
+  bkt_int_t                                     slack_q            [            2];
+  logic        [       COUNT_W-1:0]             offset_q           [            2];
+  logic        [       COUNT_W-1:0]             restart_cost_q;
+  logic        [       COUNT_W-1:0]             burst_q;
+  logic                                         cost_fits_q;
+
+  // Bucket outputs
+  bkt_cmp_t    [               1:0]             bkt_bound_q;
+  bkt_cmp_t    [               1:0]             bkt_drain_q;
+  bkt_cmp_t    [               1:0]             bkt_cap_q;
+  logic        [         BKT_W-1:0]             bkt_restart_q;
+  logic        [         BKT_W-1:0]             bkt_full_q;
+  logic        [         BKT_W-1:0]             bkt_floor_q;
+  logic                                         bkt_cost_fits_q;
 
   logic                                         unused;
 
@@ -133,7 +182,7 @@ module ldn_interp
   end
 
   // Add the four sums and keep the fraction
-  assign {frac, low_unused} = FULL_W'(sum0_q) + (FULL_W'(sum16_q) << HALF) +
+  assign {frac, frac_low} = FULL_W'(sum0_q) + (FULL_W'(sum16_q) << HALF) +
       (FULL_W'(sum32_q) << (2 * HALF)) + (FULL_W'(sum48_q) << (3 * HALF));
 
   always_ff @(posedge clk) begin
@@ -253,6 +302,126 @@ module ldn_interp
   assign ip.prev_a = prev_a_q;
   assign ip.prev_b = prev_b_q;
 
-  assign unused = ^{rst_n, pend_q[0], pend_q[3], max_frac_q[FRAC_W-1:0]};
+  // Keep the product to 40 fraction bits for the drain, with its low rest
+  always_ff @(posedge clk) begin
+    qd_q <= {frac, frac_low[Q_SHIFT-1:DRAIN_SHIFT]};
+    qd_rest_q <= frac_low[DRAIN_SHIFT-1:0];
+    scaled_dly_q[0] <= scaled_q;
+    for (int i = 1; i < SCALED_STAGES; i++) begin
+      scaled_dly_q[i] <= scaled_dly_q[i-1];
+    end
+  end
+
+  // Carry limit, burst, type and label bit of the slot
+  always_ff @(posedge clk) begin
+    limit_dly_q[0] <= fe.tier[TIER].pol.cfg.limit;
+    burst_dly_q[0] <= fe.tier[TIER].pol.cfg.burst;
+    gcra_dly_q[0] <= fe.tier[TIER].pol.cfg.ptype == PTYPE_GCRA;
+    own_label_dly_q[0] <= fe.tier[TIER].label[0];
+    for (int i = 1; i < BUCKET_STAGES; i++) begin
+      limit_dly_q[i] <= limit_dly_q[i-1];
+      burst_dly_q[i] <= burst_dly_q[i-1];
+      gcra_dly_q[i] <= gcra_dly_q[i-1];
+      own_label_dly_q[i] <= own_label_dly_q[i-1];
+    end
+  end
+
+  // Round the step from qd to qu up. It is qu - qd, below 2^10.
+  assign step_sum = STEP_SUM_W'(qd_rest_q) + STEP_SUM_W'(scaled_dly_q[SCALED_STAGES-1]) +
+      STEP_SUM_W'({DRAIN_SHIFT{1'b1}});
+
+  // Split qd x limit into 16 x 8 partial products
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < LIMIT_BYTES; j++) begin
+      for (int i = 0; i < 2; i++) begin
+        drain_prod_q[i][j] <= PROD_W'(qd_q[i*HALF+:HALF]) * PROD_W'(limit_dly_q[3][j*BYTE+:BYTE]);
+      end
+      drain_prod_q[2][j] <= PROD_W'(qd_q[2*HALF+:DRAIN_TOP_W]) *
+          PROD_W'(limit_dly_q[3][j*BYTE+:BYTE]);
+    end
+    step_q <= step_sum[STEP_SUM_W-1:DRAIN_SHIFT];
+  end
+
+  // Join the bytes of each row, and multiply the step with the GCRA round-up in
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 3; i++) begin
+      drain_row_q[i] <= DRAIN_ROW_W'(drain_prod_q[i][0]) +
+          (DRAIN_ROW_W'(drain_prod_q[i][1]) << BYTE) + (DRAIN_ROW_W'(drain_prod_q[i][2]) << HALF);
+    end
+    step_prod_q <= STEP_PROD_W'(step_q) * STEP_PROD_W'(limit_dly_q[4]) +
+        (gcra_dly_q[4] ? STEP_PROD_W'({GCRA_SHIFT{1'b1}}) : '0);
+  end
+
+  // Sum the rows into qd x limit and qu x limit
+  assign drain_low = drain_prod_t'(drain_row_q[0]) + (drain_prod_t'(drain_row_q[1]) << HALF) +
+      (drain_prod_t'(drain_row_q[2]) << (2 * HALF));
+  assign drain_high = drain_prod_t'(drain_row_q[0]) + (drain_prod_t'(drain_row_q[1]) << HALF) +
+      (drain_prod_t'(drain_row_q[2]) << (2 * HALF)) + drain_prod_t'(step_prod_q);
+
+  // Round Dd and Du per type. A token bucket drains whole calls only.
+  always_ff @(posedge clk) begin
+    if (gcra_dly_q[5]) begin
+      drain_down_q <= BKT_W'(drain_low[DRAIN_PROD_W-1:GCRA_SHIFT]);
+      drain_up_q   <= BKT_W'(drain_high[DRAIN_PROD_W-1:GCRA_SHIFT]);
+    end else begin
+      drain_down_q <= {BKT_INT_W'(drain_low[DRAIN_PROD_W-1:DRAIN_FRAC_W]), BKT_FRAC_W'(0)};
+      drain_up_q   <= {BKT_INT_W'(drain_high[DRAIN_PROD_W-1:DRAIN_FRAC_W]), BKT_FRAC_W'(0)};
+    end
+  end
+
+  // Form burst less cost and the previous-window offset, placed by label bit
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < 2; b++) begin
+      if (b[0] == own_label_dly_q[5]) begin
+        slack_q[b]  <= bkt_int_t'(burst_dly_q[5]) - bkt_int_t'(cost_q[5]);
+        offset_q[b] <= '0;
+      end else begin
+        slack_q[b] <= bkt_int_t'(burst_dly_q[5]) - bkt_int_t'(cost_q[5]) +
+            bkt_int_t'(limit_dly_q[5]);
+        offset_q[b] <= limit_dly_q[5];
+      end
+    end
+    restart_cost_q <= COUNT_W'(cost_q[5]) < burst_dly_q[5] ? COUNT_W'(cost_q[5]) : burst_dly_q[5];
+    burst_q <= burst_dly_q[5];
+    cost_fits_q <= COUNT_W'(cost_q[5]) <= burst_dly_q[5];
+  end
+
+  // Add the drain to the integer constants. The low 10 bits pass straight through.
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < 2; b++) begin
+      bkt_bound_q[b] <= {
+        bkt_int_t'(drain_down_q[BKT_W-1:BKT_FRAC_W]) + slack_q[b], drain_down_q[BKT_FRAC_W-1:0]
+      };
+      bkt_drain_q[b] <= {
+        bkt_int_t'(drain_down_q[BKT_W-1:BKT_FRAC_W]) + bkt_int_t'(offset_q[b]),
+        drain_down_q[BKT_FRAC_W-1:0]
+      };
+      bkt_cap_q[b] <= {
+        bkt_int_t'(drain_up_q[BKT_W-1:BKT_FRAC_W]) + slack_q[b], drain_up_q[BKT_FRAC_W-1:0]
+      };
+    end
+    bkt_restart_q <= drain_up_q + {BKT_INT_W'(restart_cost_q), BKT_FRAC_W'(0)};
+    bkt_full_q <= drain_up_q + {BKT_INT_W'(burst_q), BKT_FRAC_W'(0)};
+    bkt_floor_q <= drain_down_q;
+    bkt_cost_fits_q <= cost_fits_q;
+  end
+
+  assign ip.bkt_bound = bkt_bound_q;
+  assign ip.bkt_drain = bkt_drain_q;
+  assign ip.bkt_cap = bkt_cap_q;
+  assign ip.bkt_restart = bkt_restart_q;
+  assign ip.bkt_full = bkt_full_q;
+  assign ip.bkt_floor = bkt_floor_q;
+  assign ip.bkt_cost_fits = bkt_cost_fits_q;
+
+  assign unused = ^{
+    rst_n,
+    pend_q[0],
+    pend_q[3],
+    max_frac_q[FRAC_W-1:0],
+    step_sum[DRAIN_SHIFT-1:0],
+    drain_low[GCRA_SHIFT-1:0],
+    drain_high[GCRA_SHIFT-1:0]
+  };
 
 endmodule
