@@ -235,6 +235,85 @@ estimate is formed from the fraction that the unit computes and compared with
 exact integer arithmetic. The worst error seen over three seeds was 0.0141 of a
 request.
 
+Bucket drain
+~~~~~~~~~~~~
+
+For a tier of a bucket policy, the unit also forms the drains ``Dd`` and
+``Du`` of the interface specification (section "Bucket policies", "Drain")
+and from them the compare and update values that the commit uses. The same
+product ``P = (elapsed << s) * R`` is kept to 40 fraction bits, so
+``qd = floor(P / 2^33)``. No second product is formed for ``qu``. The unit
+computes the step
+
+.. code-block:: text
+
+   qu - qd = ceil(((P mod 2^33) + (elapsed << s)) / 2^33)
+
+which is below 2^10, and adds ``(qu - qd) * limit`` to ``qd * limit``. The
+GCRA round-up constant ``2^30 - 1`` is added into that step product, so
+``Du`` needs no increment of its own. ``qu`` can exceed 2^40 by a few hundred
+near the end of a long window, which is why ``Du`` can be slightly above
+``limit * 2^10``. The sum with the round-up still stays below 2^64.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Drain work
+   * - 15
+     - ``qd`` and the low 33 bits of ``P``, registered with the fraction
+   * - 16
+     - Nine 16 x 8 partial products of ``qd * limit``, step ``qu - qd``
+   * - 17
+     - Rows of ``qd * limit`` joined, ``(qu - qd) * limit`` plus the GCRA
+       round-up
+   * - 18
+     - ``qd * limit`` and ``qu * limit`` summed and cut into ``Dd`` and ``Du``
+       by type, constants placed by label bit
+   * - 19
+     - One add per output
+   * - 20
+     - ``ldn_ip_if`` valid
+
+The constants ``B - c``, ``B - c + limit`` and ``min(c, B)`` have zero
+fraction bits, so each output adds them to the integer part of ``Dd`` or
+``Du`` alone and passes the low 10 bits through. All values are in units of
+2^-10:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Value
+   * - ``bkt_bound[b]``
+     - ``(B - c) * 2^10 + Dd + off_b``
+   * - ``bkt_drain[b]``
+     - ``Dd + off_b``
+   * - ``bkt_cap[b]``
+     - ``Du + (B - c) * 2^10 + off_b``
+   * - ``bkt_restart``
+     - ``Du + min(c, B) * 2^10``
+   * - ``bkt_full``
+     - ``Du + B * 2^10``
+   * - ``bkt_floor``
+     - ``Dd``
+   * - ``bkt_cost_fits``
+     - ``c <= B``
+
+Index ``b`` is bit 0 of the label of the slot or entry that gave ``U``.
+``off_b`` is 0 when ``b`` equals bit 0 of the slot's own label, and
+``limit * 2^10`` otherwise, because a ``U`` of the previous window counts
+from that window's start. The three indexed values are signed and 38 bits
+wide. For a sliding-window tier the values are formed all the same and not
+used.
+
+The unit testbench of ``ldn_interp`` compares every bucket output with the
+formulas in 128-bit arithmetic, on 192 corner slots and 20,000 random slots
+per seed. The corners and draws take ``W`` at 1 ms, 3,600 s, powers of two
+and one below, ``limit`` from 1 to 2^24 - 1, ``elapsed`` at both window
+edges and on and just before a token instant, costs around ``B`` and both
+label bits.
+
 Hazard window
 -------------
 
