@@ -102,10 +102,11 @@ fresh-formal:
 mutants:
 	@dv/mutants/run.sh
 
-# Compare the admission rule with an exact sliding log, outside CI
+# Compare the admission rules with their exact forms, outside CI
 .PHONY: accuracy
 accuracy:
 	@python3 dv/accuracy/sliding_accuracy.py --seed 1
+	@python3 dv/accuracy/bucket_accuracy.py --seed 1
 
 # Line and branch coverage and cover points of every registered test under Verilator
 COVERAGE_INVENTORIES := $(BUILDS:%=coverage-inventory-%)

@@ -75,7 +75,7 @@ def poisson(rng, window, limit, windows):
     return np.cumsum(gaps).astype(np.int64)
 
 
-def on_off(rng, window, limit, windows):
+def on_off(rng, window, limit, windows, longest_gap=1.5):
     times = []
     t = 0.0
     end = window * windows
@@ -84,7 +84,7 @@ def on_off(rng, window, limit, windows):
         rate = 6 * limit / window
         count = rng.poisson(rate * burst)
         times.extend(t + np.sort(rng.uniform(0, burst, count)))
-        t += burst + rng.uniform(0.2, 1.5) * window
+        t += burst + rng.uniform(0.2, longest_gap) * window
     return np.array(times, dtype=np.int64)
 
 
