@@ -976,6 +976,141 @@ case. On-off traffic over-admits most, because a burst that starts late in one
 window and continues into the next is weighed against a previous count that
 the rule assumes to be spread evenly.
 
+Accuracy of the bucket policies
+-------------------------------
+
+``dv/accuracy/bucket_accuracy.py`` runs the fixed-point token bucket and GCRA
+of one key with the integer arithmetic of the interface specification
+(section "Bucket policies"), including the roll of the entry into a new
+window and the restart rule, and compares each with an exact form. The exact
+token bucket gives one token at every instant ``k x W / limit`` from the
+policy's window start. The exact GCRA keeps its theoretical arrival time in
+rational arithmetic (held as ``TAT x limit`` in integers), with emission
+interval ``W / limit`` and tolerance ``(B - 1) x W / limit``.
+
+Each exact form runs twice. Run alone on the traffic, it gives the admitted
+count that over-admission and under-admission are measured against. Run
+again on the decisions of the fixed-point rule, it is compared with that
+rule before and after every call, and the script fails when any of these
+occurs:
+
+- The fixed-point rule admits a call that the exact form denies with the
+  same admitted history.
+- A token-bucket level is below the exact level, which means that a token
+  was given early.
+- A GCRA level is below the exact level or more than 1/64 of a call above
+  it.
+- ``Uq`` leaves its 35 bits.
+
+Over-admission is the sum over all runs of the calls that the fixed-point
+rule admitted beyond the exact count of the same run, and under-admission
+is the sum of the shortfalls. Both are reported and do not gate. ``make
+accuracy`` runs the script after the sliding-log comparison and fails when
+a check fails or the script cannot run.
+
+Traffic and parameters
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each of the three traffic shapes of the sliding-log comparison runs against
+72 parameter sets with seed 1. Poisson traffic runs at 1.5 times the refill
+rate, on-off traffic sends bursts at 6 times the rate separated by gaps of
+0.2 to 5 time units, and the ramp climbs from 0.05 to 3 times the rate.
+Twelve sets are corners, with ``W`` of 1 ms, 2^20 ns, 2^21 - 1 ns, 1 s,
+2^41 - 1 ns, 2^41 ns and 3,600 s, ``limit`` of 1 to 2^24 - 1 and ``B`` of 1
+and of ``limit``. The other 60 are drawn log-uniform, with ``W`` from 1 ms
+to 3,600 s, ``limit`` from 1 to 2^24 - 1 and ``B`` from 1 to ``limit``. Half
+the runs use calls of cost 1. The other half draw costs from 1 to the
+smallest of ``B``, 65,535 and ``limit / 50``, and 1% of their calls cost
+``B + 1``.
+
+The time unit of the traffic is ``W`` while a window refills at most 300
+calls. For a faster refill the unit shrinks until it refills 300 calls. A
+run lasts 40 units when the unit is shorter than ``W``, and otherwise as
+many windows as refill 12,000 calls, at most 400. A run with a large ``limit`` and calls of cost 1 therefore covers a
+small fraction of a window, and it is placed across a window boundary. The
+runs lasted from 0.0007 to 497 windows. Over the three shapes, 19,988 GCRA
+calls found the entry one window old, 2,978 found it two or more windows
+old, and the policy restarted 1,098 times after a gap of four windows,
+mostly in on-off traffic. ``count_denied`` is clear in every run, and the
+reported values (remaining quota, reset time and soft mark) are not
+checked by this script.
+
+Results
+~~~~~~~
+
+These figures were printed by ``make accuracy`` (seed 1). Every check
+passed: no call was admitted early, and no level was out of bounds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Traffic
+     - Type
+     - Calls
+     - Exact admitted
+     - Over-admission
+     - Under-admission
+     - Largest level above exact
+   * - Poisson
+     - Token bucket
+     - 1,309,675
+     - 925,466
+     - 0
+     - 7 (0.0008%)
+     - 1 token
+   * - Poisson
+     - GCRA
+     - 1,309,675
+     - 913,324
+     - 2 (0.0002%)
+     - 35 (0.0038%)
+     - 0.0088 calls
+   * - On-off
+     - Token bucket
+     - 537,871
+     - 234,840
+     - 0
+     - 0
+     - 1 token
+   * - On-off
+     - GCRA
+     - 537,871
+     - 233,487
+     - 3 (0.0013%)
+     - 7 (0.0030%)
+     - 0.0097 calls
+   * - Ramp
+     - Token bucket
+     - 1,091,098
+     - 706,647
+     - 0
+     - 10 (0.0014%)
+     - 1 token
+   * - Ramp
+     - GCRA
+     - 1,091,098
+     - 699,048
+     - 1 (0.0001%)
+     - 30 (0.0043%)
+     - 0.0098 calls
+
+The token bucket never admitted more than its exact form. It admitted fewer
+where a call came a few nanoseconds after a token's instant and before the
+fixed-point rule gives that token, and such a late token is also the level
+difference of one token. The GCRA level was never below the exact level,
+and its excess stayed within the bound of the interface specification
+(section "Drain"), which is 0.0098 of a call at its largest. That excess
+causes the GCRA under-admission. GCRA over-admission was seen only in runs
+with mixed costs, after the two forms had already made different decisions,
+so it reflects a different history and not a call admitted early.
+
+Each check was seen to fail once, on a copy of the script that was not
+kept. With the GCRA ``Du`` rounded down, 198 of the 216 GCRA runs failed,
+with levels up to 0.00098 of a call below the exact level and 373 calls
+admitted early. With one extra token in the token-bucket ``Dd``, 214 of the
+216 token-bucket runs failed, with calls admitted early and levels below
+the exact level.
+
 Interpretations
 ---------------
 
