@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
 # Draw mutant lines from one unit
 #
-# Usage: dv/mutants/draw.sh UNIT COUNT [PATTERN]
+# Usage: dv/mutants/draw.sh UNIT COUNT [PATTERN] [BASE]
 # Draws COUNT lines of rtl/UNIT/PATTERN.sv (PATTERN defaults to *, for a folder shared by units)
-# that no row holds yet, picks one fault on each from
+# that no row holds yet, and with a git revision BASE only lines added or changed since it,
+# picks one fault on each from
 # the operator list below, and appends the rows to dv/mutants/mutants.tsv with no test named.
 # Operators: == and != swapped, && and || swapped, & and | swapped, + and - swapped, < to <=,
 # > to >=, >= to >, 1'b0 and 1'b1 swapped, ! or ~ dropped, and the arms of a ternary swapped.
@@ -13,7 +14,18 @@ unit=$1
 count=$2
 table=dv/mutants/mutants.tsv
 pattern=${3:-*}
+base=${4:-}
 files=$(ls rtl/"$unit"/$pattern.sv)
+
+# List the lines of a file added or changed since BASE, or every line without one
+changed_lines() {
+  if [ -z "$base" ]; then
+    awk '{ print NR }' "$1"
+  else
+    git diff -U0 "$base" -- "$1" | awk '/^@@/ { split($3, span, ","); start = substr(span[1], 2)
+      count = (span[2] == "") ? 1 : span[2]; for (k = 0; k < count; k++) print start + k }'
+  fi
+}
 
 # Stream of bytes fixed by a seed, so that draws repeat
 random_source() {
@@ -74,12 +86,14 @@ faults() {
 candidates() {
   for file in $files; do
     awk -v file="$file" '
+      NR == FNR { wanted[$1] = 1; next }
+      !(FNR in wanted) { next }
       /\/\*/ { comment = 1 }
       comment { if (/\*\//) comment = 0; next }
       /^[ \t]*(\/\/|$)/ { next }
       /^[ \t]*(input|output|inout|logic|wire|reg|bit|int|integer|parameter|localparam|typedef|import|module|endmodule|interface|endinterface|package|endpackage|genvar|function|endfunction|task|endtask|modport|struct|enum|`)/ { next }
       /^[ \t]*(end|begin|else|endcase|endgenerate|end else|end else begin|else begin)([ \t]*:[ \t]*[A-Za-z_0-9]+)?[ \t]*$/ { next }
-      { print file "\t" FNR }' "$file"
+      { print file "\t" FNR }' <(changed_lines "$file") "$file"
   done | while IFS=$'\t' read -r file line; do
     if ! awk -F'\t' -v f="$file" -v l="$line" '$2 == f && $3 == l { found = 1 } END { exit !found }' "$table" &&
       [ -n "$(faults "$(sed -n "${line}p" "$file")")" ]; then
