@@ -39,6 +39,7 @@ module ldn_hazard
     logic [BANK_W-1:0]       bank;
     logic [ROW_W_MAX-1:0]    row;
     logic [WAY_IDX_W-1:0]    scrub_way;
+    logic                    bucket;
   } key_t;
 
   typedef struct packed {
@@ -48,6 +49,10 @@ module ldn_hazard
     logic label_same;
     logic label_next;
     logic expired;
+    logic take_curr;
+    logic take_prev;
+    logic roll_prev;
+    logic take_event;
   } pair_t;
 
   typedef struct packed {
@@ -71,6 +76,12 @@ module ldn_hazard
   } writer_t;
 
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [BKT_W:0] level_t;
+
+  typedef struct packed {
+    level_t          base;
+    logic [PEND-1:0] pend;
+  } level_expr_t;
 
   typedef struct packed {
     count_t          base;
@@ -78,7 +89,7 @@ module ldn_hazard
   } count_expr_t;
 
   typedef struct packed {
-    count_expr_t curr;
+    level_expr_t curr;
     logic        event_base;
     count_expr_t prev;
   } chain_t;
@@ -102,7 +113,7 @@ module ldn_hazard
   writer_t     [      WINDOW:1]           writer_q;
   chain_t      [        PEND:1]           chain_q;
 
-  count_t      [    LANDED-1:0]           landed_curr_q;
+  level_t      [    LANDED-1:0]           landed_curr_q;
   logic        [LANDED_WAY-1:0]           landed_event_q;
   count_t      [LANDED_WAY-1:0]           landed_prev_q;
   logic                                   curr_landed;
@@ -115,8 +126,10 @@ module ldn_hazard
   logic                                   me_uses;
   logic                                   me_request;
   logic                                   me_control;
+  logic                                   me_bucket;
+  level_t                                 me_zero;
 
-  count_expr_t [      WINDOW:1]           ahead_curr;
+  level_expr_t [      WINDOW:1]           ahead_curr;
   count_expr_t [      WINDOW:1]           ahead_prev;
   logic        [      WINDOW:1]           ahead_event;
 
@@ -155,9 +168,9 @@ module ldn_hazard
   endfunction
 
   // Keep pending slots within reach and take the base from the youngest committed one
-  function automatic count_expr_t prune(input logic [CHAIN:1] chain, input logic [COUNT_W-1:0] base,
-                                        input count_t [LANDED-1:0] done);
-    count_expr_t expr;
+  function automatic level_expr_t prune(input logic [CHAIN:1] chain, input level_t base,
+                                        input level_t [LANDED-1:0] done);
+    level_expr_t expr;
     logic        found;
     expr.pend = chain[PEND:1];
     expr.base = base;
@@ -185,6 +198,7 @@ module ldn_hazard
     key_in.bank = fe.tier[TIER].bank;
     key_in.row = fe.tier[TIER].row;
     key_in.scrub_way = scrub.way;
+    key_in.bucket = fe.tier[TIER].pol.cfg.ptype inside {PTYPE_TOKEN, PTYPE_GCRA};
     if (fe.slot.op == OP_SCRUB) begin
       key_in.bank = scrub.bank;
       key_in.row  = scrub.row;
@@ -215,6 +229,12 @@ module ldn_hazard
   // Compare the slot with every slot ahead whose write the row misses
   always_comb begin
     logic [EPOCH_W-1:0] label_diff;
+    logic control;
+    logic bucket;
+    logic current;
+    logic previous;
+    control = key_q[KEY_ROW].op inside {OP_CTR_READ, OP_CTR_CLEAR};
+    bucket  = key_q[KEY_ROW].bucket;
     for (int k = 1; k <= WINDOW; k++) begin
       label_diff = key_q[KEY_ROW].label - key_q[KEY_ROW+k].label;
       pair_d[k].same_row = (key_q[KEY_ROW+k].bank == key_q[KEY_ROW].bank) &&
@@ -225,6 +245,15 @@ module ldn_hazard
       pair_d[k].label_same = (label_diff == '0);
       pair_d[k].label_next = (label_diff == LABEL_NEXT);
       pair_d[k].expired = is_expired(key_q[KEY_ROW].now_coarse, key_q[KEY_ROW+k].expiry);
+
+      // Choose the chains this slot would take from slot k, ahead of the way select.
+      // A bucket keeps a previous-window value in its current chain, in that window's frame.
+      current = pair_d[k].label_same && !pair_d[k].expired;
+      previous = pair_d[k].label_next && !pair_d[k].expired;
+      pair_d[k].take_curr = control || current || (bucket && previous);
+      pair_d[k].take_prev = !bucket && (control || current);
+      pair_d[k].roll_prev = !bucket && !control && previous;
+      pair_d[k].take_event = control || current;
     end
   end
 
@@ -263,7 +292,7 @@ module ldn_hazard
   // a wire crosses between the units.
   (* keep *)
   always_ff @(posedge clk) begin
-    landed_curr_q  <= {landed_curr_q[LANDED-2:0], hz.done_curr[COUNT_W-1:0]};
+    landed_curr_q  <= {landed_curr_q[LANDED-2:0], hz.done_curr};
     landed_event_q <= hz.done_event;
     landed_prev_q  <= hz.done_prev;
   end
@@ -272,6 +301,8 @@ module ldn_hazard
   always_comb begin
     logic [CHAIN:1] curr_chain;
     logic [CHAIN:1] prev_chain;
+    level_expr_t    prev_expr;
+    prev_expr = '0;
     for (int k = 1; k <= WINDOW; k++) begin
       if (k <= PEND) begin
         curr_chain = '0;
@@ -281,8 +312,9 @@ module ldn_hazard
           curr_chain[k+m] = chain_q[k].curr.pend[m-1];
           prev_chain[k+m] = chain_q[k].prev.pend[m-1];
         end
-        ahead_curr[k]  = prune(curr_chain, chain_q[k].curr.base, landed_curr_q);
-        ahead_prev[k]  = prune(prev_chain, chain_q[k].prev.base, landed_curr_q);
+        ahead_curr[k] = prune(curr_chain, chain_q[k].curr.base, landed_curr_q);
+        prev_expr = prune(prev_chain, level_t'(chain_q[k].prev.base), landed_curr_q);
+        ahead_prev[k] = '{base: prev_expr.base[COUNT_W-1:0], pend: prev_expr.pend};
         ahead_event[k] = 1'b0;
       end else begin
         ahead_curr[k]  = '{base: landed_curr_q[k-PEND-1], pend: '0};
@@ -300,11 +332,18 @@ module ldn_hazard
   assign me_uses = uses_q[KEY_HAZARD];
   assign me_request = (me_op == OP_REQUEST);
   assign me_control = (me_op inside {OP_CTR_READ, OP_CTR_CLEAR});
+  assign me_bucket = key_q[KEY_HAZARD].bucket;
+  assign me_zero = {key_q[KEY_HAZARD].label[0], BKT_W'(0)};
 
   always_comb begin
-    logic taken;
-    logic label_same;
-    logic label_next;
+    logic   taken;
+    logic   current;
+    logic   previous;
+    logic   take_curr;
+    logic   take_prev;
+    logic   roll_prev;
+    logic   take_event;
+    level_t row_level;
     for (int w = 0; w < NUM_WAYS; w++) begin
       taken = 1'b0;
       for (int k = 1; k <= WINDOW; k++) begin
@@ -327,32 +366,46 @@ module ldn_hazard
         end
       end
 
-      // Roll the counts forward, or take them as stored for control slots
+      // Roll the row forward, or take it as stored for control slots
+      current = row_q[w].label_same && !row_q[w].expired;
+      previous = row_q[w].label_next && !row_q[w].expired;
+      take_curr = me_control || current || (me_bucket && previous);
+      take_prev = !me_bucket && (me_control || current);
+      roll_prev = !me_bucket && !me_control && previous;
+      take_event = me_control || current;
+      row_level = {
+        row_q[w].epoch[0], me_bucket ? row_q[w].prev[BKT_W-COUNT_W-1:0] : '0, row_q[w].curr
+      };
+
       way_state[w] = '0;
-      label_same = me_control || (row_q[w].label_same && !row_q[w].expired);
-      label_next = !me_control && row_q[w].label_next && !row_q[w].expired;
       way_state[w].epoch = row_q[w].epoch;
-      if (label_same) begin
-        way_state[w].chain.curr.base = row_q[w].curr;
+      way_state[w].fresh = take_event;
+      way_state[w].chain.event_base = take_event && row_q[w].event_sent;
+      way_state[w].chain.curr.base = take_curr ? row_level : me_zero;
+      if (take_prev) begin
         way_state[w].chain.prev.base = row_q[w].prev;
-        way_state[w].chain.event_base = row_q[w].event_sent;
-        way_state[w].fresh = 1'b1;
-      end else if (label_next) begin
+      end else if (roll_prev) begin
         way_state[w].chain.prev.base = row_q[w].curr;
       end
+
+      // Override with the youngest writer, by the chains chosen a stage earlier
       for (int k = 1; k <= WINDOW; k++) begin
         if (youngest[w][k]) begin
           way_state[w] = '0;
-          label_same = me_control || (pair_q[k].label_same && !pair_q[k].expired);
-          label_next = !me_control && pair_q[k].label_next && !pair_q[k].expired;
           way_state[w].epoch = key_q[KEY_HAZARD+k].label;
-          if (label_same) begin
+          way_state[w].fresh = pair_q[k].take_event;
+          way_state[w].chain.event_base = pair_q[k].take_event && ahead_event[k];
+          way_state[w].chain.curr = '{base: me_zero, pend: '0};
+          if (pair_q[k].take_curr) begin
             way_state[w].chain.curr = ahead_curr[k];
+          end
+          if (pair_q[k].take_prev) begin
             way_state[w].chain.prev = ahead_prev[k];
-            way_state[w].chain.event_base = ahead_event[k];
-            way_state[w].fresh = 1'b1;
-          end else if (label_next) begin
-            way_state[w].chain.prev = ahead_curr[k];
+          end else if (pair_q[k].roll_prev) begin
+            way_state[w].chain.prev = '{
+                base: ahead_curr[k].base[COUNT_W-1:0],
+                pend: ahead_curr[k].pend
+            };
           end
         end
       end
@@ -405,8 +458,12 @@ module ldn_hazard
       end
     endcase
     has_way = has_way && me_uses;
-    wr_en   = wr_en && me_uses;
-    state   = (hit && me_uses && (me_request || me_control)) ? way_state[hit_way] : '0;
+    wr_en = wr_en && me_uses;
+    state = '0;
+    state.chain.curr.base = me_zero;
+    if (hit && me_uses && (me_request || me_control)) begin
+      state = way_state[hit_way];
+    end
   end
 
   // Register the result for the slots behind and for the commit
@@ -464,10 +521,10 @@ module ldn_hazard
   assign curr_landed = chain_q[1].curr.pend[PEND-1];
   assign prev_landed = chain_q[1].prev.pend[PEND-1];
 
-  assign hz.curr_base = (BKT_W + 1)'(curr_landed ? landed_curr_q[0] : chain_q[1].curr.base);
+  assign hz.curr_base = curr_landed ? landed_curr_q[0] : chain_q[1].curr.base;
   assign hz.curr_pend = chain_q[1].curr.pend[PEND_OUT-1:0];
   assign hz.event_base = curr_landed ? landed_event_q[0] : chain_q[1].event_base;
-  assign hz.prev_base = prev_landed ? landed_curr_q[0] : chain_q[1].prev.base;
+  assign hz.prev_base = prev_landed ? landed_curr_q[0][COUNT_W-1:0] : chain_q[1].prev.base;
   assign hz.prev_pend = chain_q[1].prev.pend[PEND_OUT-1:0];
 
 endmodule
