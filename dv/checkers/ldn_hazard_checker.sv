@@ -24,7 +24,15 @@ module ldn_hazard_checker
     input logic [     WINDOW:1] writer_en,
     input logic [     WINDOW:1] writer_entry,
     input logic                 out_uses,
+    input op_e                  out_op,
+    input logic                 out_bucket,
+    input logic                 out_label_bit,
+    input logic                 out_hit,
+    input logic                 out_fresh,
+    input logic [      BKT_W:0] curr_base,
     input logic [     PEND-1:0] curr_pend,
+    input logic                 event_base,
+    input logic [  COUNT_W-1:0] prev_base,
     input logic [     PEND-1:0] prev_pend
 );
 
@@ -43,10 +51,18 @@ module ldn_hazard_checker
   logic request;
   logic control;
   logic [NUM_WAYS-1:0] below_way;
+  logic out_request;
+  logic out_bucket_request;
+  logic out_own_label;
+  logic out_zero;
 
-  assign request   = me_uses && (me_op == OP_REQUEST);
-  assign control   = me_uses && (me_op inside {OP_CTR_READ, OP_CTR_CLEAR});
+  assign request = me_uses && (me_op == OP_REQUEST);
+  assign control = me_uses && (me_op inside {OP_CTR_READ, OP_CTR_CLEAR});
   assign below_way = (NUM_WAYS'(1) << way) - NUM_WAYS'(1);
+  assign out_request = out_uses && (out_op == OP_REQUEST);
+  assign out_bucket_request = out_request && out_bucket;
+  assign out_own_label = (curr_base[BKT_W] == out_label_bit);
+  assign out_zero = (curr_base[BKT_W-1:0] == '0) && (curr_pend == '0) && !event_base;
 
   // Bank read contract
   a_row_returns :
@@ -96,6 +112,23 @@ module ldn_hazard_checker
     cover property (@(posedge clk) disable iff (checks_off) out_uses && prev_pend[d-1]);
   end
 
+  // A new way starts from zero in the slot's own window
+  a_new_way_zero :
+  assert property (@(posedge clk) disable iff (checks_off)
+      out_request && !out_hit |-> out_zero && out_own_label);
+
+  // A bucket keeps no previous chain. With nothing pending, its base carries its own
+  // label exactly when the state is of its own window or a fresh zero.
+  a_bucket_no_prev :
+  assert property (@(posedge clk) disable iff (checks_off)
+      out_uses && out_bucket |-> (prev_pend == '0) && (prev_base == '0));
+  a_bucket_own_window :
+  assert property (@(posedge clk) disable iff (checks_off)
+      out_bucket_request && out_fresh && (curr_pend == '0) |-> out_own_label);
+  a_bucket_zero_own_label :
+  assert property (@(posedge clk) disable iff (checks_off)
+      out_bucket_request && !out_fresh && (curr_pend == '0) && out_own_label |-> out_zero);
+
   c_full :
   cover property (@(posedge clk) disable iff (checks_off) request && !has_way);
   c_alloc :
@@ -141,6 +174,14 @@ bind ldn_hazard ldn_hazard_checker #(
       writer_q[1].entry
     }),
     .out_uses(uses_q[KEY_HAZARD+1]),
+    .out_op(key_q[KEY_HAZARD+1].op),
+    .out_bucket(key_q[KEY_HAZARD+1].bucket),
+    .out_label_bit(key_q[KEY_HAZARD+1].label[0]),
+    .out_hit(hz.hit),
+    .out_fresh(hz.fresh),
+    .curr_base(hz.curr_base),
     .curr_pend(hz.curr_pend),
+    .event_base(hz.event_base),
+    .prev_base(hz.prev_base),
     .prev_pend(hz.prev_pend)
 );
