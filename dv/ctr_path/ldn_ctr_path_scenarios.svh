@@ -6,6 +6,7 @@ function automatic policy_t make_policy(
     input logic [WINDOW_W-1:0] window, input action_e action, input logic count_denied);
   // verilator no_inline_task
   policy_t pol;
+  pol = '0;
   pol.cfg.limit = limit;
   pol.cfg.soft_mark = soft_mark;
   pol.cfg.window = window;
