@@ -354,6 +354,48 @@ Every term is kept at full width until the candidates are formed, so the
 headroom equals the one of the slots handled alone, whatever their spacing.
 The same selects give the ``prev`` that the slot writes.
 
+Bucket chain
+~~~~~~~~~~~~
+
+A slot of a token-bucket or GCRA tier keeps a single value, ``Uq``, in its
+current chain, and its previous chain is always empty (``prev_base`` and
+``prev_pend`` are zero). The hazard unit reads a bucket way as
+``Uq = {prev[10:0], curr}``. Every value in the current chain (a stored way,
+a committed value on landing, or a zero) carries bit 0 of the label of the
+slot or way that produced it above its 35 bits, so ``curr_base``,
+``done_curr`` and the landing register are 36 bits wide. The commit compares
+that bit with the slot's own label bit to tell which window's frame the
+selected value is in. A sliding-window slot carries the bit as well, with
+bits 34:24 zero, and the commit reads only the low 24 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Youngest state
+     - Sliding window
+     - Bucket
+   * - Label difference 0, not expired
+     - ``curr``, ``prev`` and event bit, stored or pending
+     - ``Uq`` and event bit, stored or pending
+   * - Label difference 1, not expired
+     - ``curr = 0``, ``prev`` = its ``curr``, event clear
+     - ``Uq`` with its own label bit, stored or pending, event clear
+   * - Otherwise, or a new way
+     - All zero
+     - ``Uq = 0`` with the slot's label bit, event clear
+
+A bucket slot of the next window therefore takes the pending slots of the
+previous window into ``curr_pend``, the same as slots of its own window, and
+the commit picks up their committed values together with their label bits.
+Counter read and clear slots of a bucket policy take ``Uq`` as stored, with
+the way's label bit.
+
+The choice between the chains is made at stage 15 for each of the six slots
+ahead, from the label compares and the slot's type, and registered with the
+pair flags. At stage 16 the type only decides which registered flag gates
+each writer's expression, so the select after the youngest writer and the
+way has the same depth as for a sliding window.
+
 Commit loop
 -----------
 
