@@ -9,7 +9,7 @@ package ldn_ref_pkg;
   localparam int STASH_SLOTS = 8;
   localparam int NUM_BANKS = 8;
   localparam int NUM_WAYS = 4;
-  localparam int DECISION_LATENCY = 26;
+  localparam int DECISION_LATENCY = 28;
   localparam int DECISION_QUEUE_DEPTH = 64;
   localparam int RECORD_QUEUE_DEPTH = 128;
   localparam int unsigned COUNT_MAX = 24'hFF_FFFF;
@@ -22,6 +22,12 @@ package ldn_ref_pkg;
   localparam int unsigned COARSE_HALF = 32'h200_0000;
   localparam int unsigned REPORTED_NONE = 3;
 
+  // Bucket value U in units of 2^-10, and the fraction of the drain
+  localparam int BUCKET_FRAC_W = 10;
+  localparam int BUCKET_W = 35;
+  localparam longint BUCKET_ONE = 64'd1 << BUCKET_FRAC_W;
+  localparam int DRAIN_FRAC_W = 40;
+
   typedef enum logic [1:0] {
     VERDICT_ALLOW = 2'd0,
     VERDICT_MARK  = 2'd1,
@@ -33,6 +39,13 @@ package ldn_ref_pkg;
     ACTION_MARK  = 2'd1,
     ACTION_DENY  = 2'd2
   } action_e;
+
+  typedef enum logic [1:0] {
+    TYPE_SLIDING  = 2'd0,
+    TYPE_TOKEN    = 2'd1,
+    TYPE_GCRA     = 2'd2,
+    TYPE_RESERVED = 2'd3
+  } policy_type_e;
 
   // Request beat fields
   typedef struct packed {
@@ -96,6 +109,8 @@ package ldn_ref_pkg;
     logic [41:0] window;
     logic [1:0]  action;
     logic        count_denied;
+    logic [1:0]  policy_type;
+    logic [23:0] burst;
   } policy_fields_t;
 
   typedef struct packed {
@@ -173,6 +188,18 @@ package ldn_ref_pkg;
     COVER_ROW_HAZARD,
     COVER_SHARED_ROW,
     COVER_PREV_NONZERO,
+    COVER_TOKEN_CALL,
+    COVER_GCRA_CALL,
+    COVER_BUCKET_DRAINED,
+    COVER_BUCKET_PREV_FRAME,
+    COVER_BUCKET_PREV_DRAINED,
+    COVER_BUCKET_CAP,
+    COVER_BUCKET_COST_ABOVE_BURST,
+    COVER_BUCKET_DENY,
+    COVER_BUCKET_MARK,
+    COVER_BUCKET_REPORTED,
+    COVER_MIXED_TYPES,
+    COVER_BUCKET_RESTART,
     COVER_COUNT
   } cover_e;
 
@@ -265,6 +292,74 @@ package ldn_ref_pkg;
     pw_eighths = 40'((product + 128'hFF_FFFF) >> 24);
   endfunction
 
+  // Drain of a bucket since its window start, subtracted (low) and entering U (high)
+  function automatic void bucket_drain(input logic [1:0] policy_type, input logic [41:0] window,
+                                       input logic [23:0] limit, input logic [41:0] elapsed,
+                                       output longint drain_low, output longint drain_high);
+    int p;
+    logic [127:0] scaled;
+    logic [127:0] product;
+    logic [127:0] fraction_low;
+    logic [127:0] fraction_high;
+    p = floor_log2(64'(window));
+    scaled = 128'(elapsed) << (41 - p);
+    product = scaled * 128'(reciprocal(window));
+    fraction_low = product >> 33;
+    fraction_high = (product + scaled + (128'd1 << 33) - 128'd1) >> 33;
+
+    // Round to whole tokens, or keep ten fraction bits for GCRA
+    if (policy_type == TYPE_TOKEN) begin
+      drain_low  = longint'(((fraction_low * 128'(limit)) >> DRAIN_FRAC_W) << BUCKET_FRAC_W);
+      drain_high = longint'(((fraction_high * 128'(limit)) >> DRAIN_FRAC_W) << BUCKET_FRAC_W);
+    end else begin
+      drain_low  = longint'((fraction_low * 128'(limit)) >> 30);
+      drain_high = longint'((fraction_high * 128'(limit) + (128'd1 << 30) - 128'd1) >> 30);
+    end
+  endfunction
+
+  // Rate T = ceil(W x 2^z / limit) and its shift z
+  function automatic void bucket_rate(input logic [41:0] window, input logic [23:0] limit,
+                                      output logic [32:0] rate, output int shift);
+    logic [127:0] numerator;
+    logic [127:0] denominator;
+    shift = 31 + floor_log2(64'(limit)) - floor_log2(64'(window));
+    numerator = 128'(window);
+    denominator = 128'(limit);
+    if (shift >= 0) numerator = numerator << shift;
+    else denominator = denominator << (-shift);
+    rate = 33'((numerator + denominator - 128'd1) / denominator);
+  endfunction
+
+  // Time until the bucket is full, from U after the decision
+  function automatic logic [47:0] bucket_reset_time(input longint value, input logic [32:0] rate,
+                                                    input int shift, input logic [41:0] elapsed);
+    logic [127:0] scale;
+    logic [127:0] full_at;
+    scale   = 128'd1 << (shift + BUCKET_FRAC_W);
+    full_at = (128'(value) * 128'(rate) + scale - 128'd1) / scale;
+    if (full_at <= 128'(elapsed)) return '0;
+    return 48'(full_at - 128'(elapsed));
+  endfunction
+
+  // Calls of cost one that would still conform at this level
+  function automatic int unsigned bucket_remaining(input logic [23:0] burst, input longint level);
+    longint whole;
+    if (level <= 0) return 32'(burst);
+    whole = (level + BUCKET_ONE - 1) >>> BUCKET_FRAC_W;
+    if (whole >= longint'(burst)) return 0;
+    return 32'(longint'(burst) - whole);
+  endfunction
+
+  // A policy write that answers SLVERR
+  function automatic bit policy_fields_valid(input policy_fields_t fields);
+    if (64'(fields.window) < WINDOW_MIN || 64'(fields.window) > WINDOW_MAX) return 1'b0;
+    if (fields.policy_type == TYPE_RESERVED) return 1'b0;
+    if (fields.policy_type != TYPE_SLIDING && (fields.burst == 0 || fields.burst > fields.limit)) begin
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function automatic logic [25:0] coarse(input logic [63:0] t);
     return t[45:20];
   endfunction
@@ -314,6 +409,7 @@ package ldn_ref_pkg;
     int             policy;
     logic [19:0]    label;
     logic [63:0]    start;
+    int             generation;
     policy_fields_t fields;
   } policy_undo_t;
 
@@ -322,6 +418,147 @@ package ldn_ref_pkg;
     int         index;
     cls_entry_t value;
   } cls_undo_t;
+
+  // One bucket tier of one request, as the ideal forms take it
+  class ldn_bucket_call;
+    string key;
+    int tier;
+    int policy;
+    int generation;
+    logic [1:0] policy_type;
+    logic [63:0] since_anchor;
+    logic [41:0] window;
+    logic [23:0] limit;
+    logic [23:0] burst;
+    logic [31:0] cost;
+    bit count_denied;
+    longint level;
+  endclass
+
+  // Requests and counter clears in the order the model took them
+  class ldn_ideal_op;
+    bit is_request;
+    logic [31:0] tag;
+    ldn_bucket_call calls[$];
+    string cleared[$];
+  endclass
+
+  typedef struct {
+    int generation;
+    logic [127:0] used;
+  } ideal_state_t;
+
+  // Token bucket on its exact refill grid and GCRA in exact arithmetic, moved by the verdicts
+  // that the block gave. A token-bucket value counts whole tokens from the policy's anchor, and
+  // a GCRA value is the theoretical arrival time times limit, also from the anchor.
+  class ldn_bucket_ideal;
+    ideal_state_t states[string];
+    longint unsigned calls;
+    longint unsigned admitted;
+    longint unsigned denied_conforming;
+    real excess_max[2];
+
+    function new();
+      calls = 0;
+      admitted = 0;
+      denied_conforming = 0;
+      excess_max[0] = 0.0;
+      excess_max[1] = 0.0;
+    endfunction
+
+    function void reset();
+      states.delete();
+    endfunction
+
+    function void clear_keys(input string keys[$]);
+      foreach (keys[i]) states.delete(keys[i]);
+    endfunction
+
+    // Judge one bucket tier and move its state, returning a failure text or an empty string
+    function string judge(input ldn_bucket_call call, input bit block_admitted,
+                          input logic [31:0] tag);
+      logic [127:0] drained;
+      logic [127:0] used;
+      logic [127:0] level;
+      logic [127:0] unit;
+      logic [127:0] fixed_scaled;
+      logic [127:0] ideal_scaled;
+      bit conforms;
+      bit gcra;
+      real excess;
+      string kind;
+      string failure;
+      gcra = call.policy_type == TYPE_GCRA;
+      kind = "token bucket";
+      if (gcra) kind = "GCRA";
+
+      // Drain from the anchor, one call worth unit
+      if (gcra) begin
+        unit = 128'(call.window);
+        drained = 128'(call.since_anchor) * 128'(call.limit);
+      end else begin
+        unit = 128'd1;
+        drained = 128'(call.since_anchor) * 128'(call.limit) / 128'(call.window);
+      end
+      used = drained;
+      if (states.exists(call.key) && states[call.key].generation == call.generation) begin
+        used = states[call.key].used;
+      end
+      if (used < drained) used = drained;
+      level = used - drained;
+      conforms = call.cost <= 32'(call.burst)
+          && level + 128'(call.cost) * unit <= 128'(call.burst) * unit;
+      calls++;
+
+      // Compare both levels in units of 2^-10 of a call times unit
+      fixed_scaled = call.level > 0 ? 128'(call.level) * unit : 128'd0;
+      ideal_scaled = level * 128'(BUCKET_ONE);
+      excess = (real'(fixed_scaled) - real'(ideal_scaled)) / (real'(BUCKET_ONE) * real'(unit));
+      if (excess > excess_max[gcra]) excess_max[gcra] = excess;
+      failure = "";
+      if (fixed_scaled < ideal_scaled) begin
+        failure = $sformatf("fixed-point level below the ideal level by %.6f calls", -excess);
+      end else if (gcra && fixed_scaled - ideal_scaled >= 128'(BUCKET_ONE) * unit / 64) begin
+        failure =
+            $sformatf("fixed-point level %.6f calls above the ideal level, 1/64 allowed", excess);
+      end
+      if (block_admitted && !conforms) begin
+        if (failure != "") failure = {", and ", failure};
+        failure = {"block admitted a call that the ideal form denies", failure};
+      end
+      if (failure != "") begin
+        failure = $sformatf(
+            "ideal %s, tag %h tier %0d policy %0d cost %0d burst %0d limit %0d W %0d at %0d ns from the anchor: %s (ideal level %.6f, fixed level %.6f)",
+            kind,
+            tag,
+            call.tier,
+            call.policy,
+            call.cost,
+            call.burst,
+            call.limit,
+            call.window,
+            call.since_anchor,
+            failure,
+            real'(level) / real'(unit),
+            real'(call.level) / real'(BUCKET_ONE)
+        );
+      end
+
+      // Move the state as the block did, with the count-denied cap at B
+      if (block_admitted) begin
+        admitted++;
+        used = used + 128'(call.cost) * unit;
+      end else begin
+        if (conforms) denied_conforming++;
+        if (call.count_denied) begin
+          used = used + 128'(call.cost) * unit;
+          if (used > drained + 128'(call.burst) * unit) used = drained + 128'(call.burst) * unit;
+        end
+      end
+      states[call.key] = '{generation: call.generation, used: used};
+      return failure;
+    endfunction
+  endclass
 
   class ldn_ref_model;
     int num_tiers;
@@ -346,6 +583,7 @@ package ldn_ref_pkg;
     policy_fields_t policies[NUM_POLICIES];
     logic [19:0] anchor_label[NUM_POLICIES];
     logic [63:0] anchor_start[NUM_POLICIES];
+    int generation[NUM_POLICIES];
 
     // Counter tables, one per tier
     way_t ways[MAX_TIERS][];
@@ -377,6 +615,11 @@ package ldn_ref_pkg;
     longint unsigned estimates;
     longint unsigned below_real;
     longint unsigned beyond_bound;
+    longint unsigned bucket_overflows;
+
+    // Bucket tiers waiting for the block's verdict, and the ideal forms they drive
+    ldn_ideal_op ideal_ops[$];
+    ldn_bucket_ideal ideal;
 
     longint unsigned hits[COVER_COUNT];
 
@@ -397,6 +640,8 @@ package ldn_ref_pkg;
     longint unsigned saved_estimates;
     longint unsigned saved_below_real;
     longint unsigned saved_beyond_bound;
+    longint unsigned saved_bucket_overflows;
+    int saved_ideal_ops;
 
     function new(input int num_tiers, input int ctr_entries, input bit events_present,
                  input bit stats_present);
@@ -415,8 +660,10 @@ package ldn_ref_pkg;
       estimates = 0;
       below_real = 0;
       beyond_bound = 0;
+      bucket_overflows = 0;
       foreach (hits[i]) hits[i] = 0;
       journaling = 1'b0;
+      ideal = new();
       reset();
     endfunction
 
@@ -435,6 +682,7 @@ package ldn_ref_pkg;
         policies[i].window = 42'(WINDOW_MIN);
         anchor_label[i] = '0;
         anchor_start[i] = '0;
+        generation[i] = 0;
         stats[i] = '0;
         stats_total[i] = '0;
       end
@@ -460,6 +708,8 @@ package ldn_ref_pkg;
       drop_pending = 1'b0;
       records.delete();
       ring_image.delete();
+      ideal_ops.delete();
+      ideal.reset();
     endfunction
 
     // Start recording every change so that it can be taken back
@@ -480,6 +730,8 @@ package ldn_ref_pkg;
       saved_estimates = estimates;
       saved_below_real = below_real;
       saved_beyond_bound = beyond_bound;
+      saved_bucket_overflows = bucket_overflows;
+      saved_ideal_ops = ideal_ops.size();
     endfunction
 
     function void journal_commit();
@@ -508,6 +760,7 @@ package ldn_ref_pkg;
         entry = policy_undo.pop_back();
         anchor_label[entry.policy] = entry.label;
         anchor_start[entry.policy] = entry.start;
+        generation[entry.policy] = entry.generation;
         policies[entry.policy] = entry.fields;
       end
       while (cls_undo.size() != 0) begin
@@ -531,6 +784,8 @@ package ldn_ref_pkg;
       estimates = saved_estimates;
       below_real = saved_below_real;
       beyond_bound = saved_beyond_bound;
+      bucket_overflows = saved_bucket_overflows;
+      while (ideal_ops.size() > saved_ideal_ops) void'(ideal_ops.pop_back());
       journaling = 1'b0;
     endfunction
 
@@ -559,8 +814,9 @@ package ldn_ref_pkg;
       if (journaling) begin
         policy_undo_t entry;
         entry.policy = policy;
-        entry.label  = anchor_label[policy];
-        entry.start  = anchor_start[policy];
+        entry.label = anchor_label[policy];
+        entry.start = anchor_start[policy];
+        entry.generation = generation[policy];
         entry.fields = policies[policy];
         policy_undo.push_back(entry);
       end
@@ -682,16 +938,25 @@ package ldn_ref_pkg;
       start  = anchor_start[policy] + count * window;
     endfunction
 
-    // Returns 0 when W is out of range and nothing is written
+    // Returns 0 when the write answers SLVERR and nothing is written
     function bit policy_write(input int policy, input policy_fields_t fields);
+      policy_fields_t old;
       logic [19:0] label;
       logic [63:0] start;
-      if (64'(fields.window) < WINDOW_MIN || 64'(fields.window) > WINDOW_MAX) return 1'b0;
+      bit restart;
+      if (!policy_fields_valid(fields)) return 1'b0;
       keep_policy(policy);
-      if (fields.window != policies[policy].window) begin
+      old = policies[policy];
+      restart = fields.window != old.window || fields.policy_type != old.policy_type;
+      if (fields.policy_type != TYPE_SLIDING && (fields.limit != old.limit || fields.burst != old.burst)) begin
+        restart = 1'b1;
+      end
+      if (restart) begin
         window_at(policy, now, label, start);
         anchor_label[policy] = 20'(label + 20'd3);
         anchor_start[policy] = now;
+        generation[policy]++;
+        if (fields.policy_type != TYPE_SLIDING) hits[COVER_BUCKET_RESTART]++;
       end
       policies[policy] = fields;
       return 1'b1;
@@ -708,6 +973,7 @@ package ldn_ref_pkg;
           keep_policy(policy);
           anchor_label[policy] = 20'(label + 20'd3);
           anchor_start[policy] = t;
+          generation[policy]++;
           hits[COVER_RESTART]++;
         end
       end
@@ -752,8 +1018,11 @@ package ldn_ref_pkg;
       bit tier_has_way[MAX_TIERS];
       bit tier_denies[MAX_TIERS];
       bit tier_own_deny[MAX_TIERS];
+      bit tier_bucket[MAX_TIERS];
+      bit tier_drained[MAX_TIERS];
       int tier_way[MAX_TIERS];
       int tier_policy[MAX_TIERS];
+      int tier_age[MAX_TIERS];
       logic [19:0] tier_label[MAX_TIERS];
       logic [63:0] tier_start[MAX_TIERS];
       logic [41:0] tier_elapsed[MAX_TIERS];
@@ -762,18 +1031,29 @@ package ldn_ref_pkg;
       logic [12:0] tier_row[MAX_TIERS];
       logic [31:0] tier_curr[MAX_TIERS];
       logic [23:0] tier_prev[MAX_TIERS];
+      logic [34:0] tier_stored[MAX_TIERS];
       bit tier_event_sent[MAX_TIERS];
       logic [31:0] tier_pw_int[MAX_TIERS];
       logic [31:0] tier_remaining[MAX_TIERS];
+      longint tier_value[MAX_TIERS];
+      longint tier_drain_low[MAX_TIERS];
+      longint tier_drain_high[MAX_TIERS];
+      logic [47:0] tier_reset[MAX_TIERS];
       bit allowed;
       bit marked;
       bit any_on;
+      bit any_sliding;
+      bit any_bucket;
       int reported;
       logic [31:0] remaining;
+      ldn_ideal_op op;
 
       request = request_t'(beat);
       cycle   = accept_cycle;
       hits[COVER_REQUEST]++;
+      op = new();
+      op.is_request = 1'b1;
+      op.tag = request.tag;
 
       // Time and restarts
       decision = '0;
@@ -789,10 +1069,12 @@ package ldn_ref_pkg;
       if (source == 3) hits[COVER_DEFAULT_ENTRY]++;
       if (source == 2) hits[COVER_STASH_HIT]++;
       if (source == 1) hits[COVER_WAY1_HIT]++;
-      cost   = profile.cost_per_call ? 32'd1 : 32'(request.cost);
+      cost = profile.cost_per_call ? 32'd1 : 32'(request.cost);
 
       // Look up every tier
       any_on = 1'b0;
+      any_sliding = 1'b0;
+      any_bucket = 1'b0;
       for (int tier = 0; tier < MAX_TIERS; tier++) begin
         logic [63:0] h;
         tier_on[tier] = tier < num_tiers && profile.tier_enable[tier];
@@ -800,10 +1082,14 @@ package ldn_ref_pkg;
         tier_has_way[tier] = 1'b0;
         tier_denies[tier] = 1'b0;
         tier_own_deny[tier] = 1'b0;
+        tier_bucket[tier] = 1'b0;
         tier_remaining[tier] = REMAINING_NONE;
         if (!tier_on[tier]) continue;
         any_on = 1'b1;
         tier_policy[tier] = int'(profile_policy(profile, tier));
+        tier_bucket[tier] = policies[tier_policy[tier]].policy_type != TYPE_SLIDING;
+        if (tier_bucket[tier]) any_bucket = 1'b1;
+        else any_sliding = 1'b1;
         h = tier_hash(tier_seed[tier], templates[profile_template(profile, tier)], request);
         tier_address(tier, h, tier_bank[tier], tier_row[tier], tier_key_tag[tier]);
         window_at(tier_policy[tier], t, tier_label[tier], tier_start[tier]);
@@ -811,11 +1097,12 @@ package ldn_ref_pkg;
         if (tier_elapsed[tier] == 0) hits[COVER_BOUNDARY]++;
         lookup_row(tier, t, tier_policy[tier], tier_label[tier], tier_bank[tier], tier_row[tier],
                    tier_key_tag[tier], tier_way[tier], tier_curr[tier], tier_prev[tier],
-                   tier_event_sent[tier]);
+                   tier_event_sent[tier], tier_age[tier], tier_stored[tier]);
         tier_has_way[tier] = tier_way[tier] >= 0;
         tier_full[tier] = !tier_has_way[tier];
       end
       if (!any_on) hits[COVER_NO_TIER]++;
+      if (any_sliding && any_bucket) hits[COVER_MIXED_TYPES]++;
 
       // Compare each tier against its limit
       allowed = 1'b1;
@@ -838,6 +1125,11 @@ package ldn_ref_pkg;
               tier_denies[tier] = 1'b1;
             end
           endcase
+        end else if (tier_bucket[tier]) begin
+          bucket_compare(fields, tier_elapsed[tier], tier_age[tier], tier_stored[tier], cost,
+                         tier_value[tier], tier_drain_low[tier], tier_drain_high[tier],
+                         tier_drained[tier], tier_own_deny[tier]);
+          tier_denies[tier] = tier_own_deny[tier];
         end else begin
           weighted_prev(fields.window, tier_elapsed[tier], tier_prev[tier], tier_pw_int[tier],
                         pw_eighths);
@@ -854,7 +1146,6 @@ package ldn_ref_pkg;
         end
         if (tier_denies[tier]) allowed = 1'b0;
       end
-      if (allowed && marked) hits[COVER_SOFT_MARK]++;
 
       // Count, mark and emit records
       for (int tier = 0; tier < MAX_TIERS; tier++) begin
@@ -862,19 +1153,72 @@ package ldn_ref_pkg;
         way_t way;
         if (!tier_on[tier] || !tier_has_way[tier]) continue;
         fields = policies[tier_policy[tier]];
-        if (allowed || fields.count_denied) begin
-          if (!allowed) hits[COVER_COUNT_DENIED]++;
-          if (tier_curr[tier] + cost > COUNT_MAX) begin
-            tier_curr[tier] = COUNT_MAX;
-            hits[COVER_SATURATE]++;
-          end else begin
-            tier_curr[tier] = tier_curr[tier] + cost;
+        if (tier_bucket[tier]) begin
+          ldn_bucket_call call;
+          longint value;
+          longint level;
+
+          // Hand the level before the decision to the ideal forms
+          call = new();
+          call.key = ideal_key(tier, tier_policy[tier], tier_bank[tier], tier_row[tier],
+                               tier_key_tag[tier]);
+          call.tier = tier;
+          call.policy = tier_policy[tier];
+          call.generation = generation[tier_policy[tier]];
+          call.policy_type = fields.policy_type;
+          call.since_anchor = t - anchor_start[tier_policy[tier]];
+          call.window = fields.window;
+          call.limit = fields.limit;
+          call.burst = fields.burst;
+          call.cost = cost;
+          call.count_denied = fields.count_denied;
+          call.level = tier_value[tier] - tier_drain_low[tier];
+          op.calls.push_back(call);
+
+          // Update U and report from the level after the decision
+          value = bucket_update(
+              fields,
+              allowed,
+              tier_drained[tier],
+              tier_age[tier] == 1,
+              cost,
+              tier_value[tier],
+              tier_drain_low[tier],
+              tier_drain_high[tier]
+          );
+          level = value - tier_drain_low[tier];
+          tier_remaining[tier] = bucket_remaining(fields.burst, level);
+          if (allowed && level > longint'(fields.soft_mark) * BUCKET_ONE) begin
+            marked = 1'b1;
+            hits[COVER_BUCKET_MARK]++;
           end
-        end
-        if (tier_curr[tier] + tier_pw_int[tier] < 32'(fields.limit)) begin
-          tier_remaining[tier] = 32'(fields.limit) - (tier_curr[tier] + tier_pw_int[tier]);
+          tier_reset[tier] = bucket_reset_time(
+              value,
+              rate_of(
+                  tier_policy[tier]
+              ),
+              rate_shift_of(
+                  tier_policy[tier]
+              ),
+              tier_elapsed[tier]
+          );
+          tier_curr[tier] = 32'(value[23:0]);
+          tier_prev[tier] = {13'd0, 11'(value >> 24)};
         end else begin
-          tier_remaining[tier] = 0;
+          if (allowed || fields.count_denied) begin
+            if (!allowed) hits[COVER_COUNT_DENIED]++;
+            if (tier_curr[tier] + cost > COUNT_MAX) begin
+              tier_curr[tier] = COUNT_MAX;
+              hits[COVER_SATURATE]++;
+            end else begin
+              tier_curr[tier] = tier_curr[tier] + cost;
+            end
+          end
+          if (tier_curr[tier] + tier_pw_int[tier] < 32'(fields.limit)) begin
+            tier_remaining[tier] = 32'(fields.limit) - (tier_curr[tier] + tier_pw_int[tier]);
+          end else begin
+            tier_remaining[tier] = 0;
+          end
         end
         if (tier_own_deny[tier] && !tier_event_sent[tier]) begin
           tier_event_sent[tier] = 1'b1;
@@ -893,6 +1237,8 @@ package ldn_ref_pkg;
         way_written[tier][way_index(tier_bank[tier], tier_row[tier], tier_way[tier])] = cycle;
         row_written[tier][way_index(tier_bank[tier], tier_row[tier], 0)/NUM_WAYS] = cycle;
       end
+      if (allowed && marked) hits[COVER_SOFT_MARK]++;
+      ideal_ops.push_back(op);
 
       // Report the denying tier or the tightest one
       reported  = REPORTED_NONE;
@@ -915,7 +1261,12 @@ package ldn_ref_pkg;
       decision.remaining = 24'(remaining);
       decision.tier = 2'(reported);
       if (reported != REPORTED_NONE) begin
-        decision.reset_ns = 48'(policies[tier_policy[reported]].window - tier_elapsed[reported]);
+        if (tier_bucket[reported] && tier_has_way[reported]) begin
+          decision.reset_ns = tier_reset[reported];
+          hits[COVER_BUCKET_REPORTED]++;
+        end else begin
+          decision.reset_ns = 48'(policies[tier_policy[reported]].window - tier_elapsed[reported]);
+        end
       end
       decision.table_full = tier_full[0] || tier_full[1] || tier_full[2];
       decision.verdict = !allowed ? VERDICT_DENY : marked ? VERDICT_MARK : VERDICT_ALLOW;
@@ -952,11 +1303,84 @@ package ldn_ref_pkg;
       return 128'(decision);
     endfunction
 
+    // Bucket tier with a way: U in the request's frame, the drains, and its own verdict
+    function void bucket_compare(input policy_fields_t fields, input logic [41:0] elapsed,
+                                 input int age, input logic [34:0] stored, input logic [31:0] cost,
+                                 output longint value, output longint drain_low,
+                                 output longint drain_high, output bit drained, output bit denies);
+      longint cost_scaled;
+      longint burst_scaled;
+      hits[fields.policy_type==TYPE_TOKEN?COVER_TOKEN_CALL : COVER_GCRA_CALL]++;
+      bucket_drain(fields.policy_type, fields.window, fields.limit, elapsed, drain_low, drain_high);
+
+      // A way of the previous window is taken over less one whole window of drain
+      value = longint'(stored);
+      if (age == 1) begin
+        value = value - longint'(fields.limit) * BUCKET_ONE;
+        hits[COVER_BUCKET_PREV_FRAME]++;
+      end
+      cost_scaled = longint'(cost) * BUCKET_ONE;
+      burst_scaled = longint'(fields.burst) * BUCKET_ONE;
+      drained = value <= drain_low;
+      denies = cost > 32'(fields.burst) || value + cost_scaled > burst_scaled + drain_low;
+      if (drained) hits[COVER_BUCKET_DRAINED]++;
+      if (drained && age == 1) hits[COVER_BUCKET_PREV_DRAINED]++;
+      if (cost > 32'(fields.burst)) hits[COVER_BUCKET_COST_ABOVE_BURST]++;
+      if (denies) hits[COVER_BUCKET_DENY]++;
+    endfunction
+
+    // New U of a bucket tier with a way, once the verdict of the request is known
+    function longint bucket_update(input policy_fields_t fields, input bit allowed,
+                                   input bit drained, input bit previous_frame,
+                                   input logic [31:0] cost, input longint value,
+                                   input longint drain_low, input longint drain_high);
+      longint cost_scaled;
+      longint burst_scaled;
+      longint result;
+      cost_scaled  = longint'(cost) * BUCKET_ONE;
+      burst_scaled = longint'(fields.burst) * BUCKET_ONE;
+      if (allowed && drained) begin
+        result = drain_high + cost_scaled;
+      end else if (allowed) begin
+        result = value + cost_scaled;
+      end else if (fields.count_denied && drained) begin
+        result = drain_high + (cost > 32'(fields.burst) ? burst_scaled : cost_scaled);
+        hits[COVER_BUCKET_CAP]++;
+      end else if (fields.count_denied) begin
+        result = value + cost_scaled;
+        if (result > drain_high + burst_scaled) result = drain_high + burst_scaled;
+        hits[COVER_BUCKET_CAP]++;
+      end else if (drained && previous_frame) begin
+        result = drain_low;
+      end else begin
+        result = value;
+      end
+
+      // U must fit the 35 bits of the two count fields
+      if (result < 0 || result >= (longint'(1) << BUCKET_W)) bucket_overflows++;
+      return result;
+    endfunction
+
+    function logic [32:0] rate_of(input int policy);
+      logic [32:0] rate;
+      int shift;
+      bucket_rate(policies[policy].window, policies[policy].limit, rate, shift);
+      return rate;
+    endfunction
+
+    function int rate_shift_of(input int policy);
+      logic [32:0] rate;
+      int shift;
+      bucket_rate(policies[policy].window, policies[policy].limit, rate, shift);
+      return shift;
+    endfunction
+
     // Find the matching way or allocate the lowest free one, -1 for a full set
     function void lookup_row(
         input int tier, input logic [63:0] t, input int policy, input logic [19:0] label,
         input logic [2:0] bank, input logic [12:0] row, input logic [47:0] key_tag, output int way,
-        output logic [31:0] curr, output logic [23:0] prev, output bit event_sent);
+        output logic [31:0] curr, output logic [23:0] prev, output bit event_sent, output int age,
+        output logic [34:0] stored_value);
       int base;
       int live;
       bit row_busy;
@@ -966,6 +1390,8 @@ package ldn_ref_pkg;
       curr = 0;
       prev = 0;
       event_sent = 1'b0;
+      age = 2;
+      stored_value = '0;
       live = 0;
       for (int w = 0; w < NUM_WAYS; w++) begin
         way_t entry;
@@ -990,8 +1416,12 @@ package ldn_ref_pkg;
             curr = 32'(entry.curr);
             prev = entry.prev;
             event_sent = entry.event_sent;
+            age = 0;
+            stored_value = {entry.prev[10:0], entry.curr};
           end else if (difference == 1 && !expired) begin
             prev = entry.curr;
+            age = 1;
+            stored_value = {entry.prev[10:0], entry.curr};
             hits[COVER_ROLL_ONE]++;
             if (cycle - way_written[tier][base+w] < DECISION_LATENCY) hits[COVER_STRADDLE]++;
           end else begin
@@ -1068,6 +1498,8 @@ package ldn_ref_pkg;
       profile_t profile;
       int source;
       logic [63:0] start;
+      string cleared[$];
+      ldn_ideal_op op;
       profile = classify(key.tenant, key.route, key.method, source);
       for (int tier = 0; tier < MAX_TIERS; tier++) begin
         logic [63:0] h;
@@ -1093,12 +1525,26 @@ package ldn_ref_pkg;
             if (clear) begin
               entry.valid = 1'b0;
               set_way(tier, base + w, entry);
+              cleared.push_back(
+                  ideal_key(
+                  tier, policy, result[tier].bank, result[tier].row, result[tier].stored.key_tag));
             end
             break;
           end
         end
         if (!result[tier].hit) result[tier].stored.policy = 12'(policy);
       end
+      if (clear) begin
+        op = new();
+        op.is_request = 1'b0;
+        op.cleared = cleared;
+        ideal_ops.push_back(op);
+      end
+    endfunction
+
+    function string ideal_key(input int tier, input int policy, input logic [2:0] bank,
+                              input logic [12:0] row, input logic [47:0] key_tag);
+      return $sformatf("%0d/%0d/%0d/%0d/%h", tier, policy, bank, row, key_tag);
     endfunction
 
     // Clear that took effect at an earlier place, whose sums are given, with the later counts kept

@@ -8,6 +8,8 @@ typedef struct {
 } csr_expect_t;
 
 class ldn_csr_model;
+  localparam logic [9:0] POL_FLAGS_MASK = 10'h313;
+
   ldn_ref_model model;
 
   bit ctrl_enable;
@@ -25,7 +27,8 @@ class ldn_csr_model;
   logic [23:0] pol_soft;
   logic [31:0] pol_window_lo;
   logic [9:0] pol_window_hi;
-  logic [4:0] pol_flags;
+  logic [9:0] pol_flags;
+  logic [23:0] pol_burst;
   logic [31:0] pol_recip;
   logic [19:0] pol_read_label;
   logic [63:0] pol_read_start;
@@ -67,6 +70,7 @@ class ldn_csr_model;
     pol_window_lo = '0;
     pol_window_hi = '0;
     pol_flags = '0;
+    pol_burst = '0;
     pol_recip = '0;
     pol_read_label = '0;
     pol_read_start = '0;
@@ -130,6 +134,8 @@ class ldn_csr_model;
     fields.window = {pol_window_hi, pol_window_lo};
     fields.action = pol_flags[1:0];
     fields.count_denied = pol_flags[POL_FLAGS_COUNT_DENIED_BIT];
+    fields.policy_type = pol_flags[POL_FLAGS_TYPE_LSB+:2];
+    fields.burst = pol_burst;
     return fields;
   endfunction
 
@@ -318,7 +324,8 @@ class ldn_csr_model;
           REG_POL_SOFT: pol_soft = data[23:0];
           REG_POL_WINDOW_LO: pol_window_lo = data;
           REG_POL_WINDOW_HI: pol_window_hi = data[9:0];
-          REG_POL_FLAGS: pol_flags = data[4:0] & 5'b10011;
+          REG_POL_FLAGS: pol_flags = data[9:0] & POL_FLAGS_MASK;
+          REG_POL_BURST: pol_burst = data[23:0];
           REG_POL_CMD: begin
             if (data[CMD_READ_BIT]) begin
               policy_fields_t fields;
@@ -326,7 +333,11 @@ class ldn_csr_model;
               pol_limit = fields.limit;
               pol_soft = fields.soft_mark;
               {pol_window_hi, pol_window_lo} = fields.window;
-              pol_flags = {fields.count_denied, 2'b00, fields.action};
+              pol_flags = '0;
+              pol_flags[1:0] = fields.action;
+              pol_flags[POL_FLAGS_COUNT_DENIED_BIT] = fields.count_denied;
+              pol_flags[POL_FLAGS_TYPE_LSB+:2] = fields.policy_type;
+              pol_burst = fields.burst;
               pol_recip = reciprocal(fields.window);
               pol_read_index = int'(data[11:0]);
               pol_read_label = model.anchor_label[data[11:0]];
@@ -476,7 +487,8 @@ class ldn_csr_model;
           REG_POL_SOFT: return okay(32'(pol_soft), 32'hFF_FFFF);
           REG_POL_WINDOW_LO: return okay(pol_window_lo, '1);
           REG_POL_WINDOW_HI: return okay(32'(pol_window_hi), 32'h3FF);
-          REG_POL_FLAGS: return okay(32'(pol_flags), 32'h13);
+          REG_POL_FLAGS: return okay(32'(pol_flags), 32'(POL_FLAGS_MASK));
+          REG_POL_BURST: return okay(32'(pol_burst), 32'hFF_FFFF);
           REG_POL_CMD: return okay('0, '1);
           REG_POL_RECIP: return okay(pol_recip, pol_read_index >= 0 ? '1 : '0);
           REG_POL_LABEL, REG_POL_START_LO, REG_POL_START_HI: return okay('0, '0);

@@ -697,6 +697,14 @@ class ldn_env;
         sb.cycle, test_name, sb.table_writes, sb.table_writes_moved);
     sb.check(model.below_real == 0 && model.beyond_bound == 0,
              "fixed-point estimate outside its bound");
+    if (model.ideal.calls != 0) begin
+      $display(
+          "[%0d] %s: ideal forms judged %0d bucket calls, %0d admitted, %0d denied where the ideal conforms, largest excess %.6f (token bucket) and %.6f (GCRA) calls",
+          sb.cycle, test_name, model.ideal.calls, model.ideal.admitted,
+          model.ideal.denied_conforming, model.ideal.excess_max[0], model.ideal.excess_max[1]);
+    end
+    sb.check(model.bucket_overflows == 0, $sformatf(
+             "%0d bucket values outside the 35 bits of the count fields", model.bucket_overflows));
     sb.check(sb.expected.size() == 0, $sformatf("%0d decisions never seen", sb.expected.size()));
     for (int point = 0; point < COVER_COUNT; point++) begin
       if (model.hits[point] != 0) begin

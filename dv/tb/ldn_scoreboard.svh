@@ -306,7 +306,7 @@ class ldn_scoreboard;
     policy_fields_t fields;
     if (addr == REG_CLS_CMD) return data[1:0] != CLS_TARGET_STASH || data[15:4] < STASH_SLOTS;
     fields = csr.staged_policy();
-    return 64'(fields.window) >= WINDOW_MIN && 64'(fields.window) <= WINDOW_MAX;
+    return policy_fields_valid(fields);
   endfunction
 
   function void apply(input port_event_t item);
@@ -566,12 +566,34 @@ class ldn_scoreboard;
                 pending.data
             )
             ));
+      judge_ideal(pending.data[31:0], decision.data);
       last_decision_cycle = decision.taken_cycle;
       decisions++;
     end
     if (seen.size() != 0 && !deferring && events.size() == 0) begin
       check(1'b0, "decision with no request outstanding");
       seen.delete();
+    end
+  endfunction
+
+  // Bucket tiers of a decided request against the ideal forms, moved by the block's verdict
+  function void judge_ideal(input logic [31:0] tag, input logic [127:0] data);
+    decision_t   decision;
+    ldn_ideal_op op;
+    decision = decision_t'(data);
+    while (model.ideal_ops.size() != 0 && !model.ideal_ops[0].is_request) begin
+      op = model.ideal_ops.pop_front();
+      model.ideal.clear_keys(op.cleared);
+    end
+    if (model.ideal_ops.size() == 0 || model.ideal_ops[0].tag != tag) begin
+      check(1'b0, $sformatf("decision tag %h has no bucket entry for the ideal forms", tag));
+      return;
+    end
+    op = model.ideal_ops.pop_front();
+    foreach (op.calls[i]) begin
+      string failure;
+      failure = model.ideal.judge(op.calls[i], decision.verdict != VERDICT_DENY, tag);
+      check(failure == "", failure);
     end
   endfunction
 
