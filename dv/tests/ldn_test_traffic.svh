@@ -4,9 +4,17 @@ class ldn_tests extends ldn_test_corners;
 
   localparam int THROUGHPUT_REQUESTS = 100000;
   localparam int WARM_UP_REQUESTS = 2000;
+  localparam logic [15:0] ROUTE_C = 16'h0303;
+
+  // Share of bucket policies in random traffic, and bucket policies in the throughput tests
+  int bucket_percent;
+  bit bucket_mix;
 
   function new(ldn_env env);
     super.new(env);
+    bucket_percent = 33;
+    void'($value$plusargs("bucket_percent=%d", bucket_percent));
+    bucket_mix = $test$plusargs("bucket_policies");
   endfunction
 
   // Random policies and profiles, back-pressure everywhere
@@ -32,7 +40,10 @@ class ldn_tests extends ldn_test_corners;
     for (int i = 0; i < 300; i++) keys.push_back(env.random_digest());
     foreach (set_keys[i]) keys.push_back(set_keys[i]);
 
-    env.note("sixteen random policies and twelve random profiles");
+    env.note(
+        $sformatf(
+        "sixteen random policies, %0d%% of them buckets, and twelve random profiles", bucket_percent
+        ));
     for (int policy = 1; policy <= 16; policy++) random_policy(policy, windows);
 
     // Keep one tight policy on the busiest profile, so that every build and seed sees denials
@@ -77,7 +88,9 @@ class ldn_tests extends ldn_test_corners;
       int action;
       env.wait_cycles($urandom_range(2000, 500));
       action = $urandom_range(2);
-      if (action == 0) begin
+      if (action == 0 && bucket_percent > 0 && $urandom_range(9) == 0) begin
+        refused_policy($urandom_range(16, 1));
+      end else if (action == 0) begin
         random_policy($urandom_range(16, 1), windows);
       end else if (action == 1) begin
         env.counter_request(keys[$urandom_range(keys.size()-1)], tenants[0], routes[0], METHOD_GET,
@@ -100,14 +113,77 @@ class ldn_tests extends ldn_test_corners;
     expect_hits(COVER_DENY, "denial");
     expect_hits(COVER_MARK, "mark");
     expect_hits(COVER_ROLL_ONE, "roll into the next window");
+    if (bucket_percent > 0) expect_bucket_hits(env.num_tiers > 1);
   endtask
 
+  // Sliding draws come first and in their old order, so seeds keep their sliding traffic
   task random_policy(input int index, input longint unsigned windows[6]);
     int limit;
+    int soft_mark;
+    longint unsigned window;
+    int action;
+    bit count_denied;
+    int policy_type;
+    int burst;
     limit = $urandom_range(400, 1);
-    env.program_policy(index, limit, $urandom_range(limit), windows[$urandom_range(5)],
-                       $urandom_range(3), 1'($urandom));
+    soft_mark = $urandom_range(limit);
+    window = windows[$urandom_range(5)];
+    action = $urandom_range(3);
+    count_denied = 1'($urandom);
+    policy_type = POLICY_SLIDING;
+    burst = 0;
+    if (bucket_percent > 0 && $urandom_range(99) < bucket_percent) begin
+      policy_type = $urandom_range(1) ? POLICY_GCRA : POLICY_TOKEN;
+      burst = random_burst(limit);
+      soft_mark = $urandom_range(burst);
+    end
+    env.program_policy(index, limit, soft_mark, window, action, count_denied, RESP_OKAY,
+                       policy_type, burst);
   endtask
+
+  // B of one, of the whole limit, or anything between
+  function int random_burst(input int limit);
+    case ($urandom_range(
+        3
+    ))
+      0: return 1;
+      1: return limit;
+      default: return $urandom_range(limit, 1);
+    endcase
+  endfunction
+
+  // Each write that answers SLVERR and must leave the policy as it was
+  task refused_policy(input int index);
+    int limit;
+    limit = $urandom_range(400, 1);
+    case ($urandom_range(
+        2
+    ))
+      0: begin
+        env.note($sformatf("policy %0d: reserved type refused", index));
+        env.program_policy(index, limit, 0, MS, ACTION_ALLOW, 1'b0, RESP_SLVERR, POLICY_RESERVED,
+                           1);
+      end
+      1: begin
+        env.note($sformatf("policy %0d: bucket with B of zero refused", index));
+        env.program_policy(index, limit, 0, MS, ACTION_ALLOW, 1'b0, RESP_SLVERR, POLICY_GCRA, 0);
+      end
+      default: begin
+        env.note($sformatf("policy %0d: bucket with B above the limit refused", index));
+        env.program_policy(index, limit, 0, MS, ACTION_ALLOW, 1'b0, RESP_SLVERR, POLICY_TOKEN,
+                           limit + 1);
+      end
+    endcase
+  endtask
+
+  // Both bucket types took part and the ideal forms judged them
+  function void expect_bucket_hits(input bit mixed);
+    expect_hits(COVER_TOKEN_CALL, "token-bucket tier with a way");
+    expect_hits(COVER_GCRA_CALL, "GCRA tier with a way");
+    expect_hits(COVER_BUCKET_DRAINED, "call on a drained bucket");
+    if (mixed) expect_hits(COVER_MIXED_TYPES, "sliding and bucket tiers in one request");
+    env.sb.check(model.ideal.calls != 0, "no bucket call reached the ideal forms");
+  endfunction
 
   function profile_t random_profile(input bit digest_first);
     profile_t profile;
@@ -159,12 +235,35 @@ class ldn_tests extends ldn_test_corners;
                ));
   endtask
 
+  // Sliding policies 1 to 3, and with +bucket_policies a token bucket and a GCRA beside each
   task setup_throughput();
     env.bring_up();
     env.program_policy(1, 60, 50, MS);
     env.program_policy(2, 100000, 90000, MS);
     env.program_policy(3, 200000, 200000, 2 * MS);
+    if (!bucket_mix) return;
+    env.note("bucket policies 4 to 10 beside the sliding ones");
+    env.program_policy(4, 60, 15, MS, ACTION_ALLOW, 1'b0, RESP_OKAY, POLICY_TOKEN, 20);
+    env.program_policy(5, 60, 15, MS, ACTION_ALLOW, 1'b1, RESP_OKAY, POLICY_GCRA, 20);
+    env.program_policy(6, 100000, 4000, MS, ACTION_ALLOW, 1'b1, RESP_OKAY, POLICY_TOKEN, 5000);
+    env.program_policy(7, 100000, 4000, MS, ACTION_ALLOW, 1'b0, RESP_OKAY, POLICY_GCRA, 5000);
+    env.program_policy(8, 200000, 150000, 2 * MS, ACTION_ALLOW, 1'b0, RESP_OKAY, POLICY_TOKEN,
+                       200000);
+    env.program_policy(9, 10000, 90, 2 * MS, ACTION_ALLOW, 1'b1, RESP_OKAY, POLICY_GCRA, 100);
+    env.program_policy(10, 1000, 80, MS, ACTION_ALLOW, 1'b0, RESP_OKAY, POLICY_GCRA, 100);
   endtask
+
+  // Policy of a throughput tier: sliding, or any of the three types with +bucket_policies
+  function int throughput_policy(input int tier);
+    if (!bucket_mix) return tier + 1;
+    case ($urandom_range(
+        2
+    ))
+      0: return tier + 1;
+      1: return 4 + 2 * tier;
+      default: return 5 + 2 * tier;
+    endcase
+  endfunction
 
   function int requests_wanted();
     int total;
@@ -194,9 +293,23 @@ class ldn_tests extends ldn_test_corners;
           tenants[i], routes[1], METHOD_GET
       ));
       foreach (routes[j]) begin
-        env.place_profile(
-            tenants[i], routes[j], METHOD_GET, env.make_profile(
-            tiers_mask(3'b111), 1, TEMPLATE_DIGEST, 2, TEMPLATE_TENANT, 3, TEMPLATE_ROUTE));
+        env.place_profile(tenants[i], routes[j], METHOD_GET, env.make_profile(
+                          tiers_mask(
+                              3'b111
+                          ),
+                          throughput_policy(
+                              0
+                          ),
+                          TEMPLATE_DIGEST,
+                          throughput_policy(
+                              1
+                          ),
+                          TEMPLATE_TENANT,
+                          throughput_policy(
+                              2
+                          ),
+                          TEMPLATE_ROUTE
+                          ));
       end
     end
     for (int i = 0; i < 20000; i++) keys.push_back(env.random_digest());
@@ -211,6 +324,7 @@ class ldn_tests extends ldn_test_corners;
     env.drain();
     env.sb.check(holds == 0, $sformatf("random keys: %0d TREADY holds after warm-up", holds));
     env.check_events();
+    if (bucket_mix) expect_bucket_hits(env.num_tiers > 1);
   endtask
 
   // One decision per cycle with a single hot key
@@ -224,9 +338,15 @@ class ldn_tests extends ldn_test_corners;
     key   = env.random_digest();
     setup_throughput();
     env.program_policy(1, 1000, 900, MS);
-    env.place_profile(TENANT_A, ROUTE_A, METHOD_GET, env.make_profile(
-                      tiers_mask(3'b111), 1, TEMPLATE_DIGEST, 2, TEMPLATE_TENANT, 3, TEMPLATE_ROUTE
-                      ));
+    if (bucket_mix) begin
+      env.place_profile(
+          TENANT_A, ROUTE_A, METHOD_GET, env.make_profile(
+          tiers_mask(3'b111), 10, TEMPLATE_DIGEST, 6, TEMPLATE_TENANT, 3, TEMPLATE_ROUTE));
+    end else begin
+      env.place_profile(
+          TENANT_A, ROUTE_A, METHOD_GET, env.make_profile(
+          tiers_mask(3'b111), 1, TEMPLATE_DIGEST, 2, TEMPLATE_TENANT, 3, TEMPLATE_ROUTE));
+    end
     env.enable(1'b1);
     t = START_TS;
     for (int i = 0; i < total; i++) begin
@@ -238,6 +358,11 @@ class ldn_tests extends ldn_test_corners;
     env.sb.check(holds == 0, $sformatf("hot key: %0d TREADY holds after warm-up", holds));
     env.counter_request(key, TENANT_A, ROUTE_A, METHOD_GET, 1'b0);
     env.check_events();
+    if (bucket_mix) begin
+      expect_hits(COVER_GCRA_CALL, "GCRA tier with a way");
+      if (env.num_tiers > 1) expect_hits(COVER_TOKEN_CALL, "token-bucket tier with a way");
+      expect_hits(COVER_BUCKET_PREV_FRAME, "bucket taken over from the previous window");
+    end
   endtask
 
   // Distinct keys aimed at one bank run at half rate or better
@@ -251,18 +376,34 @@ class ldn_tests extends ldn_test_corners;
     void'($value$plusargs("requests=%d", total));
     setup_throughput();
     env.place_profile(TENANT_A, ROUTE_A, METHOD_GET, env.make_profile(3'b001, 1, TEMPLATE_DIGEST));
+
+    // The digest alone picks the bank, so the route can pick the policy type
+    if (bucket_mix) begin
+      env.place_profile(TENANT_A, ROUTE_B, METHOD_GET, env.make_profile(3'b001, 4, TEMPLATE_DIGEST
+                        ));
+      env.place_profile(TENANT_A, ROUTE_C, METHOD_GET, env.make_profile(3'b001, 5, TEMPLATE_DIGEST
+                        ));
+    end
     find_bank_keys(0, 0, total, TENANT_A, ROUTE_A, METHOD_GET, keys);
     env.note($sformatf("%0d distinct keys in bank 0 of tier 0", keys.size()));
     env.enable(1'b1);
     t = START_TS;
     for (int i = 0; i < total; i++) begin
+      logic [15:0] route;
       t = t + $urandom_range(40);
-      env.send(keys[i], TENANT_A, ROUTE_A, METHOD_GET, 16'd1, t);
+      route = ROUTE_A;
+      if (bucket_mix)
+        route = $urandom_range(2) == 0 ? ROUTE_A : $urandom_range(1) ? ROUTE_B : ROUTE_C;
+      env.send(keys[i], TENANT_A, route, METHOD_GET, 16'd1, t);
     end
     measure_rate("distinct keys in one bank", total, rate, holds);
     env.drain();
     env.sb.check(rate >= 0.5, $sformatf("one bank: %.4f decisions per cycle, target 0.5", rate));
     env.check_events();
+    if (bucket_mix) begin
+      expect_hits(COVER_TOKEN_CALL, "token-bucket tier with a way");
+      expect_hits(COVER_GCRA_CALL, "GCRA tier with a way");
+    end
   endtask
 
   task run(input string name);
