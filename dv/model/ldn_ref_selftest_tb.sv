@@ -345,48 +345,57 @@ module ldn_ref_selftest_tb;
     $display("ideal form cases done");
   endtask
 
-  // One hot key of each bucket type through the whole model, judged by the ideal forms
-  task automatic stream(ldn_ref_model model, input int policy_type, input longint window,
-                        input int limit, input int burst, input bit count_denied,
-                        input int spacing);
-    policy_fields_t fields;
-    request_t request;
+  // Point the default profile's one tier at policy 1 with these fields
+  task automatic one_policy(ldn_ref_model model, input policy_fields_t fields);
     cls_entry_t entry;
-    longint unsigned admitted;
-    longint unsigned failures;
-    logic [63:0] t;
-    string kind;
     model.reset();
-    fields = bucket_policy(policy_type, window, limit, burst, count_denied);
     void'(model.policy_write(1, fields));
     entry = '0;
     entry.profile.tier_enable = 3'b001;
     entry.profile.policy0 = 12'd1;
     void'(model.cls_write(2'd3, 12'd0, entry));
+  endtask
+
+  // Decide one call of the hot key and judge it with the model's own verdict
+  function automatic bit hot_call(ldn_ref_model model, input logic [63:0] t, input int cost,
+                                  input int number, inout longint unsigned failures);
+    request_t request;
+    decision_t decision;
+    ldn_ideal_op op;
     request = '0;
     request.digest = 128'h1234;
-    t = 64'd5_000_000;
+    request.ts = t;
+    request.tag = 32'(number);
+    request.cost = 16'(cost);
+    decision = decision_t'(model.decide(320'(request), longint'(number)));
+    op = model.ideal_ops.pop_front();
+    foreach (op.calls[j]) begin
+      string failure;
+      failure = model.ideal.judge(op.calls[j], decision.verdict != VERDICT_DENY, op.tag);
+      if (failure != "") begin
+        failures++;
+        if (failures <= 5) $display("%s", failure);
+      end
+    end
+    return decision.verdict != VERDICT_DENY;
+  endfunction
+
+  // One hot key of each bucket type through the whole model, judged by the ideal forms
+  task automatic stream(ldn_ref_model model, input int policy_type, input longint window,
+                        input int limit, input int burst, input bit count_denied, input int spacing,
+                        input logic [63:0] start = 64'd5_000_000);
+    longint unsigned admitted;
+    longint unsigned failures;
+    logic [63:0] t;
+    string kind;
+    one_policy(model, bucket_policy(policy_type, window, limit, burst, count_denied));
+    t = start;
     admitted = 0;
     failures = 0;
     for (int i = 0; i < STREAM_CALLS; i++) begin
-      decision_t   decision;
-      ldn_ideal_op op;
       t = t + 64'($urandom_range(2 * spacing));
-      if ($urandom_range(999) == 0) t = t + 64'(window);
-      request.ts = t;
-      request.tag = 32'(i);
-      request.cost = 16'($urandom_range(3, 1));
-      decision = decision_t'(model.decide(320'(request), longint'(i)));
-      op = model.ideal_ops.pop_front();
-      if (decision.verdict != VERDICT_DENY) admitted++;
-      foreach (op.calls[j]) begin
-        string failure;
-        failure = model.ideal.judge(op.calls[j], decision.verdict != VERDICT_DENY, op.tag);
-        if (failure != "") begin
-          failures++;
-          if (failures <= 5) $display("%s", failure);
-        end
-      end
+      if ($urandom_range(999) == 0 && window < 100 * MS) t = t + 64'(window);
+      if (hot_call(model, t, $urandom_range(3, 1), i, failures)) admitted++;
     end
     kind = "token bucket";
     if (policy_type == TYPE_GCRA) kind = "GCRA";
@@ -395,6 +404,35 @@ module ldn_ref_selftest_tb;
         kind, window, limit, burst, count_denied, admitted, STREAM_CALLS, failures);
     check(failures == 0 && admitted != 0 && admitted != STREAM_CALLS && model.bucket_overflows == 0,
           "stream judged by the ideal forms failed");
+  endtask
+
+  // With B 1, take each token just after its instant and try again just before the next one.
+  // The first call also restarts the windows when it is four windows past the anchor, so the
+  // grid starts there. A token may come up to lateness ns after its instant.
+  task automatic token_grid(ldn_ref_model model, input longint window, input int limit,
+                            input logic [63:0] first, input int lateness);
+    longint unsigned taken;
+    longint unsigned early;
+    longint unsigned failures;
+    logic [63:0] interval;
+    one_policy(model, bucket_policy(TYPE_TOKEN, window, limit, 1));
+    interval = 64'(window) / 64'(limit);
+    failures = 0;
+    void'(hot_call(model, first, 1, 0, failures));
+    taken = 0;
+    early = 0;
+    for (int i = 1; i <= STREAM_CALLS / 2; i++) begin
+      logic [63:0] slot;
+      slot = first + 64'(i) * interval;
+      if (hot_call(model, slot + 64'(lateness + $urandom_range(100)), 1, 2 * i, failures)) taken++;
+      if (hot_call(model, slot + interval - 64'($urandom_range(100, 1)), 1, 2 * i + 1, failures))
+        early++;
+    end
+    $display(
+        "token grid W %0d limit %0d: %0d tokens taken after their instant, %0d before, %0d ideal failures",
+        window, limit, taken, early, failures);
+    check(failures == 0 && early == 0 && taken == STREAM_CALLS / 2,
+          "token grid judged by the ideal forms failed");
   endtask
 
   initial begin
@@ -411,6 +449,12 @@ module ldn_ref_selftest_tb;
     stream(model, TYPE_TOKEN, MS, 1000, 1, 1'b0, 700);
     stream(model, TYPE_TOKEN, 64'd1_500_000, 300, 20, 1'b1, 3000);
     stream(model, TYPE_TOKEN, MS, 7, 7, 1'b0, 60000);
+
+    // Late in an hour window the reciprocal's error is largest, so an early token would show
+    stream(model, TYPE_TOKEN, HOUR, 3_600_000, 1, 1'b0, 500_000, HOUR - 15_000_000_000);
+    stream(model, TYPE_GCRA, HOUR, 3_600_000, 2, 1'b0, 500_000, HOUR - 15_000_000_000);
+    token_grid(model, HOUR, 3_600_000, HOUR - 15_000_000_000, 1500);
+    token_grid(model, MS, 1000, 64'd7_000_000, 10);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "ldn_ref_selftest failed");
     $finish;
