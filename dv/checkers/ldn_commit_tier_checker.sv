@@ -50,7 +50,7 @@ module ldn_commit_tier_checker
   let checks_off = !reset_seen || !$sampled(rst_n);
   // verilog_format: on
 
-  localparam int unsigned WRITE_DELAY = STAGE_DECISION - 4 - STAGE_TIER;
+  localparam int unsigned WRITE_DELAY = STAGE_COMMIT + 1 - STAGE_TIER;
   localparam int unsigned ADDR_W = BANK_W + ROW_W_MAX + WAY_IDX_W;
 
   ctr_way_t                  shadow      [logic [ADDR_W-1:0]];

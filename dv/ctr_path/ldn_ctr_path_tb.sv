@@ -9,7 +9,7 @@ module ldn_ctr_path_tb #(
   import ldn_ctr_path_model_pkg::*;
 
   localparam int unsigned OUT_DELAY = STAGE_DECISION - STAGE_TIER + 1;
-  localparam int unsigned WRITE_DELAY = STAGE_DECISION - 5 + 1 - STAGE_TIER + 1;
+  localparam int unsigned WRITE_DELAY = STAGE_COMMIT + 2 - STAGE_TIER;
   localparam int unsigned FRAC_DELAY = STAGE_TIER + CTR_RD_LATENCY + 2 - STAGE_TIER + 1;
   localparam logic [WINDOW_W-1:0] MS = WINDOW_W'(64'd1_000_000);
   localparam int unsigned MAX_SHOWN = 20;

@@ -7,9 +7,9 @@ cover
 [options]
 timeout 1800
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 26
 cover: mode cover
-cover: depth 24
+cover: depth 26
 
 [engines]
 smtbmc bitwuzla

@@ -32,7 +32,7 @@ module ldn_ctr_path_count_formal
 
   localparam int unsigned NUM_TIERS = 1;
   localparam int unsigned TABLE_ROWS = 2;
-  localparam int unsigned WRITE_DELAY = STAGE_DECISION - 4 - STAGE_TIER;
+  localparam int unsigned WRITE_DELAY = STAGE_COMMIT + 1 - STAGE_TIER;
   localparam int unsigned DECISION_DELAY = STAGE_DECISION - STAGE_TIER;
   localparam logic [EXPIRY_W-1:0] NEVER_EXPIRES = EXPIRY_W'(1);
 

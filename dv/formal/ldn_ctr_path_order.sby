@@ -7,9 +7,9 @@ cover
 [options]
 timeout 900
 prove: mode prove
-prove: depth 16
+prove: depth 18
 cover: mode cover
-cover: depth 20
+cover: depth 22
 
 [engines]
 smtbmc yices

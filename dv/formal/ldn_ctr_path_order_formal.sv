@@ -22,7 +22,7 @@ module ldn_ctr_path_order_formal
 );
 
   // Cycles from the front end to the commit write and to the decision
-  localparam int unsigned WRITE_DELAY = STAGE_DECISION - 4 - STAGE_TIER;
+  localparam int unsigned WRITE_DELAY = STAGE_COMMIT + 1 - STAGE_TIER;
   localparam int unsigned DECISION_DELAY = STAGE_DECISION - STAGE_TIER;
 
   ldn_fe_if #(.NUM_TIERS(NUM_TIERS)) fe ();

@@ -36,6 +36,7 @@ module ldn_commit_tier
   localparam int unsigned HZ_COMMIT = HZ_EARLY + 1;
   localparam int unsigned HZ_LAST = HZ_STAGES - 1;
   localparam int unsigned POST = STAGE_LAST - STAGE_COMMIT;
+  localparam int unsigned RANK_DELAY = STAGE_LAST - STAGE_COMMIT - 4;
   localparam int unsigned PEND = 4;
   localparam int unsigned DONE_CURR = PEND - 1;
   localparam int unsigned HEAD_W = 28;
@@ -78,6 +79,14 @@ module ldn_commit_tier
     logic                 event_base;
     logic                 prev_pend;
   } hz_pipe_t;
+
+  typedef struct packed {
+    logic               ranked;
+    logic               denied;
+    logic               marked;
+    logic               full;
+    logic [COUNT_W-1:0] remaining;
+  } rank_t;
 
   typedef struct packed {
     logic                     active;
@@ -133,11 +142,7 @@ module ldn_commit_tier
   logic        [   HIGH_W-1:0]              mark_high;
   logic        [  COUNT_W-1:0]              left;
   logic                                     ranked_in;
-  logic                                     ranked_q;
-  logic                                     denied_q;
-  logic                                     marked_q;
-  logic                                     full_q;
-  logic        [  COUNT_W-1:0]              remaining_q;
+  rank_t       [ RANK_DELAY:0]              rank_q;
   logic                                     record_valid_q;
   record_t                                  record_q;
   logic                                     update_en_q;
@@ -345,20 +350,25 @@ module ldn_commit_tier
 
   // Compare for remaining quota and soft mark
   always_ff @(posedge clk) begin
-    remaining_q <= left_high[HIGH_W-1] ? '0 : left;
-    marked_q <= ranked_in && (hz_q[HZ_COMMIT+2].has_way ? mark_high[HIGH_W-1] :
+    rank_q[0].remaining <= left_high[HIGH_W-1] ? '0 : left;
+    rank_q[0].marked <= ranked_in && (hz_q[HZ_COMMIT+2].has_way ? mark_high[HIGH_W-1] :
         (tier_q[AT_COMMIT+2].action == ACTION_MARK));
-    denied_q <= ranked_in && (hz_q[HZ_COMMIT+2].has_way ? !post_q[1].fits :
+    rank_q[0].denied <= ranked_in && (hz_q[HZ_COMMIT+2].has_way ? !post_q[1].fits :
         !(tier_q[AT_COMMIT+2].action inside {ACTION_ALLOW, ACTION_MARK}));
-    ranked_q <= ranked_in && hz_q[HZ_COMMIT+2].has_way;
-    full_q <= ranked_in && !hz_q[HZ_COMMIT+2].has_way;
+    rank_q[0].ranked <= ranked_in && hz_q[HZ_COMMIT+2].has_way;
+    rank_q[0].full <= ranked_in && !hz_q[HZ_COMMIT+2].has_way;
   end
 
-  assign ranked = ranked_q;
-  assign denied = denied_q;
-  assign marked = marked_q;
-  assign full = full_q;
-  assign remaining = remaining_q;
+  // Hold the results until the tiers are ranked
+  always_ff @(posedge clk) begin
+    rank_q[RANK_DELAY:1] <= rank_q[RANK_DELAY-1:0];
+  end
+
+  assign ranked = rank_q[RANK_DELAY].ranked;
+  assign denied = rank_q[RANK_DELAY].denied;
+  assign marked = rank_q[RANK_DELAY].marked;
+  assign full = rank_q[RANK_DELAY].full;
+  assign remaining = rank_q[RANK_DELAY].remaining;
 
   // Form the record, statistics update and counter result
   always_ff @(posedge clk) begin

@@ -21,8 +21,9 @@ module ldn_ctr_path
   if (NUM_TIERS < 1 || NUM_TIERS > MAX_TIERS) begin : g_bad_tiers
     $error("ldn_ctr_path: NUM_TIERS must be 1 to MAX_TIERS");
   end
-  if (STAGE_DECISION - STAGE_TIER != 13 || CTR_RD_LATENCY != 3) begin : g_bad_stages
-    $error("ldn_ctr_path: the path needs 13 stages and a row latency of 3");
+  if (STAGE_COMMIT - STAGE_TIER != 8 || STAGE_DECISION - STAGE_COMMIT != 7 ||
+      CTR_RD_LATENCY != 3) begin : g_bad_stages
+    $error("ldn_ctr_path: the path needs commit and decision 8 and 15 stages in, row latency 3");
   end
 
   ldn_hz_if hz[NUM_TIERS] ();
