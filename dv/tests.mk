@@ -13,6 +13,7 @@ TEST.ldn_event := dv/event/ldn_event_test.f ldn_event_tb 1 2 3
 TEST.ldn_stats := dv/stats/ldn_stats_test.f ldn_stats_tb 1 2
 TEST.ldn_ctr_path := dv/ctr_path/ldn_ctr_path_test.f ldn_ctr_path_tb 1 2 3
 TEST.ldn_ctr_path_1tier := dv/ctr_path/ldn_ctr_path_1tier_test.f ldn_ctr_path_1tier_tb 1 2
+TEST.ldn_commit_bucket := dv/ctr_path/ldn_commit_bucket_test.f ldn_commit_bucket_tb 1
 TEST.ldn_csr_decoder := dv/csr/ldn_csr_decoder_test.f ldn_csr_decoder_tb 1 2 3
 TEST.ldn_csr := dv/csr/ldn_csr_test.f ldn_csr_tb 1 2 3
 TEST.ldn_csr_reduced := dv/csr/ldn_csr_reduced_test.f ldn_csr_reduced_tb 1 2

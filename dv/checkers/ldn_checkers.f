@@ -19,3 +19,5 @@ ldn_top_cover.sv
 ldn_ctr_cover.sv
 ldn_event_cover.sv
 ldn_policy_cover.sv
+ldn_commit_tier_cover.sv
+ldn_commit_cover.sv

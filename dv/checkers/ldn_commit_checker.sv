@@ -81,6 +81,12 @@ module ldn_commit_checker
   assert property (@(posedge clk) disable iff (checks_off) (records_valid != '0) |-> dec_valid);
   a_update_in_slot :
   assert property (@(posedge clk) disable iff (checks_off) (stats_update_en != '0) |-> dec_valid);
+
+  // A bucket refills in at most two windows, a sliding window in one
+  a_reset_time_bound :
+  assert property (@(posedge clk) disable iff (checks_off)
+      dec_valid |-> dec_beat.reset_ns < RESET_TIME_W'(3) * RESET_TIME_W'(WINDOW_MAX));
+
   a_verdict_known :
   assert property (@(posedge clk) disable iff (checks_off)
       dec_valid |-> dec_beat.verdict inside {VERDICT_ALLOW, VERDICT_MARK, VERDICT_DENY});

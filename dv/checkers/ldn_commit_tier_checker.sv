@@ -35,7 +35,19 @@ module ldn_commit_tier_checker
     input logic        [      COST_W-1:0] cost,
     input logic        [     EPOCH_W-1:0] label,
     input logic        [   KEY_TAG_W-1:0] key_tag,
-    input logic        [POLICY_IDX_W-1:0] policy
+    input logic        [POLICY_IDX_W-1:0] policy,
+
+    // Bucket tiers
+    input logic               bucket,
+    input logic               allow,
+    input logic               count_denied,
+    input logic [COUNT_W-1:0] limit,
+    input logic [COUNT_W-1:0] burst,
+    input logic [    BKT_W:0] value_sel,
+    input logic [    BKT_W:0] value_new,
+    input logic               drained,
+    input logic               cost_fits,
+    input logic [  BKT_W-1:0] restart
 );
 
   // Check from the first reset on, by the reset as sampled at the edge. The unit's reset is a
@@ -61,6 +73,8 @@ module ldn_commit_tier_checker
   logic        [COUNT_W-1:0] curr_sel_q;
   logic                      event_sel_q;
   logic        [COUNT_W-1:0] prev_sel_q;
+  logic                      bucket_q;
+  logic        [  BKT_W-1:0] level_sel_q;
   int unsigned               since_reset;
   logic                      settled;
 
@@ -87,6 +101,8 @@ module ldn_commit_tier_checker
       curr_sel_q  <= curr_sel;
       event_sel_q <= event_sel;
       prev_sel_q  <= prev_sel;
+      bucket_q    <= bucket;
+      level_sel_q <= value_sel[BKT_W-1:0];
       if (wr_valid && wr_en) shadow[write_addr] = wr.data;
       if (since_reset < WRITE_DELAY) since_reset <= since_reset + 1;
     end
@@ -129,7 +145,7 @@ module ldn_commit_tier_checker
         key_at[write_addr] = counted_key_q;
       end
       counted_q <= 1'b0;
-      if (active && has_way) begin
+      if (active && has_way && !bucket) begin
         if (!sums.exists(commit_key)) begin
           base = curr_sel;
         end else begin
@@ -152,11 +168,16 @@ module ldn_commit_tier_checker
   a_write_in_slot :
   assert property (@(posedge clk) disable iff (checks_off) wr_en |-> wr_valid);
 
-  // Forwarded counts equal the youngest committed way
+  // Forwarded counts equal the youngest committed way. A bucket level spans both fields.
   a_forward_youngest :
   assert property (@(posedge clk) disable iff (checks_off)
-      check_q |-> curr_sel_q == youngest_q.entry.curr && event_sel_q == youngest_q.event_sent &&
-          prev_sel_q == youngest_q.entry.prev);
+      check_q && !bucket_q |-> curr_sel_q == youngest_q.entry.curr &&
+          event_sel_q == youngest_q.event_sent && prev_sel_q == youngest_q.entry.prev);
+  a_forward_youngest_bucket :
+  assert property (@(posedge clk) disable iff (checks_off)
+      check_q && bucket_q |-> level_sel_q == {
+        youngest_q.entry.prev[BKT_W-COUNT_W-1:0], youngest_q.entry.curr
+      } && event_sel_q == youngest_q.event_sent && youngest_q.entry.prev[COUNT_W-1:BKT_W-COUNT_W] == '0);
 
   // A key's current count equals the counted costs of its window, so no update is
   // lost or counted twice
@@ -170,9 +191,51 @@ module ldn_commit_tier_checker
   a_inc_needs_way :
   assert property (@(posedge clk) disable iff (checks_off) inc |-> active && has_way);
   a_count_rises :
-  assert property (@(posedge clk) disable iff (checks_off) inc |-> curr_new >= curr_sel);
+  assert property (@(posedge clk) disable iff (checks_off) inc && !bucket |-> curr_new >= curr_sel);
   a_count_kept :
-  assert property (@(posedge clk) disable iff (checks_off) active && !inc |-> curr_new == curr_sel);
+  assert property (@(posedge clk) disable iff (checks_off)
+      active && !inc && !bucket |-> curr_new == curr_sel);
+
+  // Bucket rules, with the window offset formed here from the label bits
+  logic             counted;
+  logic             prev_frame;
+  logic [BKT_W-1:0] offset;
+  logic [BKT_W-1:0] cost_level;
+
+  assign counted = active && has_way && bucket;
+  assign prev_frame = (value_sel[BKT_W] != label[0]);
+  assign offset = prev_frame ? (BKT_W'(limit) << BKT_FRAC_W) : '0;
+  assign cost_level = BKT_W'(cost) << BKT_FRAC_W;
+
+  a_bucket_level_bound :
+  assert property (@(posedge clk) disable iff (checks_off)
+      counted |-> value_new[BKT_W-1:0] <= (BKT_W'(limit) + BKT_W'(burst)) << BKT_FRAC_W);
+  a_bucket_label :
+  assert property (@(posedge clk) disable iff (checks_off) counted |-> value_new[BKT_W] == label[0]);
+  a_bucket_allow_within_burst :
+  assert property (@(posedge clk) disable iff (checks_off)
+      counted && tier_ok |-> cost_fits && COUNT_W'(cost) <= burst);
+  a_bucket_allowed_adds_cost :
+  assert property (@(posedge clk) disable iff (checks_off)
+      counted && allow && !drained |-> value_new[BKT_W-1:0] ==
+          value_sel[BKT_W-1:0] + cost_level - offset);
+  a_bucket_restart :
+  assert property (@(posedge clk) disable iff (checks_off)
+      counted && drained && (allow || count_denied) |-> value_new[BKT_W-1:0] == restart);
+  a_bucket_denied_kept :
+  assert property (@(posedge clk) disable iff (checks_off)
+      counted && !allow && !count_denied && !(drained && prev_frame) |->
+          value_new[BKT_W-1:0] == value_sel[BKT_W-1:0] - offset);
+  a_bucket_prev_event :
+  assert property (@(posedge clk) disable iff (checks_off)
+      active && bucket && prev_frame |-> !event_sel);
+  a_bucket_write :
+  assert property (@(posedge clk) disable iff (checks_off)
+      counted |=> wr_en && wr.data.entry.curr == $past(
+      value_new[COUNT_W-1:0]
+  ) && wr.data.entry.prev == COUNT_W'($past(
+      value_new[BKT_W-1:COUNT_W]
+  )));
   a_candidates_ordered :
   assert property (@(posedge clk) disable iff (checks_off)
       active && prev_pend |-> head_b <= head_a && prev_b >= prev_a);
@@ -189,35 +252,45 @@ endmodule
 bind ldn_commit_tier ldn_commit_tier_checker #(
     .HEAD_W(HEAD_W)
 ) u_checker (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .fe_valid (fe.valid),
-    .wr_valid (wr.wr_valid),
-    .wr_en    (wr.wr_en),
-    .wr       (wr.wr),
-    .active   (active),
-    .has_way  (hz_q[HZ_COMMIT].has_way),
-    .hit      (hz_q[HZ_COMMIT].hit),
-    .fresh    (hz_q[HZ_COMMIT].fresh),
-    .prev_pend(hz_q[HZ_COMMIT].prev_pend),
-    .bank     (hz_q[HZ_COMMIT].bank),
-    .row      (hz_q[HZ_COMMIT].row),
-    .way      (hz_q[HZ_COMMIT].way),
-    .curr_sel (curr_sel),
-    .event_sel(event_sel),
-    .prev_sel (prev_sel),
-    .curr_new (curr_new),
-    .inc      (inc),
-    .fits     (fits),
-    .tier_ok  (tier_ok),
-    .forward  (forward_q),
-    .use_b    (use_b),
-    .head_a   (ip.head_a),
-    .head_b   (ip.head_b),
-    .prev_a   (ip.prev_a),
-    .prev_b   (ip.prev_b),
-    .cost     (tier_q[AT_COMMIT].cost),
-    .label    (tier_q[AT_COMMIT].label),
-    .key_tag  (tier_q[AT_COMMIT].key_tag),
-    .policy   (tier_q[AT_COMMIT].policy)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .fe_valid    (fe.valid),
+    .wr_valid    (wr.wr_valid),
+    .wr_en       (wr.wr_en),
+    .wr          (wr.wr),
+    .active      (active),
+    .has_way     (hz_q[HZ_COMMIT].has_way),
+    .hit         (hz_q[HZ_COMMIT].hit),
+    .fresh       (hz_q[HZ_COMMIT].fresh),
+    .prev_pend   (hz_q[HZ_COMMIT].prev_pend),
+    .bank        (hz_q[HZ_COMMIT].bank),
+    .row         (hz_q[HZ_COMMIT].row),
+    .way         (hz_q[HZ_COMMIT].way),
+    .curr_sel    (curr_sel),
+    .event_sel   (event_sel),
+    .prev_sel    (prev_sel),
+    .curr_new    (curr_new),
+    .inc         (inc),
+    .fits        (fits),
+    .tier_ok     (tier_ok),
+    .forward     (forward_q),
+    .use_b       (use_b),
+    .head_a      (ip.head_a),
+    .head_b      (ip.head_b),
+    .prev_a      (ip.prev_a),
+    .prev_b      (ip.prev_b),
+    .cost        (tier_q[AT_COMMIT].cost),
+    .label       (tier_q[AT_COMMIT].label),
+    .key_tag     (tier_q[AT_COMMIT].key_tag),
+    .policy      (tier_q[AT_COMMIT].policy),
+    .bucket      (bucket),
+    .allow       (allow),
+    .count_denied(tier_q[AT_COMMIT].count_denied),
+    .limit       (tier_q[AT_COMMIT].limit),
+    .burst       (tier_q[AT_COMMIT].burst),
+    .value_sel   (value_sel),
+    .value_new   (value_new),
+    .drained     (drained),
+    .cost_fits   (ip.bkt_cost_fits),
+    .restart     (ip.bkt_restart)
 );

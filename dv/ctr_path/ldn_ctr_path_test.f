@@ -19,5 +19,7 @@
 ../checkers/ldn_hazard_checker.sv
 ../checkers/ldn_commit_tier_checker.sv
 ../checkers/ldn_commit_checker.sv
+../checkers/ldn_commit_tier_cover.sv
+../checkers/ldn_commit_cover.sv
 ldn_ctr_path_model_pkg.sv
 ldn_ctr_path_tb.sv

@@ -46,7 +46,7 @@ module ldn_commit
   record_t      [   NUM_TIERS-1:0]                   record;
   logic         [   NUM_TIERS-1:0]                   update_en;
   logic         [   NUM_TIERS-1:0][POLICY_IDX_W-1:0] policy;
-  logic         [   NUM_TIERS-1:0][    WINDOW_W-1:0] reset_left;
+  logic         [   NUM_TIERS-1:0][RESET_TIME_W-1:0] reset_left;
   ctr_result_t  [   NUM_TIERS-1:0]                   ctr;
 
   // Tiers joined after commit
@@ -170,7 +170,7 @@ module ldn_commit
     for (int t = NUM_TIERS - 1; t >= 0; t--) begin
       if (reported[t]) begin
         reported_tier = TIER_IDX_W'(t);
-        reset_ns = RESET_TIME_W'(reset_left[t]);
+        reset_ns = reset_left[t];
       end
     end
     if (any_denied_q) begin

@@ -1,0 +1,412 @@
+// Bucket commit directed test
+
+module ldn_commit_bucket_tb;
+  timeunit 1ns; timeprecision 1ps;
+  import ldn_pkg::*;
+
+  localparam int unsigned NUM_TIERS = 1;
+  localparam int unsigned HZ_DELAY = CTR_RD_LATENCY + 2;
+  localparam int unsigned IP_DELAY = STAGE_COMMIT - STAGE_TIER;
+  localparam int unsigned WRITE_DELAY = IP_DELAY + 1;
+  localparam int unsigned OUT_DELAY = STAGE_DECISION - STAGE_TIER;
+  localparam int unsigned SPACING = 20;
+  localparam longint unsigned CALL = 1024;
+
+  // Policy of every case: limit 100 per 1 ms, so T = 10,000 x 2^18 and z + 10 = 28
+  localparam logic [COUNT_W-1:0] LIMIT = 24'd100;
+  localparam logic [WINDOW_W-1:0] WINDOW = 42'd1_000_000;
+  localparam logic [RATE_W-1:0] RATE = 33'd2_621_440_000;
+  localparam logic [RATE_SHIFT_W-1:0] RATE_SHIFT = 6'd28;
+
+  typedef logic signed [BKT_CMP_W-1:0] cmp_t;
+
+  // One slot, the hazard and interpolation values it meets, and what it must produce
+  typedef struct {
+    string                name;
+    op_e                  op;
+    logic [EPOCH_W-1:0]   label;
+    logic [COST_W-1:0]    cost;
+    logic [COUNT_W-1:0]   burst;
+    logic [COUNT_W-1:0]   soft_mark;
+    logic                 count_denied;
+    logic [WINDOW_W-1:0]  elapsed;
+    logic [ROW_W_MAX-1:0] row;
+    logic [BKT_W:0]       base;
+    logic                 forward;
+    logic                 event_base;
+    longint               bound[2];
+    longint               drain[2];
+    longint               cap[2];
+    longint               restart;
+    longint               full;
+    longint               floor;
+    verdict_e             verdict;
+    longint               level_new;
+    logic                 event_new;
+    logic                 record;
+    logic [COUNT_W-1:0]   remaining;
+    longint               reset_ns;
+  } case_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  logic [REQ_TAG_W-1:0] next_tag = '0;
+
+  case_t at_fe[longint];
+  case_t at_hz[longint];
+  case_t at_ip[longint];
+  case_t at_write[longint];
+  case_t at_out[longint];
+
+  ldn_fe_if #(.NUM_TIERS(NUM_TIERS)) fe ();
+  ldn_hz_if hz[NUM_TIERS] ();
+  ldn_ip_if ip[NUM_TIERS] ();
+  ldn_ctr_wr_if wr[NUM_TIERS] ();
+  ldn_dec_if dec ();
+  ldn_evt_if #(.NUM_TIERS(NUM_TIERS)) records ();
+  ldn_stat_if #(.NUM_TIERS(NUM_TIERS)) stats ();
+  ldn_ctl_rsp_if #(.NUM_TIERS(NUM_TIERS)) ctl_rsp ();
+
+  always #1 clk = ~clk;
+
+  ldn_commit #(
+      .NUM_TIERS(NUM_TIERS)
+  ) u_dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .fe     (fe),
+      .hz     (hz),
+      .ip     (ip),
+      .wr     (wr),
+      .dec    (dec),
+      .records(records),
+      .stats  (stats),
+      .ctl_rsp(ctl_rsp)
+  );
+
+  assign ctl_rsp.stat_valid = 1'b0;
+  assign ctl_rsp.stat = '0;
+
+  // Keep the tally and show every failure
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic cmp_t calls(input longint value);
+    return cmp_t'(value);
+  endfunction
+
+  // Drive the front end, the hazard result and the interpolation values of each slot
+  always @(negedge clk) begin
+    case_t c;
+    fe.valid = 1'b0;
+    fe.slot  = '0;
+    fe.tier  = '0;
+    if (at_fe.exists(cycle)) begin
+      c = at_fe[cycle];
+      fe.valid = 1'b1;
+      fe.slot.op = c.op;
+      fe.slot.tag = next_tag;
+      fe.slot.cost = c.cost;
+      fe.tier[0].en = 1'b1;
+      fe.tier[0].policy = POLICY_IDX_W'(7);
+      fe.tier[0].key_tag = KEY_TAG_W'(48'h0000_c0ff_ee00);
+      fe.tier[0].row = c.row;
+      fe.tier[0].label = c.label;
+      fe.tier[0].elapsed = c.elapsed;
+      fe.tier[0].pol.cfg.ptype = PTYPE_TOKEN;
+      fe.tier[0].pol.cfg.burst = c.burst;
+      fe.tier[0].pol.cfg.count_denied = c.count_denied;
+      fe.tier[0].pol.cfg.action = ACTION_DENY;
+      fe.tier[0].pol.cfg.soft_mark = c.soft_mark;
+      fe.tier[0].pol.cfg.limit = LIMIT;
+      fe.tier[0].pol.cfg.window = WINDOW;
+      fe.tier[0].pol.rate = RATE;
+      fe.tier[0].pol.rate_shift = RATE_SHIFT;
+      next_tag++;
+    end
+
+    hz[0].has_way = 1'b0;
+    hz[0].hit = 1'b0;
+    hz[0].fresh = 1'b0;
+    hz[0].way = '0;
+    hz[0].bank = '0;
+    hz[0].row = '0;
+    hz[0].wr_en = 1'b0;
+    hz[0].wr_clear = 1'b0;
+    hz[0].epoch = '0;
+    hz[0].curr_base = '0;
+    hz[0].curr_pend = '0;
+    hz[0].event_base = 1'b0;
+    hz[0].prev_base = '0;
+    hz[0].prev_pend = '0;
+    if (at_hz.exists(cycle)) begin
+      c = at_hz[cycle];
+      hz[0].has_way = 1'b1;
+      hz[0].hit = 1'b1;
+      hz[0].row = c.row;
+      hz[0].wr_en = (c.op == OP_REQUEST);
+      hz[0].epoch = c.label;
+      hz[0].curr_base = c.base;
+      hz[0].curr_pend[0] = c.forward;
+      hz[0].event_base = c.event_base;
+    end
+
+    ip[0].head_a = '0;
+    ip[0].head_b = '0;
+    ip[0].prev_a = '0;
+    ip[0].prev_b = '0;
+    ip[0].bkt_bound = '0;
+    ip[0].bkt_drain = '0;
+    ip[0].bkt_cap = '0;
+    ip[0].bkt_restart = '0;
+    ip[0].bkt_full = '0;
+    ip[0].bkt_floor = '0;
+    ip[0].bkt_cost_fits = 1'b0;
+    if (at_ip.exists(cycle)) begin
+      c = at_ip[cycle];
+      for (int b = 0; b < 2; b++) begin
+        ip[0].bkt_bound[b] = calls(c.bound[b]);
+        ip[0].bkt_drain[b] = calls(c.drain[b]);
+        ip[0].bkt_cap[b]   = calls(c.cap[b]);
+      end
+      ip[0].bkt_restart = BKT_W'(c.restart);
+      ip[0].bkt_full = BKT_W'(c.full);
+      ip[0].bkt_floor = BKT_W'(c.floor);
+      ip[0].bkt_cost_fits = (COUNT_W'(c.cost) <= c.burst);
+    end
+  end
+
+  // Compare the way written and the decision with the hand-computed values
+  always @(posedge clk) begin
+    case_t c;
+    if (rst_n && at_write.exists(cycle)) begin
+      c = at_write[cycle];
+      if (c.op == OP_REQUEST) begin
+        check(wr[0].wr_valid && wr[0].wr_en, {c.name, ": way written"});
+        check(wr[0].wr.data.entry.curr == COUNT_W'(c.level_new), $sformatf(
+              "%s: curr written %0d, expected %0d",
+              c.name,
+              wr[0].wr.data.entry.curr,
+              COUNT_W'(c.level_new)
+              ));
+        check(wr[0].wr.data.entry.prev == COUNT_W'(c.level_new >> COUNT_W), $sformatf(
+              "%s: prev written %0d, expected %0d",
+              c.name,
+              wr[0].wr.data.entry.prev,
+              COUNT_W'(c.level_new >> COUNT_W)
+              ));
+        check(wr[0].wr.data.entry.epoch == c.label, {c.name, ": epoch written"});
+        check(wr[0].wr.data.event_sent == c.event_new, {c.name, ": event bit written"});
+      end else begin
+        check(wr[0].wr_valid && !wr[0].wr_en, {c.name, ": nothing written"});
+      end
+    end
+    if (rst_n && at_out.exists(cycle)) begin
+      c = at_out[cycle];
+      $display("[%0t]   %s: checked, %0d checks failed so far", $time, c.name, failed);
+      if (c.op == OP_REQUEST) begin
+        check(dec.valid, {c.name, ": decision"});
+        check(dec.beat.verdict == c.verdict, $sformatf(
+              "%s: verdict %s, expected %s", c.name, dec.beat.verdict.name(), c.verdict.name()));
+        check(dec.beat.remaining == c.remaining, $sformatf(
+              "%s: remaining %0d, expected %0d", c.name, dec.beat.remaining, c.remaining));
+        check(dec.beat.reset_ns == RESET_TIME_W'(c.reset_ns), $sformatf(
+              "%s: reset time %0d ns, expected %0d", c.name, dec.beat.reset_ns, c.reset_ns));
+        check(dec.beat.tier == '0, {c.name, ": reported tier"});
+        check(records.valid[0] == c.record, $sformatf(
+              "%s: record %0b, expected %0b", c.name, records.valid[0], c.record));
+      end else begin
+        check(!dec.valid && ctl_rsp.ctr_valid, {c.name, ": counter result"});
+        check(ctl_rsp.ctr[0].hit, {c.name, ": counter hit"});
+        check(ctl_rsp.ctr[0].curr == c.base[COUNT_W-1:0], $sformatf(
+              "%s: counter curr %h, expected %h", c.name, ctl_rsp.ctr[0].curr, c.base[COUNT_W-1:0]
+              ));
+        check(ctl_rsp.ctr[0].prev == COUNT_W'(c.base[BKT_W-1:COUNT_W]), $sformatf(
+              "%s: counter prev %h, expected %h",
+              c.name,
+              ctl_rsp.ctr[0].prev,
+              COUNT_W'(c.base[BKT_W-1:COUNT_W])
+              ));
+      end
+    end
+    cycle <= cycle + 1;
+  end
+
+  // Place one slot at the front end and its values at the later stages
+  function automatic void plan(input longint at, input case_t c);
+    at_fe[at] = c;
+    at_hz[at+HZ_DELAY] = c;
+    at_ip[at+IP_DELAY] = c;
+    at_write[at+WRITE_DELAY] = c;
+    at_out[at+OUT_DELAY] = c;
+  endfunction
+
+  // Fill the compare values of a policy with burst b, cost c, drains Dd and Du, and own label bit
+  function automatic void drains(inout case_t c, input logic mine, input longint dd,
+                                 input longint du);
+    longint spare;
+    spare = (longint'(c.burst) - longint'(c.cost)) * CALL;
+    for (int b = 0; b < 2; b++) begin
+      c.bound[b] = spare + dd + ((b == mine) ? 0 : longint'(LIMIT) * CALL);
+      c.drain[b] = dd + ((b == mine) ? 0 : longint'(LIMIT) * CALL);
+      c.cap[b]   = du + spare + ((b == mine) ? 0 : longint'(LIMIT) * CALL);
+    end
+    c.restart = du + ((c.cost <= c.burst) ? longint'(c.cost) : longint'(c.burst)) * CALL;
+    c.full = du + longint'(c.burst) * CALL;
+    c.floor = dd;
+  endfunction
+
+  function automatic case_t request(input string name, input logic [EPOCH_W-1:0] label,
+                                    input logic [COST_W-1:0] cost, input logic count_denied,
+                                    input longint level, input logic source);
+    case_t c;
+    c.name = name;
+    c.op = OP_REQUEST;
+    c.label = label;
+    c.cost = cost;
+    c.burst = 24'd10;
+    c.soft_mark = 24'd10;
+    c.count_denied = count_denied;
+    c.elapsed = 42'd20_000;
+    c.row = '0;
+    c.base = {source, BKT_W'(level)};
+    c.forward = 1'b0;
+    c.event_base = 1'b0;
+    c.bound = '{0, 0};
+    c.drain = '{0, 0};
+    c.cap = '{0, 0};
+    c.restart = 0;
+    c.full = 0;
+    c.floor = 0;
+    c.verdict = VERDICT_ALLOW;
+    c.level_new = 0;
+    c.event_new = 1'b0;
+    c.record = 1'b0;
+    c.remaining = '0;
+    c.reset_ns = 0;
+    return c;
+  endfunction
+
+  initial begin
+    case_t c;
+    case_t first;
+
+    // Allowed, not drained, marked: U 5 -> 6, level 4 above the soft mark of 3
+    c = request("allowed", 20'd8, 16'd1, 1'b0, 5 * CALL, 1'b0);
+    drains(c, 1'b0, 2 * CALL, 2 * CALL);
+    c.soft_mark = 24'd3;
+    c.row = 13'd1;
+    c.verdict = VERDICT_MARK;
+    c.level_new = 6 * CALL;
+    c.remaining = 24'd6;
+    c.reset_ns = 60_000 - 20_000;
+    plan(10, c);
+
+    // Allowed on a drained bucket: restart at Du + c
+    c = request("drained", 20'd8, 16'd1, 1'b0, 1 * CALL, 1'b0);
+    drains(c, 1'b0, 2 * CALL, 2 * CALL);
+    c.row = 13'd2;
+    c.level_new = 3 * CALL;
+    c.remaining = 24'd9;
+    c.reset_ns = 30_000 - 20_000;
+    plan(30, c);
+
+    // Denied with count_denied and over the cap: level held at the burst
+    c = request("denied cap", 20'd8, 16'd1, 1'b1, 11 * CALL + 512, 1'b0);
+    drains(c, 1'b0, 2 * CALL, 2 * CALL);
+    c.row = 13'd3;
+    c.verdict = VERDICT_DENY;
+    c.level_new = 12 * CALL;
+    c.event_new = 1'b1;
+    c.record = 1'b1;
+    c.remaining = 24'd0;
+    c.reset_ns = 120_000 - 20_000;
+    plan(50, c);
+
+    // Cost above the burst with count_denied on a drained bucket: restart at Du + B
+    c = request("cost above burst", 20'd8, 16'd20, 1'b1, 1 * CALL, 1'b0);
+    drains(c, 1'b0, 2 * CALL, 2 * CALL);
+    c.row = 13'd4;
+    c.verdict = VERDICT_DENY;
+    c.level_new = 12 * CALL;
+    c.event_new = 1'b1;
+    c.record = 1'b1;
+    c.remaining = 24'd0;
+    c.reset_ns = 120_000 - 20_000;
+    plan(70, c);
+
+    // Denied without count_denied, event already sent: level kept, the refill rounds up
+    c = request("denied kept", 20'd8, 16'd1, 1'b0, 11 * CALL + 513, 1'b0);
+    drains(c, 1'b0, 2 * CALL, 2 * CALL);
+    c.row = 13'd5;
+    c.event_base = 1'b1;
+    c.verdict = VERDICT_DENY;
+    c.level_new = 11 * CALL + 513;
+    c.event_new = 1'b1;
+    c.remaining = 24'd0;
+    c.reset_ns = 115_010 - 20_000;
+    plan(90, c);
+
+    // Previous window from the row, drained and denied: level to Dd, the old event bit
+    // is dropped so a record goes out, and the refill time is already past
+    c = request("previous floor", 20'd9, 16'd20, 1'b0, 50 * CALL, 1'b0);
+    drains(c, 1'b1, 2 * CALL, 2 * CALL);
+    c.row = 13'd6;
+    c.elapsed = 42'd30_000;
+    c.event_base = 1'b1;
+    c.verdict = VERDICT_DENY;
+    c.level_new = 2 * CALL;
+    c.event_new = 1'b1;
+    c.record = 1'b1;
+    c.remaining = 24'd10;
+    c.reset_ns = 0;
+    plan(110, c);
+
+    // A slot at the end of its window, then the same key in the next window forwarded
+    // from it: U 101 in the previous frame becomes 101 + 1 - 100
+    first = request("window end", 20'd4, 16'd1, 1'b0, 100 * CALL, 1'b0);
+    drains(first, 1'b0, 95 * CALL, 95 * CALL);
+    first.row = 13'd7;
+    first.elapsed = 42'd950_000;
+    first.event_base = 1'b1;
+    first.level_new = 101 * CALL;
+    first.event_new = 1'b1;
+    first.remaining = 24'd4;
+    first.reset_ns = 1_010_000 - 950_000;
+    plan(130, first);
+
+    c = request("previous forward", 20'd5, 16'd1, 1'b0, 0, 1'b1);
+    drains(c, 1'b1, 0, 0);
+    c.row = 13'd7;
+    c.forward = 1'b1;
+    c.elapsed = 42'd5_000;
+    c.level_new = 2 * CALL;
+    c.remaining = 24'd8;
+    c.reset_ns = 20_000 - 5_000;
+    plan(131, c);
+
+    // Counter read of a bucket entry returns the two fields as stored
+    c = request("counter read", 20'd8, 16'd1, 1'b0, (longint'(11'h4ab) << COUNT_W) | 24'h123456,
+                1'b0);
+    c.op = OP_CTR_READ;
+    c.row = 13'd8;
+    plan(150, c);
+
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    $display("[%0t] bucket commit cases running", $time);
+    repeat (200) @(posedge clk);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
