@@ -6,15 +6,17 @@ counter ways current. Each tier has one ``ldn_hazard`` and one
 ``ldn_interp``, and one ``ldn_commit`` joins the tiers. ``ldn_ctr_path``
 instantiates them for ``NUM_TIERS`` tiers, so the top level places one path
 beside one ``ldn_ctr_bank`` per tier. Every slot enters at ``STAGE_TIER``
-(12), writes its way at stage 21 and leaves at ``STAGE_DECISION`` (25).
-Nothing in the path stalls.
+(12), commits at ``STAGE_COMMIT`` (20), writes its way at stage 21 and
+leaves at ``STAGE_DECISION`` (27). Nothing in the path stalls.
 
 The hazard unit reads the slot's row, overlays the ways that slots still in
 flight will write, and picks the way. The interpolation unit turns
 ``elapsed`` into the weight and forms the headroom
-``limit - cost - ceil(prev * w)`` before the commit. The commit stage compares
-each tier's current count with its headroom, ANDs the tiers, and forwards the
-new count and event-sent bit to the next slot in the same cycle.
+``limit - cost - ceil(prev * w)`` before the commit, or for a bucket tier the
+drain and the compare values of the level. The commit stage compares each
+tier's current count with its headroom, or a bucket tier's level with its
+bound, ANDs the tiers, and forwards the new count or level and the event-sent
+bit to the next slot in the same cycle.
 
 Modules and ports
 -----------------
@@ -58,16 +60,16 @@ Modules and ports
      - Scrubber position, ``take`` at stage 12 of a scrub slot.
    * - ``dec``
      - ``ldn_dec_if.source``
-     - One decision per ``OP_REQUEST`` slot at stage 25.
+     - One decision per ``OP_REQUEST`` slot at stage 27.
    * - ``records``
      - ``ldn_evt_if.source``
-     - ``slot`` for every slot at stage 25, with the tiers' records.
+     - ``slot`` for every slot at stage 27, with the tiers' records.
    * - ``stats``
      - ``ldn_stat_if.source``
-     - ``valid`` for every slot at stage 25, with the tiers' updates.
+     - ``valid`` for every slot at stage 27, with the tiers' updates.
    * - ``ctl_rsp``
      - ``ldn_ctl_rsp_if.ctr_source``
-     - Counter read and clear results at stage 25.
+     - Counter read and clear results at stage 27.
 
 A read is issued for a slot of kind ``OP_REQUEST``, ``OP_CTR_READ``,
 ``OP_CTR_CLEAR`` or ``OP_SCRUB`` in every tier whose ``en`` is set. A
@@ -127,20 +129,31 @@ Stage map
      -
      -
      - Way write, low 15 bits of ``h + c - curr'`` and ``h + soft_mark -
-       limit - curr``
+       limit - curr``, bucket level less drain, burst and soft mark,
+       twelve-by-eleven-bit partial products of ``Uq' * T``
    * - 22
      -
      -
-     - High bits of both sums, remaining quota, mark and deny per tier
+     - High bits of both sums, remaining quota, mark and deny per tier;
+       product rows, round-up mask
    * - 23
      -
      -
-     - Ranking of the tiers, records and results per tier
+     - Product and mask summed; tier results held
    * - 24
      -
      -
-     - Verdict, reported tier, reset time
+     - Product shifted by ``z + 10``; tier results held
    * - 25
+     -
+     -
+     - Ranking of the tiers, records and results per tier, refill time less
+       ``elapsed``
+   * - 26
+     -
+     -
+     - Verdict, reported tier, reset time
+   * - 27
      -
      -
      - Decision, records, statistics, counter result
@@ -197,6 +210,30 @@ After the commit, with ``curr'`` the new count:
      - ``max(0, h + c - curr')``
    * - Reset time
      - ``W - elapsed`` of the reported tier
+
+A bucket tier with a way uses its new level ``Uq'`` (``U'`` in units of
+2^-10) and ``Dd`` instead:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Computed as
+   * - Mark
+     - ``Uq' > Dd + soft_mark * 2^10``
+   * - Remaining quota
+     - ``B`` when ``Uq' <= Dd``, and otherwise
+       ``max(0, floor((B * 2^10 + Dd - Uq') / 2^10))``
+   * - Reset time
+     - ``max(0, floor((Uq' * T + 2^(z + 10) - 1) / 2^(z + 10)) - elapsed)``
+
+The product ``Uq' * T`` is 35 by 33 bits. It is split into nine 12 x 11-bit
+partial products at stage 21, summed by rows at stage 22, and summed with the
+round-up mask ``2^(z + 10) - 1`` at stage 23, so that the shift of stage 24
+rounds up. Stage 25 takes ``elapsed`` off and stops at zero. A bucket tier
+without a way, and every sliding-window tier, reports ``W - elapsed``. The
+results of the rank (remaining quota, mark, deny, full) are ready at stage 23
+for either type and wait two stages for the ranking.
 
 Error budget
 ~~~~~~~~~~~~
@@ -372,6 +409,57 @@ policy has ``count_denied`` set. A tier that denies on its own compare sets
 the event bit and sends a record when the bit was clear. The new count,
 event bit and increment go into the loop register for the next slot.
 
+Bucket tiers
+~~~~~~~~~~~~
+
+A bucket tier carries its level ``U`` (35 bits, in units of 2^-10) in place
+of ``curr``, with bit 35 set to bit 0 of the label of the slot or way that
+wrote it. The hazard unit gives the level of a way one window behind in the
+current chain, so the commit selects a bucket level exactly as it selects a
+count. A label bit that differs from the slot's own marks a level in the
+previous window's frame. ``ldn_interp`` therefore supplies the bound, the
+drain and the cap for both label bits, the other one offset by
+``limit * 2^10``, and the commit compares the level with all six in
+parallel and picks the three of its label bit:
+
+.. code-block:: text
+
+   fits    = (c <= B) and U <= bound[b]
+   drained = U <= drain[b]
+   over    = U > cap[b]
+
+With ``k = limit * 2^10`` when ``b`` differs from the slot's own label bit
+and 0 otherwise, and ``restart``, ``full`` and ``floor`` the values
+``Du + min(c, B) * 2^10``, ``Du + B * 2^10`` and ``Dd`` of the slot's own
+window, the new level is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - ``U'``
+   * - Allowed, drained
+     - ``restart``
+   * - Allowed, not drained
+     - ``U + c * 2^10 - k``
+   * - Denied, ``count_denied``, drained
+     - ``restart``
+   * - Denied, ``count_denied``, not drained
+     - ``full`` when over, and otherwise ``U + c * 2^10 - k``
+   * - Denied, no ``count_denied``, drained, previous frame
+     - ``floor``
+   * - Denied, otherwise
+     - ``U - k``
+
+The two adds are made for both label bits beside the compares, from steps
+``c - k / 2^10`` and ``-k / 2^10`` formed two stages earlier, so they touch
+only the 25 integer bits. Both outcomes, allowed and denied, are selected
+before the AND across the tiers arrives, and the AND picks one, as for a
+sliding-window count. The event bit of a level from the previous frame is
+cleared. The tier forwards ``U'`` with its own label bit and writes
+``curr = U'[23:0]``, ``prev = U'[34:24]`` and ``epoch = label``. A counter
+read of a bucket entry returns the two fields as stored.
+
 Outputs
 -------
 
@@ -384,22 +472,23 @@ Outputs
    * - Way write
      - 21
      - Request with a way: key tag, policy, epoch = label, new ``curr``,
-       rolled ``prev``, event bit, valid, the slot's expiry. Counter clear
-       with a hit, scrub of an expired way: all zero.
+       rolled ``prev`` (for a bucket tier, the two parts of ``U'``), event
+       bit, valid, the slot's expiry. Counter clear with a hit, scrub of an
+       expired way: all zero.
    * - Decision
-     - 25
+     - 27
      - As the interface specification gives it (section "Decision rules").
    * - Records
-     - 25
+     - 27
      - ``slot`` for every slot. ``valid[t]`` when tier ``t`` denied on its own
        compare with its event bit clear.
    * - Statistics
-     - 25
+     - 27
      - ``valid`` and ``op`` for every slot. For a request, ``update_en[t]``
        for each enabled tier with the request's verdict and the tier's full
        set. For a statistics slot, ``read_policy``.
    * - Counter result
-     - 25
+     - 27
      - For a counter read or clear, per enabled tier: hit, way, bank, row,
        policy, the slot's label, and event bit, counts and epoch as stored
        before the clear. A tier that is not enabled returns all zero.
@@ -430,7 +519,8 @@ Interfaces inside the path
      - ``prev`` likewise.
    * - ``done_curr``, ``done_event``, ``done_prev``
      - commit to hazard
-     - Committed values of the slot at stage 21.
+     - Committed values of the slot at stage 21. ``done_curr`` is a count or
+       a bucket level, with the slot's label bit 0 as bit 35.
 
 .. list-table:: ``ldn_ip_if`` (one per tier, stage 20)
    :header-rows: 1
@@ -444,6 +534,13 @@ Interfaces inside the path
    * - ``prev_a``, ``prev_b``
      - interp to commit
      - Saturated ``prev`` likewise.
+   * - ``bkt_bound``, ``bkt_drain``, ``bkt_cap``
+     - interp to commit
+     - Bucket compare values for each label bit of the level's source,
+       38-bit signed.
+   * - ``bkt_restart``, ``bkt_full``, ``bkt_floor``, ``bkt_cost_fits``
+     - interp to commit
+     - Bucket levels in the slot's own window, and ``c <= B``.
    * - ``done_inc``
      - commit to interp
      - Increment of the slot at stage 21.
@@ -472,9 +569,24 @@ count chain with the commit's ``hz_q`` as well. The hazard unit's key and
 chain registers carry the ``keep`` attribute to prevent this, so that only
 the landing register reads the commit.
 
-A layout of the unit alone (``make pnr UNIT=ldn_ctr_path``, 89,359 cells)
-routed without violations, and the routed netlist was proved equal to the
-RTL. Its worst slacks at the two corners are:
+With the bucket policies, a synthesis of the unit alone (``make synth-unit
+UNIT=ldn_ctr_path``) gives 117,306 cells, 34,596 of them registers, and meets
+the clock in the layout estimate with 25 ps to spare. Its latest path is in
+``ldn_interp`` (``ahead_cost_q`` to ``cost_prod_q``), and no path of the
+commit is among the latest. Synthesized alone (``make synth-unit
+UNIT=ldn_commit``, 59,826 cells), the commit meets the clock with 6 ps to
+spare, and its latest path is the bucket loop, from ``forward_q`` through the
+select of the level, the integer add of the cost and the final select to the
+way write. Synthesis reports that a build for speed would leave about 570 ps
+on that unit, so the loop is sized for area rather than limited by its
+depth. The bucket policies and the two added stages cost the unit 28,097
+cells and 9,195 registers, mostly in the fields carried to the refill
+product and the record.
+
+The layout below was made before the bucket policies were added and has not
+been repeated. A layout of the unit alone (``make pnr UNIT=ldn_ctr_path``,
+89,359 cells) routed without violations, and the routed netlist was proved
+equal to the RTL. Its worst slacks at the two corners are:
 
 .. list-table::
    :header-rows: 1
@@ -550,7 +662,46 @@ raises its hold.
 
 Bound checkers assert, in both simulators, that every slot writes exactly
 once per tier at stage 21, that decisions leave in slot order and every slot
-leaves after 13 cycles, that a key holds at most one way of a row, that a hit
+leaves after 15 cycles, that a key holds at most one way of a row, that a hit
 takes its way and a miss the lowest free one, that every pending slot writes
 a way, and that the forwarded count equals the youngest committed value of
-the way.
+the way. For a bucket tier they assert that the new level is at most
+``(limit + B) * 2^10`` and carries the slot's label bit, that a tier allows
+only when ``c <= B``, that the level follows the add, restart and keep rules
+above with the offset formed from the label bits in the checker, that a level
+from the previous frame brings no event bit, and that the way write holds
+both parts of the level.
+
+The counter path unit tests run sliding-window policies only, because their
+model has no bucket rule. The bucket commit test (``ldn_commit_bucket``)
+drives ``ldn_commit`` with one token-bucket tier and with hazard and
+interpolation values worked out by hand, and checks the way written and the
+decision of each case:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it covers
+   * - Allowed
+     - Level raised by the cost, level above the soft mark, refill time.
+   * - Drained
+     - Restart at ``Du + c``.
+   * - Denied cap
+     - ``count_denied`` with the level over the cap, set to ``Du + B``,
+       and a record.
+   * - Cost above burst
+     - ``c > B`` on a drained bucket with ``count_denied``, restart at
+       ``Du + B``.
+   * - Denied kept
+     - Level kept, event bit already set, refill time rounded up.
+   * - Previous floor
+     - Drained level from the previous window's row, denied, set to ``Dd``;
+       the old event bit is dropped, a record goes out and the refill time
+       stops at zero.
+   * - Previous forward
+     - A slot at the end of its window and the same key in the next window
+       one cycle behind, forwarded through the loop register:
+       ``101 + 1 - 100``.
+   * - Counter read
+     - Both fields of a stored level returned as stored.

@@ -33,14 +33,20 @@ the handshake stalls.
    * - 12 to 15
      - ``ldn_ctr_bank``
      - Row read, write-back merge.
-   * - 15 to 24
-     - ``ldn_hazard``, ``ldn_interp``, ``ldn_commit``
-     - Tag compare and overlay, weight and products, commit loop, marking,
-       remaining quota, reset time.
-   * - 25
+   * - 15 to 19
+     - ``ldn_hazard``, ``ldn_interp``
+     - Tag compare and overlay, weight and products, bucket drain.
+   * - 20 (``STAGE_COMMIT``)
+     - ``ldn_commit``
+     - Commit loop.
+   * - 21 to 26
+     - ``ldn_commit``
+     - Way write, marking, remaining quota, bucket refill time, ranking of
+       the tiers, verdict.
+   * - 27 (``STAGE_DECISION``)
      - ``ldn_commit``
      - Decision into the egress queue (``ldn_dec_if``).
-   * - 26 (``DECISION_LATENCY``)
+   * - 28 (``DECISION_LATENCY``)
      - egress queue
      - ``m_dec_tvalid`` when the queue was empty.
 
@@ -147,8 +153,16 @@ time.
 
 At the commit stage each tier compares its forwarded current count with its
 headroom, the results are ANDed over the enabled tiers, and each tier's new
-count and event-sent bit are forwarded to the next slot. The loop is a
-select, a compare and an AND.
+count and event-sent bit are forwarded to the next slot. A bucket tier
+compares its forwarded level instead, against values that ``ldn_interp``
+has prepared for both label bits of the level's source. The loop is a
+select, a compare and an AND for either type, followed by the select of the
+new value.
+
+The decision leaves seven stages after the commit for every policy type.
+The bucket refill time needs five of them, for a 35 x 33 product, a shift
+with round-up and the subtraction of ``elapsed``. A sliding-window tier takes
+the same stages, and its results wait for the ranking in two registers.
 
 Reset distribution
 ------------------
