@@ -69,15 +69,15 @@ Results
      - Decisions leave in acceptance order, and every slot commits within a
        fixed bound
      - smtbmc yices, k-induction
-     - unbounded (k = 16)
+     - unbounded (k = 18)
      - pass
-     - 4 s
+     - 13 s
    * - ``ldn_ctr_path_count`` bmc
      - No update is lost or duplicated
      - smtbmc bitwuzla, BMC
-     - 24 cycles
+     - 26 cycles
      - pass
-     - 196 s
+     - 163 s
    * - ``ldn_csr_decoder`` reads
      - The decoder's ordering contract holds for reads
      - abc pdr
@@ -92,12 +92,15 @@ Results
      - 315 s
 
 Every cover task passes as well (``ldn_event`` 26 s to 40 cycles,
-``ldn_ctr_bank`` 38 s to 20, ``ldn_ctr_path_order`` 4 s to 20,
-``ldn_ctr_path_count`` 121 s to 24, ``ldn_csr_decoder`` 36 s to 24). The
+``ldn_ctr_bank`` 38 s to 20, ``ldn_ctr_path_order`` 18 s to 22,
+``ldn_ctr_path_count`` 162 s to 26, ``ldn_csr_decoder`` 36 s to 24). The
 times are the wall-clock times of each task in one run of ``make -j5
 formal`` on an eight-core machine, where the whole run took 5 minutes 16
 seconds. The ``ldn_event`` times come from a later run of ``make
-formal-ldn_event`` alone, after the change to coalesced bursts.
+formal-ldn_event`` alone, after the change to coalesced bursts. The two
+counter path proofs were run again alone (``make formal-ldn_ctr_path_order``
+and ``make formal-ldn_ctr_path_count``) after the decision moved to stage
+27, with their depths raised by the two added stages, on a shared machine.
 
 A depth of 24 cycles decides every slot that enters the counter path in the
 first 11 cycles after reset, more than the six slots ahead that the hazard
@@ -180,11 +183,11 @@ Counter path order and latency
 
 The harness drives ``ldn_ctr_path`` with three tiers, free front-end slots of
 every kind and free bank data. A request that reaches the counter path
-(stage 12) leaves as a decision exactly 13 cycles later (stage 25) with its
+(stage 12) leaves as a decision exactly 15 cycles later (stage 27) with its
 own tag, so decisions leave in acceptance order. Every slot presents one
 commit on every tier's write port exactly 9 cycles after it arrives
 (stage 21), and one slot to the records, the statistics and, for counter
-requests, the control results at stage 25.
+requests, the control results at stage 27.
 
 Counter path update count
 -------------------------
@@ -283,10 +286,11 @@ What is not proved
   costs up to 3 and window labels that do not wrap. Ways never expire, so a
   scrub never clears one. It leaves out the real bank (it relies on the
   forwarding proof instead) and the interpolation arithmetic, whose accuracy
-  the simulation tests check.
+  the simulation tests check. Both counter path proofs use sliding-window
+  policies only, so the bucket rule is in no proof.
 - The front end (stages 0 to 12) and the egress queue are not in any proof,
   so the fixed latency from acceptance to ``m_dec`` rests on the order proof
-  for stages 12 to 25 and on simulation for the rest.
+  for stages 12 to 27 and on simulation for the rest.
 - The decoder proof uses queues of two entries, three low word bits and the
   window select of the address, and one bit of write data. The decoder looks
   at an address only through its window and map, and moves data without
