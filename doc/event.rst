@@ -219,7 +219,7 @@ The unit testbench ``ldn_event_tb`` plays the pipeline, software and a host
 memory behind an AXI4 write subordinate with random AWREADY and WREADY and a
 random B latency. Its pipeline model accepts a slot only when ``hold`` was low
 in the cycle before, as the registered TREADY does, and delivers the slot's
-records 25 cycles later. Every burst is checked for its fields, its length
+records ``STAGE_DECISION`` (27) cycles later. Every burst is checked for its fields, its length
 against AWLEN and its 4 KB boundary, and it is split into records. Each record
 must sit at its ring address and be the next record expected in request and
 tier order, skipping only records that were dropped. The host model adds the

@@ -128,7 +128,7 @@ Verification
 
 The unit testbench ``ldn_stats_tb`` plays the pipeline and the register
 window. Its pipeline model accepts a slot only when ``hold`` was low in the
-cycle before and delivers the slot 25 cycles later. Most slots are requests
+cycle before and delivers the slot ``STAGE_DECISION`` (27) cycles later. Most slots are requests
 with random verdicts and random tier enables, and some are other slot kinds.
 Reads and clears take one slot each and wait for their result. A model keeps
 every tier's counters, applies every slot in order and sums the tiers for

@@ -5,7 +5,7 @@ module ldn_event_tb;
   import ldn_pkg::*;
 
   localparam int unsigned NUM_TIERS = 3;
-  localparam int unsigned PIPE_LATENCY = 25;
+  localparam int unsigned PIPE_LATENCY = STAGE_DECISION;
   localparam int unsigned RECORD_BYTES = 32;
   localparam int unsigned TIMEOUT_CYCLES = 200000;
 

@@ -29,7 +29,7 @@ has been added since. The checks that the release passed are listed under
 
 ## Features
 
-- One decision per clock, fixed latency of 26 cycles from acceptance to
+- One decision per clock, fixed latency of 28 cycles from acceptance to
   decision, in request order. The only stall is `s_req_tready`.
 - The request port has no skid stage. `s_req_tready` comes from a register
   and the time gate of the presented timestamp, so that latency counts from
