@@ -11,6 +11,7 @@ package ldn_test_pkg;
   `include "ldn_test_bursts.svh"
   `include "ldn_test_cover.svh"
   `include "ldn_test_corners.svh"
+  `include "ldn_test_bucket.svh"
   `include "ldn_test_traffic.svh"
 
 endpackage

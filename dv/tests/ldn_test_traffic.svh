@@ -1,6 +1,6 @@
 // Random traffic and measured targets
 
-class ldn_tests extends ldn_test_corners;
+class ldn_tests extends ldn_test_bucket;
 
   localparam int THROUGHPUT_REQUESTS = 100000;
   localparam int WARM_UP_REQUESTS = 2000;
@@ -311,6 +311,21 @@ class ldn_tests extends ldn_test_corners;
       "stats_clear_race": test_stats_clear_race();
       "expired_key": test_expired_key();
       "policy_write_time": test_policy_write_time();
+      "bucket_token": test_bucket_token();
+      "bucket_gcra": test_bucket_gcra();
+      "bucket_mixed": test_bucket_mixed();
+      "bucket_boundary": test_bucket_boundary();
+      "bucket_large": test_bucket_large();
+      "bucket_rewrite": test_bucket_rewrite();
+      "bucket_gcra_fraction": test_bucket_gcra_fraction();
+      "bucket_reset_time": test_bucket_reset_time();
+      "bucket_cost_above_burst": test_bucket_cost_above_burst();
+      "bucket_count_denied": test_bucket_count_denied();
+      "bucket_grid": test_bucket_grid();
+      "bucket_shapes": test_bucket_shapes();
+      "bucket_set_full": test_bucket_set_full();
+      "bucket_bad_write": test_bucket_bad_write();
+      "bucket_write_time": test_bucket_write_time();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
