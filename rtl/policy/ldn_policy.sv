@@ -18,54 +18,61 @@ module ldn_policy
 );
 
   // Initialization pass
-  logic        [ POLICY_IDX_W-1:0]                    init_index;
+  logic            [ POLICY_IDX_W-1:0]                    init_index;
 
   // Static field writes
-  logic                                               static_we;
-  logic        [ POLICY_IDX_W-1:0]                    static_addr;
-  policy_t                                            static_wdata;
+  logic                                                   static_we;
+  logic            [ POLICY_IDX_W-1:0]                    static_addr;
+  policy_t                                                static_wdata;
 
   // Anchor writes, merged from the three writers
-  logic        [ANCHOR_COPIES-1:0]                    anchor_we;
-  logic        [ ANCHOR_ROW_W-1:0]                    anchor_row;
-  anchor_row_t                                        anchor_wdata;
-  logic        [ANCHOR_COPIES-1:0]                    sweep_anchor_we;
-  logic        [ ANCHOR_ROW_W-1:0]                    sweep_anchor_row;
-  anchor_row_t                                        sweep_anchor_wdata;
-  logic        [ANCHOR_COPIES-1:0]                    cmd_anchor_we;
-  logic        [ ANCHOR_ROW_W-1:0]                    cmd_anchor_row;
-  anchor_row_t                                        cmd_anchor_wdata;
+  logic            [ANCHOR_COPIES-1:0]                    anchor_we;
+  logic            [ ANCHOR_ROW_W-1:0]                    anchor_row;
+  anchor_row_t                                            anchor_wdata;
+  logic            [ANCHOR_COPIES-1:0]                    sweep_anchor_we;
+  logic            [ ANCHOR_ROW_W-1:0]                    sweep_anchor_row;
+  anchor_row_t                                            sweep_anchor_wdata;
+  logic            [ANCHOR_COPIES-1:0]                    cmd_anchor_we;
+  logic            [ ANCHOR_ROW_W-1:0]                    cmd_anchor_row;
+  anchor_row_t                                            cmd_anchor_wdata;
 
   // Observed only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [    NUM_TIERS-1:0][ANCHOR_COPIES-1:0] anchor_read;
-  logic                                               visit;
-  logic        [ ANCHOR_ROW_W-1:0]                    visit_row;
-  logic                                               gate_running;
+  logic            [    NUM_TIERS-1:0][ANCHOR_COPIES-1:0] anchor_read;
+  logic                                                   visit;
+  logic            [ ANCHOR_ROW_W-1:0]                    visit_row;
+  logic                                                   gate_running;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Sweeper table access
-  logic                                               ext_read;
-  logic                                               ext_write;
-  logic        [ ANCHOR_ROW_W-1:0]                    ext_row;
-  sweep_row_t                                         ext_wdata;
-  sweep_row_t                                         table_rdata;
-  logic                                               cmd_table_read;
-  logic                                               cmd_table_write;
-  logic        [ ANCHOR_ROW_W-1:0]                    cmd_table_row;
-  sweep_row_t                                         cmd_table_wdata;
+  logic                                                   ext_read;
+  logic                                                   ext_write;
+  logic            [ ANCHOR_ROW_W-1:0]                    ext_row;
+  sweep_row_t                                             ext_wdata;
+  sweep_row_t                                             table_rdata;
+  logic                                                   cmd_table_read;
+  logic                                                   cmd_table_write;
+  logic            [ ANCHOR_ROW_W-1:0]                    cmd_table_row;
+  sweep_row_t                                             cmd_table_wdata;
 
   // Command side
-  logic                                               cmd_static_we;
-  logic        [ POLICY_IDX_W-1:0]                    cmd_static_addr;
-  policy_t                                            cmd_static_wdata;
-  logic                                               pause_req;
-  logic                                               paused;
-  logic                                               reg_read;
-  logic        [ POLICY_IDX_W-1:0]                    reg_policy;
-  policy_cfg_t                                        reg_cfg;
-  logic        [      RECIP_W-1:0]                    reg_recip;
-  anchor_t                                            reg_anchor;
+  logic                                                   cmd_static_we;
+  logic            [ POLICY_IDX_W-1:0]                    cmd_static_addr;
+  policy_t                                                cmd_static_wdata;
+  logic                                                   pause_req;
+  logic                                                   paused;
+  logic                                                   reg_read;
+  logic            [ POLICY_IDX_W-1:0]                    reg_policy;
+  policy_cfg_t                                            reg_cfg;
+  logic            [      RECIP_W-1:0]                    reg_recip;
+  anchor_t                                                reg_anchor;
+
+  // Restart fields table
+  logic                                                   restart_read;
+  logic                                                   restart_ce;
+  logic            [ POLICY_IDX_W-1:0]                    restart_addr;
+  restart_fields_t                                        restart_wdata;
+  restart_fields_t                                        restart_rdata;
 
   // Write every table once after reset
   always_ff @(posedge clk) begin
@@ -84,6 +91,28 @@ module ldn_policy
   assign static_we = init_busy || cmd_static_we;
   assign static_addr = init_busy ? init_index : cmd_static_addr;
   assign static_wdata = init_busy ? INIT_POLICY : cmd_static_wdata;
+
+  // Keep the restart fields with every static write. A command reads them only after
+  // initialization and before its own static write, so the port is never shared.
+  assign restart_ce = static_we || restart_read;
+  assign restart_addr = static_we ? static_addr : cmd_static_addr;
+  assign restart_wdata = '{
+          ptype: static_wdata.cfg.ptype,
+          burst: static_wdata.cfg.burst,
+          limit: static_wdata.cfg.limit
+      };
+
+  ldn_sram #(
+      .DEPTH(NUM_POLICIES),
+      .WIDTH($bits(restart_fields_t))
+  ) u_restart_fields (
+      .clk  (clk),
+      .ce   (restart_ce),
+      .we   (static_we),
+      .addr (restart_addr),
+      .wdata(restart_wdata),
+      .rdata(restart_rdata)
+  );
 
   // Merge anchor writers. They never overlap, because a command writes only while the
   // sweeper is paused.
@@ -149,31 +178,33 @@ module ldn_policy
   );
 
   ldn_policy_regs u_regs (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .regs        (regs),
-      .steal       (steal),
-      .init_busy   (init_busy),
-      .gate_busy   (time_base.gate_busy),
-      .now         (time_base.now),
-      .pause_req   (pause_req),
-      .paused      (paused),
-      .table_read  (cmd_table_read),
-      .table_write (cmd_table_write),
-      .table_row   (cmd_table_row),
-      .table_wdata (cmd_table_wdata),
-      .table_rdata (table_rdata),
-      .static_we   (cmd_static_we),
-      .static_addr (cmd_static_addr),
-      .static_wdata(cmd_static_wdata),
-      .anchor_we   (cmd_anchor_we),
-      .anchor_row  (cmd_anchor_row),
-      .anchor_wdata(cmd_anchor_wdata),
-      .reg_read    (reg_read),
-      .reg_policy  (reg_policy),
-      .reg_cfg     (reg_cfg),
-      .reg_recip   (reg_recip),
-      .reg_anchor  (reg_anchor)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .regs         (regs),
+      .steal        (steal),
+      .init_busy    (init_busy),
+      .gate_busy    (time_base.gate_busy),
+      .now          (time_base.now),
+      .pause_req    (pause_req),
+      .paused       (paused),
+      .table_read   (cmd_table_read),
+      .table_write  (cmd_table_write),
+      .table_row    (cmd_table_row),
+      .table_wdata  (cmd_table_wdata),
+      .table_rdata  (table_rdata),
+      .restart_read (restart_read),
+      .restart_rdata(restart_rdata),
+      .static_we    (cmd_static_we),
+      .static_addr  (cmd_static_addr),
+      .static_wdata (cmd_static_wdata),
+      .anchor_we    (cmd_anchor_we),
+      .anchor_row   (cmd_anchor_row),
+      .anchor_wdata (cmd_anchor_wdata),
+      .reg_read     (reg_read),
+      .reg_policy   (reg_policy),
+      .reg_cfg      (reg_cfg),
+      .reg_recip    (reg_recip),
+      .reg_anchor   (reg_anchor)
   );
 
 endmodule

@@ -1,4 +1,4 @@
-// Window reciprocal divider
+// Window reciprocal and rate divider
 
 module ldn_policy_divider
   import ldn_pkg::*;
@@ -7,15 +7,27 @@ module ldn_policy_divider
     input  logic                    rst_n,
     input  logic                    start,
     input  logic [    WINDOW_W-1:0] window,
+    input  logic [     COUNT_W-1:0] limit,
     output logic                    done,
     output logic [     RECIP_W-1:0] recip,
-    output logic [NORM_SHIFT_W-1:0] norm_shift
+    output logic [NORM_SHIFT_W-1:0] norm_shift,
+    output logic [      RATE_W-1:0] rate,
+    output logic [RATE_SHIFT_W-1:0] rate_shift
 );
 
   localparam int unsigned STEP_COUNT_W = $clog2(RECIP_W);
   localparam int unsigned TRIAL_W = WINDOW_W + 2;
   localparam int unsigned LOW_W = TRIAL_W / 2;
   localparam int unsigned HIGH_W = TRIAL_W - LOW_W;
+
+  // Rate quotient from the normalized W (top bit 41) and limit (top bit 23)
+  localparam int unsigned LIMIT_ZEROS_W = $clog2(COUNT_W);
+  localparam int unsigned RATE_Q_W = RATE_W - 1;
+  localparam int unsigned RATE_HEAD_W = COUNT_W - 1;
+  localparam int unsigned RATE_TAIL_W = RATE_Q_W;
+  localparam int unsigned RATE_PAD_W = RATE_TAIL_W - (WINDOW_W - RATE_HEAD_W);
+  localparam int unsigned RATE_STEP_W = $clog2(RATE_Q_W);
+  localparam logic [RATE_SHIFT_W-1:0] RATE_SHIFT_BASE = RATE_SHIFT_W'(COUNT_W - 1);
 
   typedef enum logic [1:0] {
     DIV_IDLE,
@@ -34,6 +46,26 @@ module ldn_policy_divider
   logic       [       LOW_W-1:0] trial_low;
   logic                          borrow_low;
   logic       [        HIGH_W:0] trial_high;
+
+  // Rate division state
+  typedef enum logic [1:0] {
+    RATE_IDLE,
+    RATE_NORMALIZE,
+    RATE_RUN,
+    RATE_ROUND
+  } rate_state_e;
+
+  rate_state_e                     rate_state;
+  logic        [      COUNT_W-1:0] rate_divisor;
+  logic        [LIMIT_ZEROS_W-1:0] limit_zeros;
+  logic        [     WINDOW_W-1:0] window_norm;
+  logic        [      COUNT_W-1:0] limit_norm;
+  logic        [      COUNT_W-1:0] rate_remainder;
+  logic        [  RATE_TAIL_W-1:0] rate_tail;
+  logic        [     RATE_Q_W-1:0] rate_quotient;
+  logic        [  RATE_STEP_W-1:0] rate_steps_left;
+  logic        [        COUNT_W:0] rate_partial;
+  logic        [        COUNT_W:0] rate_trial;
 
   // Count leading zeros of the 42-bit window
   function automatic logic [NORM_SHIFT_W-1:0] leading_zeros(input logic [WINDOW_W-1:0] value);
@@ -55,6 +87,18 @@ module ldn_policy_divider
       smeared = smeared | (smeared >> shift);
     end
     return smeared >> 1;
+  endfunction
+
+  // Count leading zeros of the 24-bit limit
+  function automatic logic [LIMIT_ZEROS_W-1:0] limit_leading_zeros(input logic [COUNT_W-1:0] value);
+    logic [LIMIT_ZEROS_W-1:0] count;
+    count = '0;
+    for (int i = 0; i < COUNT_W; i++) begin
+      if (value[i]) begin
+        count = LIMIT_ZEROS_W'(COUNT_W - 1 - i);
+      end
+    end
+    return count;
   endfunction
 
   assign below_msb = smear_below(divisor);
@@ -126,6 +170,76 @@ module ldn_policy_divider
         end
 
         default: state <= DIV_IDLE;
+      endcase
+    end
+  end
+
+  // Normalize both operands once their leading-zero counts are registered
+  assign window_norm  = divisor << norm_shift;
+  assign limit_norm   = rate_divisor << limit_zeros;
+
+  // One rate quotient bit a cycle; the remainder stays below the normalized limit
+  assign rate_partial = {rate_remainder, rate_tail[RATE_TAIL_W-1]};
+  assign rate_trial   = rate_partial - {1'b0, limit_norm};
+
+  // The rate needs 35 cycles of the reciprocal's 65, so it is ready well before done
+  // and needs no handshake of its own.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rate_state <= RATE_IDLE;
+      rate_divisor <= '0;
+      limit_zeros <= '0;
+      rate_remainder <= '0;
+      rate_tail <= '0;
+      rate_quotient <= '0;
+      rate_steps_left <= '0;
+      rate <= '0;
+      rate_shift <= '0;
+    end else begin
+      case (rate_state)
+        RATE_IDLE: begin
+          if (state == DIV_IDLE && start) begin
+            rate_divisor <= limit;
+            rate_state   <= RATE_NORMALIZE;
+          end
+        end
+
+        // Count the limit's zeros alongside the reciprocal setup
+        RATE_NORMALIZE: begin
+          if (state == DIV_SETUP) begin
+            limit_zeros <= limit_leading_zeros(rate_divisor);
+          end else begin
+            rate_remainder <= COUNT_W'(window_norm[WINDOW_W-1-:RATE_HEAD_W]);
+            rate_tail <= {window_norm[WINDOW_W-RATE_HEAD_W-1:0], RATE_PAD_W'(0)};
+            rate_shift <= RATE_SHIFT_BASE - RATE_SHIFT_W'(limit_zeros) + RATE_SHIFT_W'(norm_shift);
+            rate_steps_left <= '1;
+            rate_state <= RATE_RUN;
+          end
+        end
+
+        // Take one quotient bit
+        RATE_RUN: begin
+          if (rate_trial[COUNT_W]) begin
+            rate_remainder <= rate_partial[COUNT_W-1:0];
+            rate_quotient  <= {rate_quotient[RATE_Q_W-2:0], 1'b0};
+          end else begin
+            rate_remainder <= rate_trial[COUNT_W-1:0];
+            rate_quotient  <= {rate_quotient[RATE_Q_W-2:0], 1'b1};
+          end
+          rate_tail <= rate_tail << 1;
+          rate_steps_left <= rate_steps_left - 1'b1;
+          if (rate_steps_left == '0) begin
+            rate_state <= RATE_ROUND;
+          end
+        end
+
+        // Round up when a remainder is left
+        RATE_ROUND: begin
+          rate <= {1'b0, rate_quotient} + RATE_W'(rate_remainder != '0);
+          rate_state <= RATE_IDLE;
+        end
+
+        default: rate_state <= RATE_IDLE;
       endcase
     end
   end

@@ -30,10 +30,13 @@ package ldn_policy_pkg;
   localparam logic [REG_OFFSET_W-1:0] REG_LABEL = REG_OFFSET_W'('h01C);
   localparam logic [REG_OFFSET_W-1:0] REG_START_LO = REG_OFFSET_W'('h020);
   localparam logic [REG_OFFSET_W-1:0] REG_START_HI = REG_OFFSET_W'('h024);
+  localparam logic [REG_OFFSET_W-1:0] REG_BURST = REG_OFFSET_W'('h028);
 
   // Command and flag fields
   localparam int unsigned CMD_READ_BIT = 31;
   localparam int unsigned FLAG_DENIED_BIT = 4;
+  localparam int unsigned FLAG_TYPE_LSB = 8;
+  localparam int unsigned PTYPE_W = $bits(ptype_e);
 
   typedef anchor_t [POLICIES_PER_ROW-1:0] anchor_row_t;
 
@@ -43,6 +46,13 @@ package ldn_policy_pkg;
   } sweep_entry_t;
 
   typedef sweep_entry_t [POLICIES_PER_ROW-1:0] sweep_row_t;
+
+  // Fields whose change restarts a bucket policy, kept apart for the write's compare
+  typedef struct packed {
+    ptype_e             ptype;
+    logic [COUNT_W-1:0] burst;
+    logic [COUNT_W-1:0] limit;
+  } restart_fields_t;
 
   localparam sweep_entry_t INIT_SWEEP_ENTRY = '{window: INIT_WINDOW, anchor: '0};
 

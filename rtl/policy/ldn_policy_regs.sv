@@ -23,6 +23,10 @@ module ldn_policy_regs
     output sweep_row_t                    table_wdata,
     input  sweep_row_t                    table_rdata,
 
+    // Restart fields of the commanded policy, read with its sweeper row
+    output logic            restart_read,
+    input  restart_fields_t restart_rdata,
+
     // Writes in the stolen slot
     output logic                            static_we,
     output logic        [ POLICY_IDX_W-1:0] static_addr,
@@ -64,60 +68,74 @@ module ldn_policy_regs
     CMD_APPLY
   } cmd_state_e;
 
-  cmd_state_e                      state;
+  cmd_state_e                         state;
 
   // Staging and read-only registers
-  logic         [     COUNT_W-1:0] limit_q;
-  logic         [     COUNT_W-1:0] soft_q;
-  logic         [    WINDOW_W-1:0] window_q;
-  action_e                         action_q;
-  logic                            denied_q;
-  logic         [     RECIP_W-1:0] recip_q;
-  logic         [     EPOCH_W-1:0] label_q;
-  logic         [        TS_W-1:0] start_q;
+  logic            [     COUNT_W-1:0] limit_q;
+  logic            [     COUNT_W-1:0] soft_q;
+  logic            [    WINDOW_W-1:0] window_q;
+  action_e                            action_q;
+  logic                               denied_q;
+  ptype_e                             ptype_q;
+  logic            [     COUNT_W-1:0] burst_q;
+  logic            [     RECIP_W-1:0] recip_q;
+  logic            [     EPOCH_W-1:0] label_q;
+  logic            [        TS_W-1:0] start_q;
 
   // Command in progress
-  logic                            cmd_read;
-  logic         [POLICY_IDX_W-1:0] cmd_policy;
-  logic                            rsp_error_q;
-  logic         [  CSR_DATA_W-1:0] rsp_rdata_q;
-  logic         [     APPLY_W-1:0] apply_count;
-  logic         [     RECIP_W-1:0] new_recip;
-  logic         [NORM_SHIFT_W-1:0] new_shift;
-  sweep_row_t                      old_row;
-  sweep_entry_t                    old_entry;
-  logic                            window_changed;
-  logic         [        HALF_W:0] next_lo;
-  logic         [        TS_W-1:0] next_start;
-  logic                            now_lo_reached;
-  logic                            now_hi_greater;
-  logic                            now_hi_equal;
-  logic         [        TS_W-1:0] restart_start;
-  logic         [     EPOCH_W-1:0] restart_label;
-  sweep_row_t                      new_row;
+  logic                               cmd_read;
+  logic            [POLICY_IDX_W-1:0] cmd_policy;
+  logic                               rsp_error_q;
+  logic            [  CSR_DATA_W-1:0] rsp_rdata_q;
+  logic            [     APPLY_W-1:0] apply_count;
+  logic            [     RECIP_W-1:0] new_recip;
+  logic            [NORM_SHIFT_W-1:0] new_shift;
+  logic            [      RATE_W-1:0] new_rate;
+  logic            [RATE_SHIFT_W-1:0] new_rate_shift;
+  sweep_row_t                         old_row;
+  sweep_entry_t                       old_entry;
+  restart_fields_t                    old_fields;
+  logic                               bucket;
+  logic                               restart;
+  logic            [        HALF_W:0] next_lo;
+  logic            [        TS_W-1:0] next_start;
+  logic                               now_lo_reached;
+  logic                               now_hi_greater;
+  logic                               now_hi_equal;
+  logic            [        TS_W-1:0] restart_start;
+  logic            [     EPOCH_W-1:0] restart_label;
+  sweep_row_t                         new_row;
 
   // Register access decode
-  logic                            accept;
-  logic         [  CSR_DATA_W-1:0] byte_mask;
-  logic         [  CSR_DATA_W-1:0] read_data;
-  logic                            read_hit;
-  logic                            write_hit;
+  logic                               accept;
+  logic            [  CSR_DATA_W-1:0] byte_mask;
+  logic            [  CSR_DATA_W-1:0] read_data;
+  logic                               read_hit;
+  logic                               write_hit;
 
   // Divider
-  logic                            divide_start;
-  logic                            divide_done;
-  logic         [     RECIP_W-1:0] divide_recip;
-  logic         [NORM_SHIFT_W-1:0] divide_shift;
-  logic                            window_in_range;
+  logic                               divide_start;
+  logic                               divide_done;
+  logic            [     RECIP_W-1:0] divide_recip;
+  logic            [NORM_SHIFT_W-1:0] divide_shift;
+  logic            [      RATE_W-1:0] divide_rate;
+  logic            [RATE_SHIFT_W-1:0] divide_rate_shift;
+  logic                               window_in_range;
+  logic                               type_valid;
+  logic                               burst_valid;
+  logic                               fields_valid;
 
   ldn_policy_divider u_divider (
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (divide_start),
       .window    (window_q),
+      .limit     (limit_q),
       .done      (divide_done),
       .recip     (divide_recip),
-      .norm_shift(divide_shift)
+      .norm_shift(divide_shift),
+      .rate      (divide_rate),
+      .rate_shift(divide_rate_shift)
   );
 
   assign accept = regs.req_valid && regs.req_ready;
@@ -150,12 +168,14 @@ module ldn_policy_regs
       REG_FLAGS: begin
         read_data[1:0] = action_q;
         read_data[FLAG_DENIED_BIT] = denied_q;
+        read_data[FLAG_TYPE_LSB+:PTYPE_W] = ptype_q;
       end
       REG_CMD: read_data = '0;
       REG_RECIP: read_data = recip_q;
       REG_LABEL: read_data = CSR_DATA_W'(label_q);
       REG_START_LO: read_data = start_q[CSR_DATA_W-1:0];
       REG_START_HI: read_data = start_q[TS_W-1:CSR_DATA_W];
+      REG_BURST: read_data = CSR_DATA_W'(burst_q);
       default: begin
         read_hit  = 1'b0;
         write_hit = 1'b0;
@@ -163,15 +183,20 @@ module ldn_policy_regs
     endcase
   end
 
+  // Check the staged fields
+  assign bucket = (ptype_q == PTYPE_TOKEN) || (ptype_q == PTYPE_GCRA);
   assign window_in_range = (window_q >= WINDOW_MIN) && (window_q <= WINDOW_MAX);
-  assign divide_start = (state == CMD_CHECK) && window_in_range;
+  assign type_valid = (ptype_q != PTYPE_RSVD);
+  assign burst_valid = !bucket || ((burst_q != '0) && (burst_q <= limit_q));
+  assign fields_valid = window_in_range && type_valid && burst_valid;
+  assign divide_start = (state == CMD_CHECK) && fields_valid;
 
-  // Replace the policy's sweeper entry when W changes
+  // Replace the policy's sweeper entry when the write restarts it
   assign old_entry = old_row[cmd_policy[0]];
 
   always_comb begin
     new_row = old_row;
-    if (window_changed) begin
+    if (restart) begin
       new_row[cmd_policy[0]] = '{
           window: window_q,
           anchor: '{start: restart_start, label: restart_label}
@@ -188,6 +213,8 @@ module ldn_policy_regs
       window_q <= '0;
       action_q <= ACTION_ALLOW;
       denied_q <= 1'b0;
+      ptype_q <= PTYPE_SLIDING;
+      burst_q <= '0;
       recip_q <= '0;
       label_q <= '0;
       start_q <= '0;
@@ -196,7 +223,7 @@ module ldn_policy_regs
       rsp_error_q <= 1'b0;
       rsp_rdata_q <= '0;
       apply_count <= '0;
-      window_changed <= 1'b0;
+      restart <= 1'b0;
       pause_req <= 1'b0;
       steal.req <= 1'b0;
     end else begin
@@ -224,7 +251,12 @@ module ldn_policy_regs
                     action_q <= action_e'(regs.req_wdata[1:0]);
                     denied_q <= regs.req_wdata[FLAG_DENIED_BIT];
                   end
+                  if (regs.req_wstrb[FLAG_TYPE_LSB/8]) begin
+                    ptype_q <= ptype_e'(regs.req_wdata[FLAG_TYPE_LSB+:PTYPE_W]);
+                  end
                 end
+                REG_BURST:
+                burst_q <= COUNT_W'(merge(CSR_DATA_W'(burst_q), regs.req_wdata, byte_mask));
                 REG_CMD: begin
                   cmd_read <= regs.req_wdata[CMD_READ_BIT];
                   cmd_policy <= regs.req_wdata[POLICY_IDX_W-1:0];
@@ -247,7 +279,7 @@ module ldn_policy_regs
         end
 
         CMD_CHECK: begin
-          if (window_in_range) begin
+          if (fields_valid) begin
             state <= CMD_DIVIDE;
           end else begin
             rsp_error_q <= 1'b1;
@@ -273,8 +305,10 @@ module ldn_policy_regs
 
         CMD_ROW_CAPTURE: state <= gate_busy ? CMD_PAUSE : CMD_ROW_SUM_LO;
 
+        // Restart on a new W or type, and on a new limit or B of a bucket type
         CMD_ROW_SUM_LO: begin
-          window_changed <= (old_entry.window != window_q);
+          restart <= (old_entry.window != window_q) || (old_fields.ptype != ptype_q)
+              || (bucket && ((old_fields.limit != limit_q) || (old_fields.burst != burst_q)));
           state <= gate_busy ? CMD_PAUSE : CMD_ROW_SUM_HI;
         end
 
@@ -311,6 +345,8 @@ module ldn_policy_regs
             window_q <= reg_cfg.window;
             action_q <= reg_cfg.action;
             denied_q <= reg_cfg.count_denied;
+            ptype_q <= reg_cfg.ptype;
+            burst_q <= reg_cfg.burst;
             recip_q <= reg_recip;
             label_q <= reg_anchor.label;
             start_q <= reg_anchor.start;
@@ -336,10 +372,13 @@ module ldn_policy_regs
     if (divide_done) begin
       new_recip <= divide_recip;
       new_shift <= divide_shift;
+      new_rate <= bucket ? divide_rate : '0;
+      new_rate_shift <= bucket ? divide_rate_shift : '0;
     end
 
     if (state == CMD_ROW_CAPTURE) begin
       old_row <= table_rdata;
+      old_fields <= restart_rdata;
     end
 
     // Next boundary of the old window, to find the window of now
@@ -374,13 +413,13 @@ module ldn_policy_regs
   assign static_we = (state == CMD_APPLY) && !cmd_read && (apply_count == APPLY_WRITE);
   assign static_addr = cmd_policy;
   assign static_wdata = '{
-          rate_shift: '0,
-          rate: '0,
+          rate_shift: new_rate_shift,
+          rate: new_rate,
           norm_shift: new_shift,
           recip: new_recip,
           cfg: '{
-              ptype: PTYPE_SLIDING,
-              burst: '0,
+              ptype: ptype_q,
+              burst: burst_q,
               count_denied: denied_q,
               action: action_q,
               soft_mark: soft_q,
@@ -390,13 +429,13 @@ module ldn_policy_regs
       };
 
   assign table_read = (state == CMD_ROW_READ);
-  assign table_write = static_we && window_changed;
+  assign table_write = static_we && restart;
+  assign restart_read = table_read;
   assign table_row = cmd_policy[POLICY_IDX_W-1:1];
   assign table_wdata = new_row;
 
   assign anchor_we = {
-    (state == CMD_APPLY) && !cmd_read && window_changed && (apply_count == APPLY_SECOND_COPY),
-    table_write
+    (state == CMD_APPLY) && !cmd_read && restart && (apply_count == APPLY_SECOND_COPY), table_write
   };
   assign anchor_row = cmd_policy[POLICY_IDX_W-1:1];
   assign anchor_wdata = '{new_row[1].anchor, new_row[0].anchor};
