@@ -14,6 +14,8 @@ package ldn_policy_model_pkg;
     longint unsigned window;
     int unsigned     action;
     bit              count_denied;
+    ptype_e          ptype;
+    longint unsigned burst;
     longint unsigned label;
     longint unsigned start;
   } model_policy_t;
@@ -43,6 +45,53 @@ package ldn_policy_model_pkg;
     shift = NORM_SHIFT_W'(41 - log2_floor);
   endfunction
 
+  function automatic int unsigned floor_log2(input longint unsigned value);
+    int unsigned result;
+    result = 0;
+    while ((128'd1 << (result + 1)) <= 128'(value)) begin
+      result++;
+    end
+    return result;
+  endfunction
+
+  function automatic bit is_bucket(input ptype_e ptype);
+    return (ptype == PTYPE_TOKEN) || (ptype == PTYPE_GCRA);
+  endfunction
+
+  // Rate T = ceil(W x 2^z / limit) and rate_shift = z + 10 as defined, with 128-bit integers
+  function automatic void bucket_rate(input longint unsigned window, input longint unsigned limit,
+                                      output logic [RATE_W-1:0] rate,
+                                      output logic [RATE_SHIFT_W-1:0] rate_shift);
+    int z;
+    logic [127:0] dividend;
+    logic [127:0] divisor;
+    logic [127:0] quotient;
+    z = 31 + int'(floor_log2(limit)) - int'(floor_log2(window));
+    dividend = 128'(window);
+    divisor = 128'(limit);
+    if (z >= 0) begin
+      dividend = dividend << z;
+    end else begin
+      divisor = divisor << (-z);
+    end
+    quotient = (dividend + divisor - 128'd1) / divisor;
+    rate = RATE_W'(quotient);
+    rate_shift = RATE_SHIFT_W'(z + 10);
+    if (quotient <= (128'd1 << 30) || quotient > (128'd1 << 32) || z + 10 < 0 || z + 10 > 45) begin
+      $error("model: rate %0d shift %0d out of range for W %0d limit %0d", quotient, z + 10,
+             window, limit);
+    end
+  endfunction
+
+  // A write of these fields is accepted
+  function automatic bit write_valid(input longint unsigned window, input longint unsigned limit,
+                                     input ptype_e ptype, input longint unsigned burst);
+    if (window < 64'd1_000_000 || window > 64'd3_600_000_000_000 || ptype == PTYPE_RSVD) begin
+      return 0;
+    end
+    return !is_bucket(ptype) || (burst >= 1 && burst <= limit);
+  endfunction
+
   // Same value from real arithmetic, to cross-check the integer reference
   function automatic longint unsigned reciprocal_real(input longint unsigned window);
     int unsigned log2_floor;
@@ -53,9 +102,10 @@ package ldn_policy_model_pkg;
   endfunction
 
   class policy_model;
-    model_policy_t   policies [NUM_POLICIES];
+    model_policy_t   policies       [NUM_POLICIES];
     longint unsigned now;
     int unsigned     restarts;
+    int unsigned     write_restarts;
 
     function new();
       reset();
@@ -69,12 +119,15 @@ package ldn_policy_model_pkg;
             window: MS,
             action: 0,
             count_denied: 0,
+            ptype: PTYPE_SLIDING,
+            burst: 0,
             label: 0,
             start: 0
         };
       end
       now = 0;
       restarts = 0;
+      write_restarts = 0;
     endfunction
 
     // Window of a policy that contains t
@@ -123,6 +176,13 @@ package ldn_policy_model_pkg;
       pol.cfg.window = WINDOW_W'(policies[idx].window);
       pol.cfg.action = action_e'(policies[idx].action);
       pol.cfg.count_denied = policies[idx].count_denied;
+      pol.cfg.ptype = policies[idx].ptype;
+      pol.cfg.burst = COUNT_W'(policies[idx].burst);
+      pol.rate = '0;
+      pol.rate_shift = '0;
+      if (is_bucket(policies[idx].ptype)) begin
+        bucket_rate(policies[idx].window, policies[idx].limit, pol.rate, pol.rate_shift);
+      end
       return pol;
     endfunction
 
@@ -146,13 +206,19 @@ package ldn_policy_model_pkg;
       return EXPIRY_W'((t / COARSE_UNIT) % COARSE_MOD);
     endfunction
 
-    // Policy write in its stolen slot; a new W restarts the windows at now
+    // Policy write in its stolen slot. A new W or type, or a new limit or B of a bucket type,
+    // restarts the windows at now.
     function void write(input int idx, input longint unsigned limit,
                         input longint unsigned soft_mark, input longint unsigned window,
-                        input int unsigned action, input bit count_denied);
+                        input int unsigned action, input bit count_denied,
+                        input ptype_e ptype = PTYPE_SLIDING, input longint unsigned burst = 0);
       longint unsigned label;
       longint unsigned start;
-      if (window != policies[idx].window) begin
+      bit restart;
+      restart = (window != policies[idx].window) || (ptype != policies[idx].ptype) ||
+          (is_bucket(ptype) && (limit != policies[idx].limit || burst != policies[idx].burst));
+      if (restart) begin
+        write_restarts++;
         window_of(idx, now, label, start);
         policies[idx].start  = now;
         policies[idx].label  = (label + 3) % LABEL_MOD;
@@ -162,6 +228,8 @@ package ldn_policy_model_pkg;
       policies[idx].soft_mark = soft_mark;
       policies[idx].action = action;
       policies[idx].count_denied = count_denied;
+      policies[idx].ptype = ptype;
+      policies[idx].burst = burst;
     endfunction
 
     // An anchor read back lies on the policy's grid and holds or precedes the reference time

@@ -13,11 +13,12 @@ module ldn_policy_tb;
   localparam int unsigned INIT_CYCLES = NUM_POLICIES;
   localparam longint unsigned HOUR = 64'd3_600_000_000_000;
   localparam int unsigned HOT_POLICIES = 48;
-  localparam string PHASES[9] = '{
+  localparam string PHASES[10] = '{
       "init",
       "due",
       "range",
       "recip",
+      "bucket",
       "boundary",
       "steady",
       "gate",
@@ -47,7 +48,32 @@ module ldn_policy_tb;
     longint unsigned window;
     int unsigned     action;
     bit              count_denied;
+    ptype_e          ptype;
+    longint unsigned burst;
   } command_t;
+
+  // Bucket phase cases
+  typedef struct {
+    longint unsigned limit;
+    longint unsigned window;
+    ptype_e          ptype;
+    longint unsigned burst;
+  } fields_t;
+  typedef struct {
+    longint unsigned window;
+    longint unsigned limit;
+    bit              full_rate;
+  } rate_case_t;
+  typedef struct {
+    longint unsigned limit;
+    longint unsigned soft_mark;
+    longint unsigned window;
+    int unsigned     action;
+    bit              count_denied;
+    ptype_e          ptype;
+    longint unsigned burst;
+    bit              restart;
+  } restart_case_t;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -119,6 +145,9 @@ module ldn_policy_tb;
   longint unsigned staged_window = 0;
   int unsigned staged_action = 0;
   bit staged_denied = 1'b0;
+  ptype_e staged_ptype = PTYPE_SLIDING;
+  longint unsigned staged_burst = 0;
+  int unsigned bucket_lookups = 0;
 
   function automatic void check(input bit ok, input string what);
     if (ok) begin
@@ -189,6 +218,17 @@ module ldn_policy_tb;
     exp = slot.expected[t];
     where = $sformatf("slot of cycle %0d tier %0d policy %0d ts %0d", slot.cycle, t, slot.policy[t],
                       slot.ts);
+    check(lookup.result_pol[t].rate == exp.pol.rate, $sformatf(
+          "%s: rate %0d, expected %0d", where, lookup.result_pol[t].rate, exp.pol.rate));
+    check(lookup.result_pol[t].rate_shift == exp.pol.rate_shift, $sformatf(
+          "%s: rate shift %0d, expected %0d",
+          where,
+          lookup.result_pol[t].rate_shift,
+          exp.pol.rate_shift
+          ));
+    if (is_bucket(exp.pol.cfg.ptype)) begin
+      bucket_lookups++;
+    end
     check(lookup.result_pol[t] == exp.pol, $sformatf(
           "%s: fields %h, expected %h", where, lookup.result_pol[t], exp.pol));
     check(lookup.result_label[t] == exp.label, $sformatf(
@@ -272,7 +312,8 @@ module ldn_policy_tb;
             if (!pending_command.read) begin
               model.write(pending_command.policy, pending_command.limit, pending_command.soft_mark,
                           pending_command.window, pending_command.action,
-                          pending_command.count_denied);
+                          pending_command.count_denied, pending_command.ptype,
+                          pending_command.burst);
             end
             pending_applied = 1'b1;
             pending_valid   = 1'b0;
@@ -360,22 +401,28 @@ module ldn_policy_tb;
   endtask
 
   // Stage every field and commit with one command
-  task automatic policy_write(input int idx, input longint unsigned limit,
-                              input longint unsigned soft_mark, input longint unsigned window,
-                              input int unsigned action, input bit count_denied);
+  task automatic policy_write(
+      input int idx, input longint unsigned limit, input longint unsigned soft_mark,
+      input longint unsigned window, input int unsigned action, input bit count_denied,
+      input ptype_e ptype = PTYPE_SLIDING, input longint unsigned burst = 0);
     bit error;
     bit in_range;
     reg_write(REG_LIMIT, 32'(limit), error);
     reg_write(REG_SOFT, 32'(soft_mark), error);
     reg_write(REG_WINDOW_LO, window[31:0], error);
     reg_write(REG_WINDOW_HI, window[63:32], error);
-    reg_write(REG_FLAGS, (32'(count_denied) << FLAG_DENIED_BIT) | 32'(action), error);
+    reg_write(REG_FLAGS,
+              (32'(ptype) << FLAG_TYPE_LSB) | (32'(count_denied) << FLAG_DENIED_BIT) | 32'(action),
+              error);
+    reg_write(REG_BURST, 32'(burst), error);
     staged_limit = limit & 64'hFF_FFFF;
     staged_soft = soft_mark & 64'hFF_FFFF;
     staged_window = window & ((64'd1 << WINDOW_W) - 1);
     staged_action = action;
     staged_denied = count_denied;
-    in_range = (staged_window >= MS) && (staged_window <= HOUR);
+    staged_ptype = ptype;
+    staged_burst = burst & 64'hFF_FFFF;
+    in_range = write_valid(staged_window, staged_limit, staged_ptype, staged_burst);
     pending_command = '{
         read: 1'b0,
         policy: idx,
@@ -383,12 +430,22 @@ module ldn_policy_tb;
         soft_mark: staged_soft,
         window: staged_window,
         action: action,
-        count_denied: count_denied
+        count_denied: count_denied,
+        ptype: staged_ptype,
+        burst: staged_burst
     };
     pending_applied = 1'b0;
     pending_valid = in_range;
     reg_write(REG_CMD, 32'(idx), error);
-    check(error == !in_range, $sformatf("policy %0d W %0d: error %0d", idx, window, error));
+    check(error == !in_range, $sformatf(
+          "policy %0d W %0d limit %0d type %0d B %0d: error %0d",
+          idx,
+          window,
+          staged_limit,
+          staged_ptype,
+          staged_burst,
+          error
+          ));
     if (in_range) begin
       check(pending_applied, $sformatf("policy %0d: write answered before its stolen slot", idx));
       policy_writes++;
@@ -407,7 +464,7 @@ module ldn_policy_tb;
     model_policy_t expected;
     longint unsigned ref_time;
 
-    pending_command = '{read: 1'b1, policy: idx, default: 0};
+    pending_command = '{read: 1'b1, policy: idx, ptype: PTYPE_SLIDING, default: 0};
     pending_applied = 1'b0;
     pending_valid   = 1'b1;
     reg_write(REG_CMD, (32'd1 << CMD_READ_BIT) | 32'(idx), error);
@@ -425,8 +482,12 @@ module ldn_policy_tb;
     reg_read(REG_WINDOW_HI, value);
     check(value == expected.window[63:32], $sformatf("policy %0d: window high %0d", idx, value));
     reg_read(REG_FLAGS, value);
-    check(value == ((32'(expected.count_denied) << FLAG_DENIED_BIT) | 32'(expected.action)),
-          $sformatf("policy %0d: flags %h", idx, value));
+    check(
+        value == ((32'(expected.ptype) << FLAG_TYPE_LSB)
+                    | (32'(expected.count_denied) << FLAG_DENIED_BIT) | 32'(expected.action)),
+        $sformatf("policy %0d: flags %h", idx, value));
+    reg_read(REG_BURST, value);
+    check(value == 32'(expected.burst), $sformatf("policy %0d: burst %0d", idx, value));
     reg_read(REG_RECIP, value);
     check(value == recip, $sformatf("policy %0d: reciprocal %0d, expected %0d", idx, value, recip));
     reg_read(REG_LABEL, label_word);
@@ -448,6 +509,8 @@ module ldn_policy_tb;
     staged_window = expected.window;
     staged_action = expected.action;
     staged_denied = expected.count_denied;
+    staged_ptype  = expected.ptype;
+    staged_burst  = expected.burst;
   endtask
 
   task automatic wait_cycles(input int unsigned count);
@@ -480,6 +543,8 @@ module ldn_policy_tb;
     staged_window = 0;
     staged_action = 0;
     staged_denied = 0;
+    staged_ptype = PTYPE_SLIDING;
+    staged_burst = 0;
     rst_n = 1'b1;
   endtask
 
@@ -571,6 +636,230 @@ module ldn_policy_tb;
     $display("recip: %0d windows, %0d lookups checked", windows.size(), lookups_checked);
   endtask
 
+  // Lookups of one policy in every tier at about now, so the unit's fields are compared
+  task automatic lookup_policy(input int idx);
+    beat_t b;
+    b.ts = model.now + random_long(1, 1000);
+    foreach (b.policy[t]) b.policy[t] = idx;
+    script.push_back(b);
+    use_script = 1'b1;
+    drain_script();
+    use_script = 1'b0;
+    last_ts = model.now;
+  endtask
+
+  // Bucket fields, refused writes, the rate and the restart rule
+  task automatic test_bucket();
+    fields_t refused[$] = '{
+        '{1000, 10 * MS, PTYPE_RSVD, 100},
+        '{1000, 10 * MS, PTYPE_RSVD, 0},
+        '{1000, MS - 1, PTYPE_RSVD, 100},
+        '{1000, 10 * MS, PTYPE_TOKEN, 0},
+        '{1000, 10 * MS, PTYPE_TOKEN, 1001},
+        '{1000, 10 * MS, PTYPE_GCRA, 0},
+        '{1000, 10 * MS, PTYPE_GCRA, 1001},
+        '{0, 10 * MS, PTYPE_TOKEN, 0},
+        '{0, 10 * MS, PTYPE_GCRA, 1},
+        '{64'hFF_FFFF, 10 * MS, PTYPE_GCRA, 64'h100_0000},
+        '{1000, HOUR + 1, PTYPE_TOKEN, 100},
+        '{1000, MS - 1, PTYPE_GCRA, 100}
+    };
+    fields_t accepted[$] = '{
+        '{1000, 10 * MS, PTYPE_TOKEN, 1000},
+        '{1000, 10 * MS, PTYPE_GCRA, 1},
+        '{64'hFF_FFFF, MS, PTYPE_TOKEN, 64'hFF_FFFF},
+        '{5, 10 * MS, PTYPE_SLIDING, 64'hFF_FFFF},
+        '{5, 10 * MS, PTYPE_SLIDING, 0},
+        '{1, HOUR, PTYPE_GCRA, 1}
+    };
+    rate_case_t rates[$] = '{
+        '{MS, 1, 0},
+        '{HOUR, 1, 0},
+        '{MS, 64'hFF_FFFF, 0},
+        '{HOUR, 64'hFF_FFFF, 0},
+        '{HOUR - 1, 64'hFF_FFFF, 0},
+        '{MS + 1, 64'hFF_FFFE, 0},
+        '{64'd1 << 20, 64'd1 << 10, 0},
+        '{64'd1 << 20, 1, 0},
+        '{64'd1 << 20, 64'd1 << 23, 0},
+        '{64'd1 << 41, 1, 0},
+        '{64'd1 << 41, 64'd1 << 23, 0},
+        '{(64'd1 << 20) - 1, (64'd1 << 23) + 1, 0},
+        '{(64'd1 << 33) - 1, 1, 1},
+        '{(64'd1 << 33) - 1, 64'd1 << 12, 1},
+        '{(64'd1 << 34) - 1, 4, 1},
+        '{(64'd1 << 40) - 1, 32, 1},
+        '{(64'd1 << 41) - 1, 64'd1 << 23, 1},
+        '{(64'd1 << 32) - 1, 1, 0},
+        '{3 * MS, 7, 0},
+        '{HOUR, 1000, 0}
+    };
+    restart_case_t restarts[$] = '{
+        '{200, 10, 10 * MS, 0, 0, PTYPE_SLIDING, 0, 0},
+        '{200, 10, 10 * MS, 0, 0, PTYPE_SLIDING, 50, 0},
+        '{200, 10, 10 * MS, 0, 0, PTYPE_TOKEN, 50, 1},
+        '{200, 90, 10 * MS, 2, 1, PTYPE_TOKEN, 50, 0},
+        '{300, 90, 10 * MS, 2, 1, PTYPE_TOKEN, 50, 1},
+        '{300, 90, 10 * MS, 2, 1, PTYPE_TOKEN, 60, 1},
+        '{300, 90, 10 * MS, 2, 1, PTYPE_GCRA, 60, 1},
+        '{300, 90, 10 * MS, 2, 1, PTYPE_GCRA, 60, 0},
+        '{300, 90, 20 * MS, 2, 1, PTYPE_GCRA, 60, 1},
+        '{300, 90, 20 * MS, 2, 1, PTYPE_GCRA, 301, 0},
+        '{400, 90, 20 * MS, 2, 1, PTYPE_GCRA, 60, 1},
+        '{400, 5, 20 * MS, 0, 0, PTYPE_SLIDING, 60, 1},
+        '{100, 5, 20 * MS, 0, 0, PTYPE_SLIDING, 7, 0},
+        '{100, 5, 30 * MS, 0, 0, PTYPE_SLIDING, 7, 1}
+    };
+    int idx;
+    bit error;
+    logic [31:0] value;
+    logic [RATE_W-1:0] rate;
+    logic [RATE_SHIFT_W-1:0] rate_shift;
+    longint unsigned label;
+    longint unsigned start;
+    int unsigned restarts_before;
+    int unsigned lookups_before;
+    real exact;
+    int z;
+
+    // Refused writes leave the policy as it was
+    idx = 400;
+    policy_write(idx, 1000, 800, 10 * MS, 1, 1, PTYPE_TOKEN, 100);
+    policy_check(idx);
+    foreach (refused[i]) begin
+      policy_write(idx, refused[i].limit, 3, refused[i].window, 2, 0, refused[i].ptype,
+                   refused[i].burst);
+      policy_check(idx);
+    end
+    $display("bucket: %0d refused writes", refused.size());
+
+    // Edges that are accepted, and a sliding window that ignores B
+    foreach (accepted[i]) begin
+      policy_write(410 + i, accepted[i].limit, 3, accepted[i].window, 0, 1, accepted[i].ptype,
+                   accepted[i].burst);
+      policy_check(410 + i);
+      lookup_policy(410 + i);
+    end
+    $display("bucket: %0d accepted edge writes", accepted.size());
+
+    // Type bits follow their own byte strobe, B keeps 24 bits
+    reg_write(REG_FLAGS, 32'h0000_FFFF, error);
+    reg_read(REG_FLAGS, value);
+    check(value == 32'h0000_0313, $sformatf("flags %h after writing ones", value));
+    reg_access(1'b1, REG_FLAGS, 32'h0000_0110, 4'b0001, value, error);
+    reg_read(REG_FLAGS, value);
+    check(value == 32'h0000_0310, $sformatf("flags %h after a low byte write", value));
+    reg_access(1'b1, REG_FLAGS, 32'h0000_0203, 4'b0010, value, error);
+    reg_read(REG_FLAGS, value);
+    check(value == 32'h0000_0210, $sformatf("flags %h after a type byte write", value));
+    reg_write(REG_BURST, 32'hFFFF_FFFF, error);
+    check(!error, "write to POL_BURST answered an error");
+    reg_read(REG_BURST, value);
+    check(value == 32'h00FF_FFFF, $sformatf("burst %h after writing ones", value));
+    reg_access(1'b1, REG_BURST, 32'h0000_1200, 4'b0010, value, error);
+    reg_read(REG_BURST, value);
+    check(value == 32'h00FF_12FF, $sformatf("strobed burst %h", value));
+
+    // Rate corners against the exact value and real arithmetic
+    for (int i = 0; i < 20; i++) begin
+      longint unsigned window;
+      window = random_long(MS, HOUR);
+      rates.push_back(rate_case_t'{window, random_long(1, 64'hFF_FFFF), 0});
+    end
+    lookups_before = bucket_lookups;
+    foreach (rates[i]) begin
+      idx = 500 + i;
+      bucket_rate(rates[i].window, rates[i].limit, rate, rate_shift);
+      z = int'(rate_shift) - 10;
+      exact = real'(rates[i].window) * (2.0 ** z) / real'(rates[i].limit);
+      check(real'(rate) >= exact - 1.0e-4 && real'(rate) < exact + 1.0001, $sformatf(
+            "reference T %0d for W %0d limit %0d, real %f",
+            rate,
+            rates[i].window,
+            rates[i].limit,
+            exact
+            ));
+      check(!rates[i].full_rate || rate == (33'd1 << 32), $sformatf(
+            "W %0d limit %0d: T %0d, expected 2^32", rates[i].window, rates[i].limit, rate));
+      policy_write(idx, rates[i].limit, 0, rates[i].window, 0, 0,
+                   (i % 2 == 0) ? PTYPE_TOKEN : PTYPE_GCRA, random_long(1, rates[i].limit));
+      policy_check(idx);
+      lookup_policy(idx);
+      if (i % 10 == 9) begin
+        $display("bucket: %0d of %0d rates written, last T %0d shift %0d", i + 1, rates.size(),
+                 rate, rate_shift);
+      end
+    end
+    check(bucket_lookups >= lookups_before + NUM_TIERS * rates.size(), $sformatf(
+          "only %0d bucket lookups for %0d rates", bucket_lookups - lookups_before, rates.size()));
+
+    // Restart rule, one field at a time in a quiet moment
+    idx = 600;
+    policy_write(idx, 100, 5, 10 * MS, 0, 0, PTYPE_SLIDING, 0);
+    foreach (restarts[i]) begin
+      lookup_policy(idx);
+      wait_cycles($urandom_range(50));
+      model.window_of(idx, model.now, label, start);
+      restarts_before = model.write_restarts;
+      policy_write(idx, restarts[i].limit, restarts[i].soft_mark, restarts[i].window,
+                   restarts[i].action, restarts[i].count_denied, restarts[i].ptype,
+                   restarts[i].burst);
+      check(model.write_restarts - restarts_before == 32'(restarts[i].restart), $sformatf(
+            "restart case %0d: the model restarted %0d times",
+            i,
+            model.write_restarts - restarts_before
+            ));
+      policy_check(idx);
+      reg_read(REG_LABEL, value);
+      if (restarts[i].restart) begin
+        check(value == 32'((label + 3) % LABEL_MOD), $sformatf(
+              "restart case %0d: label %0d, expected %0d", i, value, (label + 3) % LABEL_MOD));
+        reg_read(REG_START_LO, value);
+        check(value == 32'(model.now), $sformatf(
+              "restart case %0d: start %0d, expected now %0d", i, value, model.now));
+      end
+      lookup_policy(idx);
+    end
+    $display("bucket: %0d restart cases, %0d write restarts", restarts.size(),
+             model.write_restarts);
+
+    // Bucket rewrites under full-rate lookups and control slots
+    idx = 700;
+    policy_write(idx, 10, 5, 2 * MS, 0, 0, PTYPE_TOKEN, 10);
+    hot.delete();
+    hot.push_back(idx);
+    hot.push_back(idx + 1);
+    hot_percent = 60;
+    last_ts = model.now;
+    stream_on = 1'b1;
+    beat_percent = 100;
+    step_min = 0;
+    step_max = 200;
+    control_percent = 20;
+    restarts_before = model.write_restarts;
+    for (int i = 0; i < 40; i++) begin
+      longint unsigned limit;
+      longint unsigned burst;
+      limit = (i % 4 == 0) ? 10 : 64'($urandom_range(1000));
+      burst = (i % 5 == 4) ? limit + 1 : random_long(1, (limit == 0) ? 1 : limit);
+      if (i % 6 == 5) burst = limit;
+      policy_write(idx + (i % 2), limit, 64'($urandom_range(1000)), (i % 3 == 2) ? random_long(
+                   MS, 6 * MS) : 2 * MS, $urandom_range(3), 1'($urandom), ptype_e'($urandom_range(2
+                   )), burst);
+      wait_cycles($urandom_range(40));
+      if (i % 10 == 9) begin
+        $display("bucket: %0d writes under traffic, %0d restarts, %0d lookups", i + 1,
+                 model.write_restarts - restarts_before, lookups_checked);
+      end
+    end
+    control_percent = 0;
+    stream_on = 1'b0;
+    wait_cycles(STAGE_TIER + 2);
+    policy_check(idx);
+    policy_check(idx + 1);
+    $display("bucket: %0d bucket lookups checked", bucket_lookups);
+  endtask
+
   // Out-of-range W answers an error and writes nothing
   task automatic test_range();
     longint unsigned bad[$] = '{
@@ -594,7 +883,7 @@ module ldn_policy_tb;
     end
 
     // Unmapped offsets and writes to read-only registers
-    reg_write(12'h028, 32'h1, error);
+    reg_write(12'h02C, 32'h1, error);
     check(error, "write to an unmapped offset answered OKAY");
     reg_access(1'b0, 12'h800, '0, 4'h0, value, error);
     check(error, "read of an unmapped offset answered OKAY");
@@ -974,6 +1263,7 @@ module ldn_policy_tb;
       "init": test_init();
       "due": test_due();
       "recip": test_recip();
+      "bucket": test_bucket();
       "range": test_range();
       "boundary": test_boundary();
       "steady": test_steady(100_000);
