@@ -59,7 +59,6 @@ module ldn_policy_divider
   logic        [      COUNT_W-1:0] rate_divisor;
   logic        [LIMIT_ZEROS_W-1:0] limit_zeros;
   logic        [     WINDOW_W-1:0] window_norm;
-  logic        [      COUNT_W-1:0] limit_norm;
   logic        [      COUNT_W-1:0] rate_remainder;
   logic        [  RATE_TAIL_W-1:0] rate_tail;
   logic        [     RATE_Q_W-1:0] rate_quotient;
@@ -174,16 +173,16 @@ module ldn_policy_divider
     end
   end
 
-  // Normalize both operands once their leading-zero counts are registered
+  // Normalize W once its leading-zero count is registered
   assign window_norm  = divisor << norm_shift;
-  assign limit_norm   = rate_divisor << limit_zeros;
 
-  // One rate quotient bit a cycle; the remainder stays below the normalized limit
+  // Try one rate quotient bit. The remainder stays below the normalized limit, so 25 bits
+  // hold the trial and its top bit is the borrow.
   assign rate_partial = {rate_remainder, rate_tail[RATE_TAIL_W-1]};
-  assign rate_trial   = rate_partial - {1'b0, limit_norm};
+  assign rate_trial   = rate_partial - {1'b0, rate_divisor};
 
-  // The rate needs 35 cycles of the reciprocal's 65, so it is ready well before done
-  // and needs no handshake of its own.
+  // The rate holds its result 36 cycles after the start, 30 cycles before the reciprocal
+  // is done, so it needs no handshake of its own.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rate_state <= RATE_IDLE;
@@ -209,6 +208,7 @@ module ldn_policy_divider
           if (state == DIV_SETUP) begin
             limit_zeros <= limit_leading_zeros(rate_divisor);
           end else begin
+            rate_divisor <= rate_divisor << limit_zeros;
             rate_remainder <= COUNT_W'(window_norm[WINDOW_W-1-:RATE_HEAD_W]);
             rate_tail <= {window_norm[WINDOW_W-RATE_HEAD_W-1:0], RATE_PAD_W'(0)};
             rate_shift <= RATE_SHIFT_BASE - RATE_SHIFT_W'(limit_zeros) + RATE_SHIFT_W'(norm_shift);
