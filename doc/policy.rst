@@ -7,7 +7,8 @@ label and start of the window that holds the slot's time, the elapsed time in
 that window and the expiry of a counter way written in it. A sweeper walks the
 anchors once every 4,096 cycles, and a time gate pass moves them across a jump
 in time. Policy commands from the register window compute the reciprocal of
-``W`` with a sequential divider and take effect in one stolen slot.
+``W``, and for a bucket policy the rate ``W / limit``, with sequential dividers
+and take effect in one stolen slot.
 
 The unit is built from these modules.
 
@@ -17,7 +18,8 @@ The unit is built from these modules.
    * - Module
      - Contents
    * - ``ldn_policy``
-     - Initialization pass, write port merge, submodules.
+     - Initialization pass, write port merge, restart fields table,
+       submodules.
    * - ``ldn_policy_lookup``
      - Static and anchor tables of every tier, the label and elapsed pipeline.
    * - ``ldn_policy_sweeper``
@@ -27,7 +29,7 @@ The unit is built from these modules.
    * - ``ldn_policy_regs``
      - Register window, command sequence, stolen slot.
    * - ``ldn_policy_divider``
-     - Restoring divider for the reciprocal.
+     - Restoring dividers for the reciprocal and the bucket rate.
    * - ``ldn_policy_split_adder``
      - Adder that registers the low half and its carry in one stage and adds
        the high half in the next, used for the five sums of stages 8 and 9.
@@ -68,7 +70,9 @@ Tables
 
 Every table sits behind the single-port RAM wrapper. Anchors and sweeper
 entries hold two policies per row (even index in the low half), so one row
-write covers two policies.
+write covers two policies. With the bucket fields a static table takes ten
+2048 x 39 macros (two deep, five wide) instead of eight, and the restart
+fields table takes four.
 
 .. list-table::
    :header-rows: 1
@@ -78,10 +82,11 @@ write covers two policies.
      - Instances
      - Contents
    * - Static fields
-     - 4,096 x 130
+     - 4,096 x 195
      - one per tier
      - ``policy_t``: limit, soft mark, ``W``, action, ``count_denied``,
-       reciprocal ``R``, shift ``s``.
+       type, ``B``, reciprocal ``R``, shift ``s``, rate ``T`` and
+       ``rate_shift``.
    * - Anchors
      - 2,048 x 168
      - two copies per tier
@@ -90,6 +95,10 @@ write covers two policies.
      - 2,048 x 252
      - one
      - ``W``, ``A`` and ``S`` of two policies.
+   * - Restart fields
+     - 4,096 x 50
+     - one
+     - Type, limit and ``B`` as last written, for the restart rule.
 
 An anchor row write goes to copy 0 of every tier in one cycle and to copy 1
 in the next, and two row writes never overlap. A lookup reads copy 1 while
@@ -97,7 +106,9 @@ copy 0 is being written and copy 0 otherwise. When the copy 0 write of that
 cycle hits the row the lookup reads, its data is forwarded, so a lookup always
 sees the newest anchor and no anchor write waits for a lookup. The static
 tables are written only in the cycle in which a stolen slot reaches the lookup
-stage, which carries no lookup.
+stage, which carries no lookup. The restart fields table is written with
+every static write and read only by a write command, which reads it together
+with the sweeper row, so its single port is never contended.
 
 The lookup tables are placed as nine macro groups: the static table and the two
 anchor copies of each tier. Every group has its own register stage for enable,
@@ -222,19 +233,33 @@ A write of ``POL_CMD`` with bit 31 clear writes the staged policy. Table
 commands issued while ``init_busy`` is high wait for the end of the
 initialization pass.
 
-#. ``W`` is checked against 1 ms and 3,600 s. Outside, the response is an
-   error and nothing is written.
-#. The divider computes ``R`` and ``s`` in 65 cycles.
+#. The staged fields are checked. ``W`` outside 1 ms to 3,600 s, type 3, and
+   a bucket type with ``B`` of zero or above ``limit`` give an error
+   response, and nothing is written.
+#. The divider computes ``R`` and ``s`` in 65 cycles, and ``T`` and
+   ``rate_shift`` alongside (see `Rate`_).
 #. Once ``gate_busy`` is low, the sweeper is paused and drained and the
-   policy's sweeper row is read. The old ``S + W`` is formed.
+   policy's sweeper row and restart fields are read. The old ``S + W`` is
+   formed and the restart rule below is evaluated.
 #. ``steal.req`` rises. Counting the grant cycle as ``g``, ``now`` is sampled
    at ``g + 3`` and compared with the old ``S + W``.
 #. At ``g + 5``, when the stolen slot reaches the lookup stage, the static
-   entry of every tier is written. When ``W`` changed, the anchor restarts at
-   ``now`` with ``A_n + 3`` in copy 0 and in the sweeper table, and in copy 1
-   at ``g + 6``.
+   entry of every tier and the restart fields are written. When the write
+   restarts the policy, the anchor restarts at ``now`` with ``A_n + 3`` in
+   copy 0 and in the sweeper table, and in copy 1 at ``g + 6``.
 #. The response is presented at ``g + 7``, ``steal.req`` falls in the next
    cycle and the sweeper resumes.
+
+A write restarts the policy when ``W`` changes, when the type changes, or
+when the written type is token bucket or GCRA and ``limit`` or ``B``
+changes. Other fields never restart it, and neither does ``B`` of a sliding
+window, which is stored and read back but not used. Because the rule
+compares against the fields last written, a refused write changes nothing
+that a later write is compared with.
+
+The divider still takes 65 cycles and the rest of the command is unchanged,
+so the bucket fields leave the write's response time as the Loden-RL
+interface specification gives it in "Policies".
 
 The ingress grants no slot while a beat waits at the time gate, and the gate
 pass needs the sweeper. A write that sees ``gate_busy`` before its grant
@@ -268,14 +293,37 @@ registers the low half and its borrow, and the second finishes the high half
 and takes the quotient bit. ``s`` is the leading-zero count of the 42-bit
 ``W``.
 
+Rate
+----
+
+A bucket policy also needs ``T = ceil(W x 2^z / limit)`` with
+``z = 31 + floor(log2(limit)) - floor(log2(W))`` and ``rate_shift = z + 10``.
+The divider normalizes both operands, ``W`` to its top bit 41 (by ``s``) and
+``limit`` to its top bit 23 (by its own leading-zero count ``m``). With those
+values ``T = ceil(W' x 2^13 / limit')`` exactly, and ``rate_shift`` is
+``23 - m + s``. Because ``limit'`` is at least 2^23, the top 23 bits of
+``W'`` are below it and form the first remainder. The remaining 19 bits of
+``W'`` and 13 zeros give the 32 quotient bits, one a cycle with a 25-bit
+subtraction, and a remainder other than zero adds one. The quotient lies in
+``(2^30, 2^32]``, so ``T`` has 33 bits and is 2^32 exactly when ``limit`` is
+a power of two and ``W`` has enough ones below its top bit (for example
+``W`` = 2^33 - 1 and ``limit`` = 1).
+
+The rate division starts with the reciprocal, uses the shift ``s`` of the
+same setup cycle and holds its result 36 cycles after the start, 30 cycles
+before the reciprocal is done. The command stores ``T`` and ``rate_shift``
+for a bucket type and zero for a sliding window. A limit of zero, which only
+a sliding window may have, gives a meaningless quotient that is never stored.
+
 Initialization
 --------------
 
 After reset the unit writes every static entry, both anchor copies and the
 sweeper table in parallel, one row a cycle, for 4,096 cycles. Every policy gets
 limit 0, soft mark 0, ``W`` of 1,000,000 (``R`` = 2,251,799,813, ``s`` = 22),
-action allow, ``count_denied`` 0, ``A = 0`` and ``S = 0``. The first pass
-starts in the next cycle. ``t_done`` and ``gate_busy`` are zero from reset.
+action allow, ``count_denied`` 0, type sliding window, ``B`` 0, rate and
+``rate_shift`` 0, ``A = 0`` and ``S = 0``. The restart fields table gets the
+same type, limit and ``B``. The first pass starts in the next cycle. ``t_done`` and ``gate_busy`` are zero from reset.
 
 Verification
 ------------
@@ -284,9 +332,9 @@ The unit testbench ``ldn_policy_tb`` plays the ingress and software. It
 checks every result of every slot, and every register read, against a model
 written from the interface specification. The model keeps each policy's
 ``A``, ``S`` and ``W`` and applies the restart rule and the write rule to the
-request stream. It computes ``R`` with 128-bit integers and cross-checks it
-with real arithmetic. The test runs these phases in order, and you can run one
-alone with ``+TEST=NAME``.
+request stream. It computes ``R`` and ``T`` with 128-bit integers from their
+definitions and cross-checks both with real arithmetic. The test runs these
+phases in order, and you can run one alone with ``+TEST=NAME``.
 
 .. list-table::
    :header-rows: 1
@@ -306,6 +354,16 @@ alone with ``+TEST=NAME``.
    * - ``recip``
      - ``R`` and ``s`` for 1 ms, 3,600 s, every power of two from 2^20 to
        2^41 with its neighbours and random values, by register and lookup.
+   * - ``bucket``
+     - Type and ``B`` read back, byte strobes on ``POL_FLAGS`` and
+       ``POL_BURST``. Twelve refused writes (type 3, ``B`` of zero or
+       ``limit + 1``, limit 0, ``W`` out of range with a bucket type) leave
+       the policy unchanged, and edges such as ``B = limit`` are accepted.
+       ``T`` and ``rate_shift`` for limit 1 and 2^24 - 1 at 1 ms and
+       3,600 s, powers of two, five cases with ``T`` = 2^32 and random
+       values, by lookup. Fourteen single-field writes against the restart
+       rule with the exact label and start read back, then 40 bucket
+       rewrites under full-rate lookups and control slots.
    * - ``boundary``
      - Timestamps one below, on and one above three boundaries of six
        policies, with late timestamps in between.
@@ -351,13 +409,15 @@ run.
      - No lookup during initialization, a gate pass or the stolen slot's
        lookup stage.
 
-The test passes in the simulator and under Verilator on seeds 1 to 3. Run
-alone at the slow corner with its RAM macros (``make synth-unit
-UNIT=ldn_policy``), synthesis of the unit gives about 29,600 cells, 10,600 of
-them registers, and meets the 1,739 ps clock by its own layout estimate with
-12 ps to spare. The layout of the unit alone (``make pnr UNIT=ldn_policy``)
-routes with no open net and no router violation, the routed netlist is proved
-equal to the RTL, and timing is met at both corners.
+The test passes in the simulator and under Verilator on seeds 1 to 3. The
+synthesis, layout and timing figures below were measured before the bucket
+fields, the rate divider and the restart fields table were added, and have not
+been measured again since. Run alone at the slow corner with its RAM macros
+(``make synth-unit UNIT=ldn_policy``), synthesis of the unit gives about
+29,600 cells, 10,600 of them registers, and meets the 1,739 ps clock by its
+own layout estimate with 12 ps to spare. The layout of the unit alone (``make
+pnr UNIT=ldn_policy``) routes with no open net and no router violation, the
+routed netlist is proved equal to the RTL, and timing is met at both corners.
 
 .. list-table::
    :header-rows: 1
