@@ -364,7 +364,8 @@ Policies
      - 0 sliding window, 1 token bucket, 2 GCRA, 3 reserved.
    * - ``burst``
      - 24
-     - ``B`` of a bucket policy, 1 to ``limit``.
+     - ``B`` of a bucket policy, 1 to ``limit``. A sliding window keeps any
+       value and does not use it.
 
 After reset every policy has limit 0, soft mark 0, ``W`` = 1,000,000, action
 allow, ``count_denied`` 0, type sliding window, ``burst`` 0, ``A = 0`` and ``S = 0``.
@@ -428,7 +429,7 @@ The drain comes from the product of the estimate. With ``s`` and ``R`` as in
 ``U`` (the conformance bound and the drained test), and ``Du`` the drain that
 enters ``U`` (a restart and the count-denied cap). A token-bucket policy
 therefore never receives a token before its instant ``k x W / limit`` and
-may receive it up to a few nanoseconds after it. For GCRA the level is never
+may receive it up to about ``W / 2^31`` after it (1.7 us at 3,600 s). For GCRA the level is never
 below the level of a GCRA in real arithmetic with emission interval
 ``W / limit`` and tolerance ``(B - 1) x W / limit``, and never more than
 ``limit x W / 2^(p+32) + 2^-9 + 2^-15``, below 1/64 of a call, above it.
@@ -469,7 +470,7 @@ tier with a way sets
    * - Denied, ``count_denied`` clear, otherwise
      - ``U`` unchanged
 
-``U`` stays below ``limit + B``, so it never saturates. With
+``U`` stays at or below ``limit + B + 2^-10``, so it never saturates. With
 ``count_denied`` set, a denied call still moves the level, capped at ``B``.
 For GCRA this moves the theoretical arrival time on calls that do not
 conform, which a plain GCRA never does. A request whose tier finds a full set
@@ -491,6 +492,15 @@ After the decision, with ``U'`` the new value and ``level = U' - Dd``:
   exceeds it by at most ``U' x W / limit / 2^30 + 1`` ns.
 
 A bucket tier without a way reports ``W - elapsed`` as a sliding window does.
+
+Because ``Du`` exceeds ``Dd`` whenever ``elapsed`` is above zero, a restart
+leaves the level slightly above ``c``. Calls of cost one that reach an idle
+GCRA key at one instant are therefore admitted ``B - 1`` times, not ``B``
+times, and the last call conforms once the key has drained that excess, at
+most 1/64 of an emission interval later. The same holds for a token-bucket
+key within ``W / 2^31`` after a refill instant. The reset time is computed
+from the exact rate, so a call made exactly when it ends can still meet a
+level that has not quite reached zero, for at most ``W / 2^31``.
 The tier ranking, the verdict, the records (one per key per window of the
 policy), the statistics and the time gate are those of the sliding window.
 
@@ -931,7 +941,7 @@ and while its sweeper pass runs, and the held beat is accepted before any of
 them, also after a disable (see `Flow control and latency`_).
 
 While no other access to the policy window and no earlier write is
-unanswered, a write command with ``W`` in range presents ``BVALID`` 96 or 97
+unanswered, a write command that is not refused presents ``BVALID`` 96 or 97
 cycles after the later of its AW and W handshakes, and only the wait for its
 stolen slot can make it later: a command whose handshake comes before
 ``STATUS.init_done`` rises is answered at most 97 cycles after that rise, one
