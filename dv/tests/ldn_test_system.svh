@@ -421,7 +421,7 @@ class ldn_test_system extends ldn_test_directed;
         16'h1300,
         16'h2018,
         16'h2FFC,
-        16'h3028,
+        16'h302C,
         16'h401C,
         16'h4118,
         16'h5020,

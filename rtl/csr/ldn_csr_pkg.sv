@@ -63,7 +63,7 @@ package ldn_csr_pkg;
   localparam int unsigned TEMPLATE_STRIDE = 'h20;
   localparam int unsigned TEMPLATE_WORDS = 6;
   localparam int unsigned CLASSIFY_WORDS = 6;
-  localparam int unsigned POLICY_WORDS = 10;
+  localparam int unsigned POLICY_WORDS = 11;
   localparam int unsigned EVENT_WORDS = 8;
 
   // Expand byte strobes to a bit mask
