@@ -247,3 +247,87 @@ fix is part of the specification of the host port.
        a read of one bank runs beside a write to the other.
      - ``ldn_event`` (denial storm) and top-level ``burst_storm`` on the
        one-tier build.
+
+Bucket policies
+---------------
+
+The plan for token-bucket and GCRA policies was reviewed in the same way,
+from the requirements and the whole plan, before they were built. Each fix is
+part of the specification of bucket policies. The ideal forms of the
+reference model (an exact token bucket and a GCRA in real arithmetic) judge
+every decision of every top-level test that uses a bucket policy, including
+the mixed-type ``random`` runs of every build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - Token bucket, limit 100, W 100 ms, B 100, cost 100, idle key. A call
+       at 99.99 ms restarts U to 199. The same key in the next cycle, in the
+       next window, takes base plus pending costs (0 + 100), rolls to 0 and is
+       admitted, so 200 are admitted where 101 are due.
+     - high
+     - A bucket pair across a boundary forwards U with the label bit of the
+       slot that wrote it and compares it in the earlier window's frame
+       (bound and drain plus ``limit``). Buckets never use the pending-cost
+       path.
+     - Top-level ``bucket_boundary`` (default and one-tier builds),
+       ``ldn_commit_bucket`` (previous-window forward), the bucket task of
+       the counter path proof, and the ideal forms in ``random``.
+   * - B2
+     - U saturating at 2^24 - 1 with limit 2^24 - 1 and B 1,000,000: after
+       about 168,000 admits U sticks, and every call to the boundary is
+       admitted.
+     - high
+     - U is held unsaturated in 25 integer and 10 fraction bits across the
+       entry's two count fields.
+     - Top-level ``bucket_large``.
+   * - B3
+     - Rewriting ``limit`` with W kept admits a drained bucket's whole burst
+       at once, or locks a calling key out for several windows.
+     - high
+     - A write that changes the type, or a bucket policy's W, ``limit`` or
+       B, restarts the policy's windows with the label advanced by 3.
+     - ``ldn_policy`` (restart cases) and top-level ``bucket_rewrite``
+       (default and no-statistics builds).
+   * - B4
+     - GCRA with D rounded down where it enters U admits a call that the
+       real GCRA denies by 1/128 of a call.
+     - high
+     - D is rounded up where it enters U and down where it is subtracted,
+       from a product bound above and below.
+     - ``ldn_interp`` (both roundings against exact arithmetic), top-level
+       ``bucket_gcra_fraction``, and the ideal GCRA check on every request.
+   * - B5
+     - The reset time as ``level x W / limit`` reports 3,600 s where the
+       bucket refills 1 s later.
+     - high
+     - The reset time is ``ceil(U x W / limit) - elapsed`` with ``W /
+       limit`` from the policy write, in two more post-commit stages for
+       every type.
+     - Top-level ``bucket_reset_time`` and ``ldn_commit_bucket``.
+   * - B6
+     - A cost above B on a drained bucket passes the bound and leaves the
+       level above B.
+     - medium
+     - The bit ``c <= B`` is ANDed into each bucket tier's result.
+     - Top-level ``bucket_cost_above_burst`` and ``ldn_commit_bucket``.
+   * - B7
+     - A token-bucket drain from the rounded-down product lands below the
+       integer grid at grid instants, so an integer-grid model disagrees.
+     - medium
+     - The token bucket is defined by its fixed-point rule, which never gives
+       a token before its instant. The exact grid checks only that nothing
+       is admitted early.
+     - Top-level ``bucket_grid`` and the ideal token-bucket check.
+
+Accepted without change: tokens of a token-bucket policy arrive on a tick
+shared by every key of the policy, B is at most ``limit``, any rewrite of a
+bucket policy's fields refills its buckets, and the reset time is the time
+until the bucket is full rather than a retry-after.
