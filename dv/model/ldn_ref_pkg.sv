@@ -1176,6 +1176,7 @@ package ldn_ref_pkg;
           op.calls.push_back(call);
 
           // Update U and report from the level after the decision
+          if (!allowed && fields.count_denied) hits[COVER_COUNT_DENIED]++;
           value = bucket_update(
               fields,
               allowed,

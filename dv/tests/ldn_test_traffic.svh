@@ -46,6 +46,12 @@ class ldn_tests extends ldn_test_bucket;
         ));
     for (int policy = 1; policy <= 16; policy++) random_policy(policy, windows);
 
+    // Give two busy profiles a token bucket and a GCRA on tier 0, so that every seed meets both
+    if (bucket_percent > 0) begin
+      random_policy(15, windows, POLICY_TOKEN);
+      random_policy(16, windows, POLICY_GCRA);
+    end
+
     // Keep one tight policy on the busiest profile, so that every build and seed sees denials
     env.program_policy(17, 2, 1, 64'd1_000_000_000, ACTION_DENY);
     foreach (tenants[i]) begin
@@ -55,6 +61,9 @@ class ldn_tests extends ldn_test_bucket;
         if (i == 0 && j == 0) begin
           profile.tier_enable[0] = 1'b1;
           profile.policy0 = 12'd17;
+        end else if (bucket_percent > 0 && j == 0 && (i == 1 || i == 2)) begin
+          profile.tier_enable[0] = 1'b1;
+          profile.policy0 = 12'(14 + i);
         end
         env.place_profile(tenants[i], routes[j], METHOD_GET, profile);
       end
@@ -117,7 +126,8 @@ class ldn_tests extends ldn_test_bucket;
   endtask
 
   // Sliding draws come first and in their old order, so seeds keep their sliding traffic
-  task random_policy(input int index, input longint unsigned windows[6]);
+  task random_policy(input int index, input longint unsigned windows[6],
+                     input int forced_type = POLICY_SLIDING);
     int limit;
     int soft_mark;
     longint unsigned window;
@@ -132,7 +142,11 @@ class ldn_tests extends ldn_test_bucket;
     count_denied = 1'($urandom);
     policy_type = POLICY_SLIDING;
     burst = 0;
-    if (bucket_percent > 0 && $urandom_range(99) < bucket_percent) begin
+    if (forced_type != POLICY_SLIDING) begin
+      policy_type = forced_type;
+      burst = random_burst(limit);
+      soft_mark = $urandom_range(burst);
+    end else if (bucket_percent > 0 && $urandom_range(99) < bucket_percent) begin
       policy_type = $urandom_range(1) ? POLICY_GCRA : POLICY_TOKEN;
       burst = random_burst(limit);
       soft_mark = $urandom_range(burst);

@@ -417,8 +417,9 @@ module ldn_commit_tier
   assign level_new = value_new[BKT_W-1:0];
   assign inc = counted && (allow || tier_q[AT_COMMIT].count_denied);
 
-  // A bucket source of the previous window carries that window's event bit
-  assign event_sel = event_ahead && !(bucket && prev_frame);
+  // A request that takes a bucket level of the previous window starts with the event bit
+  // clear. A counter read reports the bit as stored.
+  assign event_sel = event_ahead && !(bucket && prev_frame && tier_q[AT_COMMIT].request);
   assign own_deny = counted && !fits;
   assign event_new = event_sel || own_deny;
 
