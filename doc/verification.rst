@@ -78,9 +78,10 @@ The scoreboard applies these checks in every test, whatever the test does.
      - Decisions leave in acceptance order. A decision with no request
        outstanding, or a request never decided, fails.
    * - Latency
-     - No decision is presented before 26 cycles. When every earlier decision
-       was taken within 25 cycles of the request's acceptance, the decision
-       must be presented exactly 26 cycles after acceptance.
+     - No decision is presented before 28 cycles. When every earlier decision
+       was taken within 27 cycles of the request's acceptance, the decision
+       must be presented exactly 28 cycles after acceptance, whatever the
+       policy types.
    * - Stream stability
      - ``m_dec_tdata`` and ``m_dec_tvalid`` hold until the handshake.
    * - Register responses
@@ -119,6 +120,10 @@ The scoreboard applies these checks in every test, whatever the test does.
      - The fixed-point estimate of every request with a way is at least the
        real-valued formula and less than 1/64 above it, checked exactly in
        integers.
+   * - Bucket calls
+     - Every bucket tier of every decision is judged by the ideal forms of
+       the reference model, and no bucket value may leave the 35 bits of
+       the count fields (see `Reference model`_).
    * - Watchdog
      - A run that passes ``+max_cycles`` (2,000,000 by default) ends with
        ``$fatal``.
@@ -148,6 +153,18 @@ does. The manager rule of the request stream (``s_req_tvalid`` held with
 stable data until taken) is checked here at the port, because the ingress
 unit leaves reset two edges after the port closes and sees the valid fall in
 between.
+
+The counter path checkers also hold the bucket rules. ``ldn_hazard_checker``
+asserts that a new way starts from zero in the slot's own window, that a
+bucket slot carries no previous-window chain, and that, with no slot pending
+ahead, a bucket value of the slot's own window carries the slot's label bit
+and any other value that carries it is zero. ``ldn_commit_tier_checker``
+asserts that a forwarded bucket level equals the youngest committed way in
+both fields, that a new level stays at or below ``(limit + B) x 2^10`` and
+carries the slot's label bit, that a bucket tier allows only when
+``c <= B``, that the level follows the add, restart and keep rules of the
+interface specification, that a level of the previous window brings no event
+bit, and that the way write holds both fields of the level.
 
 Inside the top level each unit is reset from a register, so a unit checker
 disables its assertions by the reset as sampled at the edge
@@ -213,6 +230,38 @@ Beside the fixed-point estimate the model computes
 ``curr + prev * (1 - elapsed / W)`` in real arithmetic, and every test
 reports the largest excess it saw.
 
+Bucket policies
+~~~~~~~~~~~~~~~
+
+For a token-bucket or GCRA tier the model keeps ``U`` in the way's two count
+fields and applies the fixed-point rules of the interface specification
+(section "Bucket policies"): the drains ``Dd`` and ``Du`` from the policy's
+reciprocal, the previous-window frame, the conformance test, the update
+table, and the remaining quota, mark and reset time of the reported values.
+A run fails when a bucket value leaves the 35 bits of the count fields.
+
+Beside these rules the model runs an ideal form of every bucket key. The
+ideal token bucket gives one whole token at every instant ``k x W / limit``
+from the policy's anchor. The ideal GCRA keeps its theoretical arrival time
+in exact rational arithmetic (held as ``TAT x limit`` in integers), with
+emission interval ``W / limit`` and tolerance ``(B - 1) x W / limit``. The
+scoreboard judges every bucket tier of every decision, in decision order,
+and the run fails when any of these occurs:
+
+- The block admits a call that the ideal form denies.
+- The fixed-point level before the call is below the ideal level.
+- A GCRA level is 1/64 of a call or more above the ideal level.
+
+The fixed-point level that is judged is the model's own level, not a value
+read from the block. The decision comparison already ties the block to the
+model, so the ideal forms check the rules themselves. The ideal forms move
+by the block's verdict, with denied calls of a ``count_denied`` policy
+capped at ``B``, so they follow the same history as the block. A counter
+clear returns the ideal level of its key to zero, and a restart of the
+policy returns every ideal level of the policy to zero. Every test reports the bucket calls
+judged, the calls admitted, the calls denied where the ideal form conforms,
+and the largest excess over the ideal level for each type.
+
 Tolerances
 ~~~~~~~~~~
 
@@ -267,6 +316,11 @@ coverage on and leave one coverage database for each run that passes, so
    * - ``+requests=N``
      - Requests of the random, throughput, ``burst_storm`` and
        ``stats_clear_race`` tests.
+   * - ``+bucket_percent=N``
+     - Share of bucket policies among the random policies of ``random``, 33
+       by default. With 0 the test draws sliding windows only.
+   * - ``+bucket_policies``
+     - Token-bucket and GCRA policies in the throughput tests.
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -451,8 +505,15 @@ fails.
      - Sixteen random policies, twelve random profiles and a random default,
        8,000 requests with random gaps, costs, steps, late timestamps and
        1 to 5 ms jumps, back-pressure on every port, and policy rewrites and
-       control requests alongside.
-     - DENY, MARK, ROLL_ONE
+       control requests alongside. Each random policy is a token bucket or
+       a GCRA with the probability that ``+bucket_percent`` gives (33% by
+       default), with ``B`` of 1, of the limit or between. Policies 15 and 16
+       are always one of each, on tier 0 of two busy profiles. One policy
+       write in ten among the software actions is a bucket write that must
+       answer SLVERR and change nothing.
+     - DENY, MARK, ROLL_ONE, and with bucket policies TOKEN_CALL,
+       GCRA_CALL, BUCKET_DRAINED, and MIXED_TYPES in builds with more than
+       one tier
    * - ``stall``
      - Beats presented during initialization, then 300 requests while the
        decision sink takes nothing, so that credits run out and the egress
@@ -543,9 +604,139 @@ fails.
        against the response time given in the interface specification
        (section Policies), and the times are reported.
      -
-   * - ``throughput_random``, ``throughput_hot``, ``one_bank``
-     - Measured targets, below.
+   * - ``bucket_token``
+     - A token bucket of 10 per 10 ms with ``B`` 5 and soft mark 3: a burst
+       with marks and a denial, calls one below, on and one above a refill
+       instant, costs of 6 and 2, the window boundary and a gap of 2.5
+       windows. Verdict, tier, remaining quota and reset time of every call
+       are compared with values worked by hand, and so are the stored
+       ``U``, the records, a policy read and the statistics.
      -
+   * - ``bucket_gcra``
+     - The same for a GCRA of 100 per 10 ms with ``B`` 4, including calls
+       one emission interval apart. Calls at one instant on an idle key are
+       admitted ``B - 1`` times, as the specification gives.
+     -
+   * - ``bucket_mixed``
+     - A sliding window, a token bucket and a GCRA on the three tiers of one
+       request, with two keys: atomic admission, the reported tier,
+       remaining quota and reset time across types, the records of each
+       tier, counter reads and policy reads.
+     -
+   * - ``bucket_boundary``
+     - A hot key on each bucket type (100 per 100 ms, ``B`` 100) restarts
+       10 us before a window ends and then sends 2,000 calls 10 ns apart
+       across the boundary, with costs of 100 and of 1. The calls admitted
+       must equal the count worked out for each case, and their cost must
+       not exceed ``B`` plus one refill.
+     - STRADDLE
+   * - ``bucket_large``
+     - Limit 2^24 - 1 and ``B`` 1,000,000 on each type: calls of cost 65,535
+       from 10 us before a window end, a stored ``U`` above 2^24 that must
+       not saturate, then 5,001 calls 200 ns apart through the next window.
+     -
+   * - ``bucket_rewrite``
+     - A drained key, then rewrites of the soft mark, ``W``, the limit,
+       ``B``, the type to GCRA and the type to sliding window, each while
+       600 calls of another key are in flight. Every rewrite but the first
+       must restart the policy at ``now`` with the label moved on by three,
+       and refill the drained key.
+     -
+   * - ``bucket_gcra_fraction``
+     - A GCRA that restarts where the drain is 10 + 1/128 calls. A call at
+       a drain of 11 is denied, and the next one conforms only once the
+       drain rounded down passes ``U``.
+     -
+   * - ``bucket_reset_time``
+     - Reset times just before a refill tick of a token bucket, and one call
+       an hour on a token bucket and a GCRA of 1 per hour, just before a
+       window boundary.
+     -
+   * - ``bucket_cost_above_burst``
+     - Costs of 11 and 20 against ``B`` 10 on an idle and on a drained
+       bucket of each type are denied and change nothing. Costs of 10, 0
+       and 1 follow, and a call of cost 0 on a GCRA filled to ``B`` is
+       denied.
+     -
+   * - ``bucket_count_denied``
+     - Denied calls counted by each bucket type move the level, capped at
+       ``B``.
+     - COUNT_DENIED
+   * - ``bucket_grid``
+     - A token bucket of 1 per us with ``B`` 1 and three keys that call at,
+       1 ns after and 1 ns before each of 1,000 refill instants. The key at
+       the instants conforms at every second instant, because the drain
+       there is one token short.
+     -
+   * - ``bucket_shapes``
+     - ``B`` of 1 and of the limit, ``W`` of 1 ms and of one hour, and gaps
+       of two windows.
+     -
+   * - ``bucket_set_full``
+     - Four live keys of a token bucket fill a set, and a fifth overflows
+       under deny, mark and allow while a key of the set keeps calling. A
+       GCRA key then meets the same full set. No record may be written.
+     - FULL_DENY
+   * - ``bucket_bad_write``
+     - The reserved type, and ``B`` of 0 or of the limit plus one on each
+       bucket type, answer SLVERR and leave the fields, the label and the
+       start unchanged, and a drained key stays drained. ``B`` of 1 and of
+       the limit are accepted, and a sliding window keeps any ``B``.
+     -
+   * - ``bucket_write_time``
+     - Eight bucket policy writes on an idle block and eight while requests
+       stream at up to one a cycle, each checked against the response time
+       of the interface specification (section Policies).
+     -
+   * - ``throughput_random``, ``throughput_hot``, ``one_bank``
+     - Measured targets, below. With ``+bucket_policies``, token-bucket and
+       GCRA policies run beside the sliding windows. Each tier of each
+       profile of ``throughput_random`` picks one of the three types, the hot
+       key of ``throughput_hot`` has a GCRA, a token bucket and a sliding
+       window on its three tiers, and the keys of ``one_bank`` are spread
+       over three routes, one for each type.
+     - With ``+bucket_policies``: TOKEN_CALL and GCRA_CALL in all three,
+       BUCKET_DRAINED and MIXED_TYPES in ``throughput_random``,
+       BUCKET_PREV_FRAME in ``throughput_hot``
+
+Unit tests of the bucket arithmetic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three unit tests of ``dv/tests.mk`` check the bucket arithmetic apart from
+the top level. Each runs in both simulators on the seeds given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Test
+     - Seeds
+     - What it checks
+   * - ``ldn_interp``
+     - 1 to 3
+     - Every bucket output of the interpolation unit (bound, drain and cap
+       for both label bits, restart, full and floor levels, and the cost
+       test) against the drain formulas in 128-bit arithmetic, on 192
+       corner slots and 20,000 random slots.
+   * - ``ldn_commit_bucket``
+     - 1
+     - ``ldn_commit`` with one token-bucket tier and hazard and
+       interpolation values worked out by hand: every row of the update
+       table, the previous-window floor and forward, the record, the
+       refill time and a counter read (document "Counter path", section
+       Verification).
+   * - ``ldn_ref_selftest``
+     - 1 and 2
+     - The bucket functions of the reference model: cases worked by hand,
+       20,000 drains that must bracket ``elapsed x limit / W``, 20,000 rates
+       and reset times against the exact refill time, the ideal forms made
+       to fail on purpose, streams of 20,000 calls of one hot key on each
+       type judged by the ideal forms, and token grids at 1 ms and one hour
+       on which no token may be taken before its instant.
+
+The ``bucket`` phase of ``ldn_policy`` checks the type and ``B`` fields, the
+refused writes, the rate ``T`` and its shift, and the restart rule (document
+"Policy unit", section Verification).
 
 Reset tests
 ~~~~~~~~~~~
@@ -620,7 +811,7 @@ closing report.
    * - Fixed latency of at most 40 cycles
      - Every test
      - Latency of every decision, exact when the queue is empty.
-     - 26 cycles
+     - 28 cycles for every policy type
    * - Decisions equal the model
      - Every test
      - Every decision beat compared.
@@ -641,6 +832,30 @@ The throughput tests start from ``ts`` 100 ms and advance about 20 ns a
 request, so the time gate closes once at the start and never after the
 warm-up.
 
+The three throughput targets are also measured with bucket policies, under
+the same pass rules. These runs of ``dv/tests/tests.list`` print the figures
+below under ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Option
+     - Seed
+     - Result
+   * - ``throughput_random``
+     - ``+bucket_policies``
+     - 84
+     - FIGURE
+   * - ``throughput_hot``
+     - ``+bucket_policies``
+     - 85
+     - FIGURE
+   * - ``one_bank``
+     - ``+bucket_policies``
+     - 86
+     - FIGURE
+
 Cover points
 ------------
 
@@ -651,7 +866,7 @@ block's ports and the interfaces between units, apart from a few that need a
 unit's own state (the classification way, the restart of a policy, the ring
 slot). ``ldn_ctr_cover`` keeps a copy of every way written to its bank and
 compares each write with the way it replaces. ``ldn_top_cover`` follows the
-tier-0 key of every request for the 13 cycles between the counter path's
+tier-0 key of every request for the 15 cycles between the counter path's
 entry and the decision, which is the time a request is in flight there.
 
 The reference model counts the same events under the upper-case names. Every
@@ -763,15 +978,15 @@ unit test and every top-level run, all instances and builds together.
      - 0
    * - ``c_straddle``
      - ``dv/checkers/ldn_ctr_cover.sv``
-     - ``STRADDLE``: a one-window roll of a way written less than 26 cycles before.
+     - ``STRADDLE``: a one-window roll of a way written less than 28 cycles before.
      - 146
    * - ``c_key_hazard``
      - ``dv/checkers/ldn_ctr_cover.sv``
-     - ``KEY_HAZARD``: a key's way is written twice less than 26 cycles apart.
+     - ``KEY_HAZARD``: a key's way is written twice less than 28 cycles apart.
      - 538,399
    * - ``c_row_hazard``
      - ``dv/checkers/ldn_ctr_cover.sv``
-     - ``ROW_HAZARD``: another way of the row was written less than 26 cycles before.
+     - ``ROW_HAZARD``: another way of the row was written less than 28 cycles before.
      - 2,608
    * - ``c_saturate``
      - ``dv/checkers/ldn_ctr_cover.sv``
@@ -875,7 +1090,7 @@ unit test and every top-level run, all instances and builds together.
      - 2
    * - ``c_counter_key_in_flight``
      - ``dv/checkers/ldn_top_cover.sv``
-     - A counter read or clear enters the counter path less than 13 cycles behind a request of the same tier-0 key.
+     - A counter read or clear enters the counter path less than 15 cycles behind a request of the same tier-0 key.
      - 7
    * - ``c_policy_write_in_gate``
      - ``dv/checkers/ldn_top_cover.sv``
@@ -883,8 +1098,82 @@ unit test and every top-level run, all instances and builds together.
      - 57
    * - ``c_hot_key_crosses_window``
      - ``dv/checkers/ldn_top_cover.sv``
-     - A request enters the counter path less than 13 cycles behind a request of the same tier-0 key in another window.
+     - A request enters the counter path less than 15 cycles behind a request of the same tier-0 key in another window.
      - 250
+   * - ``c_mixed_sliding_bucket``
+     - ``dv/checkers/ldn_commit_cover.sv``
+     - ``MIXED_TYPES``: a request has a sliding-window tier and a bucket tier enabled.
+     - FIGURE
+   * - ``c_mixed_token_gcra``
+     - ``dv/checkers/ldn_commit_cover.sv``
+     - A request has a token-bucket tier and a GCRA tier enabled.
+     - FIGURE
+   * - ``c_tier0_sliding``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - Tier 0 decides with a way of a sliding-window policy.
+     - FIGURE
+   * - ``c_tier0_token``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - Tier 0 decides with a way of a token-bucket policy.
+     - FIGURE
+   * - ``c_tier0_gcra``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - Tier 0 decides with a way of a GCRA policy.
+     - FIGURE
+   * - ``c_tier1_sliding``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - The same for tier 1, sliding window.
+     - FIGURE
+   * - ``c_tier1_token``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - The same for tier 1, token bucket.
+     - FIGURE
+   * - ``c_tier1_gcra``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - The same for tier 1, GCRA.
+     - FIGURE
+   * - ``c_tier2_sliding``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - The same for tier 2, sliding window.
+     - FIGURE
+   * - ``c_tier2_token``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - The same for tier 2, token bucket.
+     - FIGURE
+   * - ``c_tier2_gcra``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - The same for tier 2, GCRA.
+     - FIGURE
+   * - ``c_bucket_drained``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - ``BUCKET_DRAINED``: a bucket tier with a way finds its bucket drained.
+     - FIGURE
+   * - ``c_bucket_prev_forward``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - ``BUCKET_PREV_FRAME``: a bucket level of the previous window comes from a slot still in flight.
+     - FIGURE
+   * - ``c_bucket_prev_row``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - ``BUCKET_PREV_FRAME``: a bucket level of the previous window comes from the row.
+     - FIGURE
+   * - ``c_bucket_denied_cap``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - A denied call of a ``count_denied`` bucket, not drained, raises the level past the cap ``Du + B``.
+     - FIGURE
+   * - ``c_bucket_denied_floor``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - A denied call without ``count_denied`` finds a drained level of the previous window, which is set to ``Dd``.
+     - FIGURE
+
+The tier points of tiers 1 and 2 exist only in builds with those tiers. The
+model counts the token-bucket and GCRA tiers of every tier together
+(``TOKEN_CALL`` and ``GCRA_CALL``). It also counts bucket events that no
+cover module watches: a drained
+bucket of the previous window (``BUCKET_PREV_DRAINED``), the count-denied cap
+(``BUCKET_CAP``), a cost above ``B`` (``BUCKET_COST_ABOVE_BURST``), a bucket
+tier's own denial (``BUCKET_DENY``) and mark (``BUCKET_MARK``), a bucket tier
+reported (``BUCKET_REPORTED``) and a policy write that restarts a bucket
+policy (``BUCKET_RESTART``).
 
 The checkers hold 51 further cover points on the units' own
 handshakes, pools and queues. ``make coverage`` lists them in
@@ -1303,8 +1592,9 @@ Any other survivor fails, and so does a row that no longer applies, does not
 build, names no test, or whose test fails without the mutant.
 
 A proof runs eqy in the mutant's copy, with the design as gold and the copy
-as gate. Every partition is an induction of depth 4 in SymbiYosys with a limit
-of 600 s, and ``run.sh`` stops eqy after 1,800 s. A proof that fails, times
+as gate. Every partition is an induction of depth 4 in SymbiYosys with the
+limit that the proof file gives (600 s, or 1,200 s for M034), and ``run.sh``
+stops eqy after 1,800 s. A proof that fails, times
 out or stays undecided fails the row. A proof can read the submodules that do
 not hold the mutant line as black boxes, and it then holds whatever they
 contain.
@@ -1348,3 +1638,49 @@ not equivalent. With the tiers as black boxes it finds a counterexample in
 which ``reported_tier`` and ``reset_ns`` differ, while the same setup proves
 an unchanged copy equivalent. A proof that can only fail would add to the CI
 time, so none is kept for M027.
+
+Bucket rows
+~~~~~~~~~~~
+
+Rows M031 to M035 were drawn later, on the lines that the bucket policies
+added or changed. The results of ``make mutants`` for them are FIGURE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 18 22
+
+   * - Row
+     - Fault
+     - Test
+     - Result
+   * - M031
+     - The interpolation unit swaps the drain rounding of the two bucket
+       types, so a GCRA drain is cut to whole tokens and a token-bucket
+       drain keeps its fraction
+     - ``ldn_interp``
+     - FIGURE
+   * - M032
+     - The hazard unit drops the count that a request takes from a slot of
+       the same key in flight ahead
+     - ``ldn_ctr_path``
+     - FIGURE
+   * - M033
+     - A tier with a full set marks under every overflow action but mark
+     - ``ldn_ctr_path``
+     - FIGURE
+   * - M034
+     - The count-denied cap of ``ldn_commit_tier`` also applies when the
+       raised level equals the cap
+     - ``ldn_commit_bucket``
+     - FIGURE
+   * - M035
+     - The policy unit enables its restart fields table only in a cycle
+       with both a static write and a restart read, so the table is never
+       written or read
+     - ``ldn_policy``
+     - FIGURE
+
+M034 is expected to be equivalent, because a level equal to the cap is
+``Du + B`` whether it is capped or raised, so no test can catch it. Its proof
+``dv/mutants/equiv/M034.eqy`` takes ``ldn_commit_tier`` alone, in one
+partition.
