@@ -1,0 +1,17 @@
+../../rtl/pkg/ldn_pkg.sv
+../../rtl/if/ldn_fe_if.sv
+../../rtl/if/ldn_ctr_rd_if.sv
+../../rtl/if/ldn_ctr_wr_if.sv
+../../rtl/if/ldn_scrub_if.sv
+../../rtl/if/ldn_hz_if.sv
+../../rtl/if/ldn_ip_if.sv
+../../rtl/if/ldn_dec_if.sv
+../../rtl/if/ldn_evt_if.sv
+../../rtl/if/ldn_stat_if.sv
+../../rtl/if/ldn_ctl_rsp_if.sv
+../../rtl/ctr/ldn_hazard.sv
+../../rtl/ctr/ldn_interp.sv
+../../rtl/commit/ldn_commit_tier.sv
+../../rtl/commit/ldn_commit.sv
+../../rtl/ctr/ldn_ctr_path.sv
+ldn_ctr_path_bucket_formal.sv
