@@ -71,13 +71,20 @@ Results
      - smtbmc yices, k-induction
      - unbounded (k = 18)
      - pass
-     - 13 s
+     - 21 s
    * - ``ldn_ctr_path_count`` bmc
      - No update is lost or duplicated
      - smtbmc bitwuzla, BMC
      - 26 cycles
      - pass
-     - 163 s
+     - 138 s
+   * - ``ldn_ctr_path_bucket`` bmc
+     - A bucket level holds exactly the admitted costs since its restart or
+       window step
+     - smtbmc bitwuzla, BMC
+     - 25 cycles
+     - pass
+     - 619 s
    * - ``ldn_csr_decoder`` reads
      - The decoder's ordering contract holds for reads
      - abc pdr
@@ -92,8 +99,9 @@ Results
      - 315 s
 
 Every cover task passes as well (``ldn_event`` 26 s to 40 cycles,
-``ldn_ctr_bank`` 38 s to 20, ``ldn_ctr_path_order`` 18 s to 22,
-``ldn_ctr_path_count`` 162 s to 26, ``ldn_csr_decoder`` 36 s to 24). The
+``ldn_ctr_bank`` 38 s to 20, ``ldn_ctr_path_order`` 27 s to 22,
+``ldn_ctr_path_count`` 152 s to 26, ``ldn_ctr_path_bucket`` 313 s to 20,
+``ldn_csr_decoder`` 36 s to 24). The
 times are the wall-clock times of each task in one run of ``make -j5
 formal`` on an eight-core machine, where the whole run took 5 minutes 16
 seconds. The ``ldn_event`` times come from a later run of ``make
@@ -101,6 +109,12 @@ formal-ldn_event`` alone, after the change to coalesced bursts. The two
 counter path proofs were run again alone (``make formal-ldn_ctr_path_order``
 and ``make formal-ldn_ctr_path_count``) after the decision moved to stage
 27, with their depths raised by the two added stages, on a shared machine.
+They were run alone once more on the design with bucket policies, where the
+times above come from, and ``make formal-ldn_ctr_path_bucket`` was run alone
+on the same shared machine. The bucket proof reaches 25 cycles, which decides
+the slots that enter in the first nine cycles after reset, enough for every
+slot ahead that the hazard window compares. Cycle 26 was still undecided after
+five more minutes, so the depth was set to 25.
 
 A depth of 24 cycles decides every slot that enters the counter path in the
 first 11 cycles after reset, more than the six slots ahead that the hazard
@@ -212,6 +226,63 @@ is arbitrary but consistent between the commit and the decision. The count
 does not depend on how admission is decided, and leaving out the multipliers
 keeps the problem small.
 
+Counter path bucket level
+-------------------------
+
+This proof uses the reduced configuration of the update count proof (one
+tier, eight keys, the same bank model, costs of 0 to 3, free slot kinds) with
+one token-bucket or GCRA policy, chosen freely and held constant, with a
+``limit`` of 1 to 7 and a burst ``B`` of 1 to ``limit``. The window label
+stays or moves by up to three between slots. The products of elapsed time,
+rate and limit in ``ldn_interp`` are cut: the harness chooses the drains
+``Dd`` and ``Du`` of every slot and forces the two drain registers of the
+interpolation to them. The drains are free with ``Dd <= Du < (limit + 1) x
+2^10`` (whole calls for a token bucket), so every elapsed time within a
+window is covered, and the rest of the bucket arithmetic of the
+interpolation (burst less cost, the previous-window offset, the restart, full
+and floor values) stays in the proof. The admit signal of ``ldn_commit`` is
+cut as well and may only be lower than the tier's own result, which stands
+for the verdicts of other tiers.
+
+From the decisions alone, the harness keeps the level ``U`` of one symbolic
+key, as the section "Bucket policies" of the interface specification gives
+it. A request of the key's window starts from ``U``, a request of the next
+window from ``U - limit``, and any later window, a new way or a key cleared
+by a counter clear from zero. The request then conforms, restarts from
+``Du`` when drained, adds its cost, is capped at ``Du + B``, or keeps its
+level, by the table of that section, with the harness's own drains.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Meaning
+   * - ``a_level_written``
+     - A request of the key that finds a way writes the model level across
+       ``prev`` and ``curr``, with its own label.
+   * - ``a_level_forwarded``
+     - The level that the commit forwards to the slots behind equals the
+       model level, with the label bit of the request.
+   * - ``a_conforms``
+     - The tier denies the request exactly when it does not conform.
+   * - ``a_level_read``
+     - A counter read of the key returns the model level and label as
+       stored.
+   * - ``a_full_without_write``
+     - A request writes a way exactly when its decision reports no full set.
+
+The cover task reaches requests of the key back to back in one window and
+across a window step, a restart of a level that was not zero, a level
+capped at ``Du + B``, the floor of a denied request of the next window, a
+request denied by another tier alone, and a read of a level with a
+fraction.
+
+Two planted faults were each applied to a copy of the design, and the
+``bmc`` task failed on ``a_level_written`` for both: the previous-window
+offset left out of the commit's raised level (at cycle 18), and the restart
+value formed from ``Dd`` in place of ``Du`` in the interpolation (at cycle
+17).
+
 Register decoder ordering
 -------------------------
 
@@ -269,6 +340,12 @@ Simulation forms
        increment from the commit stage and starts a key's sum from the count
        the commit forwards when it first sees the key, because a testbench may
        plant ways
+   * - ``ldn_ctr_path_bucket``
+     - ``ldn_commit_tier_checker``: ``a_forward_youngest_bucket``,
+       ``a_bucket_allowed_adds_cost``, ``a_bucket_restart``,
+       ``a_bucket_denied_kept``, ``a_bucket_write``, and
+       ``ldn_interp_tb`` for the drains. These check each step of the level
+       and its forwarding, not the sum over a key's requests.
    * - ``ldn_csr_decoder``
      - ``ldn_csr_checker``: ``a_b_in_place``, ``a_r_in_place``,
        ``a_b_stable``, ``a_r_stable``, ``a_b_outstanding``,
@@ -286,8 +363,15 @@ What is not proved
   costs up to 3 and window labels that do not wrap. Ways never expire, so a
   scrub never clears one. It leaves out the real bank (it relies on the
   forwarding proof instead) and the interpolation arithmetic, whose accuracy
-  the simulation tests check. Both counter path proofs use sliding-window
-  policies only, so the bucket rule is in no proof.
+  the simulation tests check. The count proof uses sliding-window policies
+  only. The order proof leaves the policy type free, so slots of every type
+  pass through it, and its properties do not depend on the type.
+- The bucket level is proved to a bound only, with the same reduction. It
+  leaves out the drain products of the interpolation (the unit testbench of
+  ``ldn_interp`` checks them against the exact forms), the reset time and
+  remaining quota after the commit, the mark, the records and the event-sent
+  bit of a bucket tier. Tiers of different types side by side are in no
+  proof, apart from the free admit signal.
 - The front end (stages 0 to 12) and the egress queue are not in any proof,
   so the fixed latency from acceptance to ``m_dec`` rests on the order proof
   for stages 12 to 27 and on simulation for the rest.
