@@ -1,15 +1,17 @@
 # Loden-RL
 
-Loden-RL is a three-tier sliding-window rate limiter for an API-gateway
-SmartNIC, written in SystemVerilog. It takes one API call per clock from the
+Loden-RL is a three-tier rate limiter for an API-gateway SmartNIC, written
+in SystemVerilog. It takes one API call per clock from the
 L7 engines, checks it against per-key, per-tenant and per-route quotas held in
 hashed SRAM, and returns an allow, mark or deny decision a fixed number of
 cycles later, in request order. Quota exhaustion is written to a ring in host
 memory.
 
-This revision is release 1.0. Every feature below belongs to it, and nothing
-has been added since. The checks that the release passed are listed under
-*Release 1.0*.
+This revision is release 1.0 with one feature added after it: token-bucket
+and GCRA policy types. The features of the release are listed under
+*Features* and the checks it passed under *Release 1.0*. The addition, with
+the checks it passed, is described under *Added after release 1.0*. The
+measured results are those of this revision.
 
 ```
              +-------------------------------------------------------------+
@@ -29,7 +31,9 @@ has been added since. The checks that the release passed are listed under
 
 ## Features
 
-- One decision per clock, fixed latency of 28 cycles from acceptance to
+These are the features of release 1.0.
+
+- One decision per clock, fixed latency of 26 cycles from acceptance to
   decision, in request order. The only stall is `s_req_tready`.
 - The request port has no skid stage. `s_req_tready` comes from a register
   and the time gate of the presented timestamp, so that latency counts from
@@ -71,7 +75,7 @@ has been added since. The checks that the release passed are listed under
 | `make formal` | The SymbiYosys proofs. |
 | `make mutants` | The mutant table, each row against its test. |
 | `make model` | The Murphi models (outside CI, needs the Debian package `rumur`). |
-| `make accuracy` | Over-admission against an exact sliding log (outside CI). |
+| `make accuracy` | Over-admission against an exact sliding log, and of the bucket policies against an exact token bucket and GCRA (outside CI). |
 | `make synth` | Synthesis of the default build at 65,536 entries (outside CI). |
 | `make pnr` | Sign-off layout unit by unit at 8,192 entries, with equivalence of each routed netlist (outside CI). |
 | `make pnr-full` | Layout of the whole design at 8,192 entries (outside CI). |
