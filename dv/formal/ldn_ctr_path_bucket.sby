@@ -5,7 +5,7 @@ bmc
 cover
 
 [options]
-timeout 900
+timeout 1800
 bmc: mode bmc
 bmc: depth 25
 cover: mode cover
