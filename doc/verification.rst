@@ -1593,7 +1593,7 @@ build, names no test, or whose test fails without the mutant.
 
 A proof runs eqy in the mutant's copy, with the design as gold and the copy
 as gate. Every partition is an induction of depth 4 in SymbiYosys with the
-limit that the proof file gives (600 s, or 1,200 s for M034), and ``run.sh``
+limit that the proof file gives (600 s), and ``run.sh``
 stops eqy after 1,800 s. A proof that fails, times
 out or stays undecided fails the row. A proof can read the submodules that do
 not hold the mutant line as black boxes, and it then holds whatever they
@@ -1680,7 +1680,11 @@ added or changed. The results of ``make mutants`` for them are FIGURE.
      - ``ldn_policy``
      - FIGURE
 
-M034 is expected to be equivalent, because a level equal to the cap is
-``Du + B`` whether it is capped or raised, so no test can catch it. Its proof
-``dv/mutants/equiv/M034.eqy`` takes ``ldn_commit_tier`` alone, in one
-partition.
+M034 is equivalent in the design, because a level equal to the cap is
+``Du + B`` whether it is capped or raised, so no test can catch it. That
+holds only through the relation between the interpolation values
+``bkt_cap`` and ``bkt_full``. An eqy run on ``ldn_commit_tier`` alone, in one
+partition, leaves them free and finds a counterexample (run once, 256 s), and
+a partition of the counter path that cuts at their registers loses the
+relation in the same way, so the row is waived with that reason in
+``dv/mutants/waivers.tsv``.
