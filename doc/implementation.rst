@@ -300,33 +300,37 @@ Full design
      - ``make synth`` (65,536 entries)
      - ``make pnr-full``, synthesis step (8,192 entries)
    * - Cells
-     - 533,402
-     - 527,719
+     - 587,079
+     - PNRCELLS
    * - Registers
-     - 112,767
-     - 111,990
+     - 127,487
+     - PNRREGS
    * - Macros
-     - 511
-     - 223
+     - 521
+     - PNRMACROS
    * - Area, all cells (um²)
-     - 1,752,003
-     - 727,540
+     - 1,793,800
+     - PNRAREA
    * - Area, macros (um²)
-     - 1,673,908
-     - 650,207
+     - 1,707,446
+     - PNRMACROAREA
    * - Setup slack, layout estimate
-     - 17 ps
-     - 33 ps
+     - 12 ps
+     - PNRSLACK
    * - Latest path of the estimate
-     - ``ldn_policy_lookup`` ``anchor_c8`` to ``u_prev_start``
-     - ``ldn_interp`` ``prod_q`` to ``sum16_q``
+     - ``ldn_stats`` ``tier_totals`` to ``low_carry``
+     - PNRPATH
    * - Setup slack, netlist
-     - -341 ps
-     - -302 ps
+     - -403 ps
+     - PNRNET
 
-Both builds meet the clock in the layout estimate. The netlist slack is
-negative on the statistics bank select into the macro data pins, a wide net
-that layout buffers, as described under *Reading the results*.
+These figures are of the revision with token-bucket and GCRA policies. Both
+builds meet the clock in the layout estimate. At 65,536 entries the netlist
+slack is most negative from a register of the commit tier to the drain
+product of the interpolation (``tier_q`` to ``drain_prod_q``), so synthesis
+has merged the two units' copies of a policy field into one register with a
+wide fan-out, which layout buffers, as described under *Reading the
+results*.
 
 Whole-design layout
 ~~~~~~~~~~~~~~~~~~~

@@ -105,6 +105,46 @@ seconds on six cores beside a layout run. Held to two cores (`taskset -c
 0,1`) it passed in 69 minutes 44 seconds, on the revision before the last
 two design changes, against the two hours at which CI is stopped.
 
+## Added after release 1.0
+
+### Token-bucket and GCRA policies
+
+A policy can now be a token bucket or a GCRA besides a sliding window. Both
+admit a burst of `B` calls (1 to `limit`, written in `POL_BURST`) and refill
+at `limit` per `W`, with the type in `POL_FLAGS` [9:8]. The token bucket
+refills whole tokens on a tick shared by every key of the policy, and GCRA
+drains each key continuously, within 1/64 of a call above a GCRA in exact
+arithmetic and never below it. The three types can be mixed across the tiers
+of one request, a single hot key of any type still runs at one decision per
+clock, and the decision reports a bucket tier's remaining burst and the time
+until its bucket is full. A reserved type, or `B` of zero or above `limit`,
+answers SLVERR. A write that changes the type, or a bucket policy's `W`,
+`limit` or `B`, restarts the policy's windows. The register header and
+`doc/interface.rst` (section *Bucket policies*) give the rules bit by bit.
+
+To give the reset-time product of a bucket tier its stages, the decision
+latency became 28 cycles for every policy type (26 in release 1.0). The
+register `VERSION` reads `0x00010001`.
+
+Two rounding limits are specified and listed in `dv/known_issues.txt`: calls
+of cost one that reach an idle GCRA key at a single instant are admitted
+`B - 1` times until the key has drained at most 1/64 of an emission interval,
+and a call made exactly when a bucket's reset time ends can still meet a
+level that has not quite reached zero, for at most `W / 2^31`.
+
+| Check | Make target | Result |
+|---|---|---|
+| Directed bucket tests (B1 to B7 of the design review, each type alone and mixed, edge values of `B` and `W`, count-denied, full set, refused writes, write time) | `make test` (CI) | FIGURE |
+| Random traffic with a third of the policies buckets, in every build, every bucket call judged against an exact token bucket and GCRA | `make test` (CI) | FIGURE |
+| Unit benches of the drain values, the commit loop and the policy fields | `make test` (CI) | FIGURE |
+| Bounded proof that a bucket tier loses no update (`ldn_ctr_path_bucket`, depth 25) | `make formal` (CI) | FIGURE |
+| Five mutant rows drawn on the new lines (M031 to M035) | `make mutants` (CI) | FIGURE |
+| Bucket cover points | `make coverage` (CI) | FIGURE |
+| Over-admission against an exact token bucket and GCRA, Poisson, on-off and ramp traffic | `make accuracy` | token bucket never above the exact form, GCRA at most 3 calls in 537,871 (0.0013%), level at most 0.0098 of a call above exact |
+| Full design at 65,536 entries | `make synth` | meets 575 MHz in the layout estimate, 12 ps to spare |
+| Full design at 8,192 entries, synthesis step of the whole-design layout | `make gate` (the netlist of `make pnr-full`) | FIGURE |
+| Sign-off layout and equivalence of the changed units | `make pnr UNIT=...` | FIGURE |
+
 ## Measured results
 
 Each figure below was measured by the make target named beside it, on the
