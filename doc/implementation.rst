@@ -409,10 +409,11 @@ and hold at both corners, and its routed netlist is proved equivalent to its
 RTL. Cells and the estimate slack are those of the unit's synthesis, slacks
 are in ps, and the times are each step's wall time on a shared eight-core
 machine. The rows of ``ldn_ingress``, ``ldn_policy``, ``ldn_csr`` and
-``ldn_ctr_path``, whose RTL changed in this revision, were measured with
-``make pnr UNIT=<unit> PNR_THREADS=2`` on that RTL. The other five units have
-the same logic as in the revision before (``ldn_stats`` gained a comment
-only), and their rows are the figures of ``make pnr`` on that revision.
+``ldn_ctr_path``, whose RTL changed with the bucket policies, were measured
+with ``make pnr UNIT=<unit>`` (``PNR_THREADS=3`` for ``ldn_ctr_path``, 2 for
+the others) on that RTL. The other five units have the same logic as in
+release 1.0, and their rows are the figures of ``make pnr`` on that
+revision.
 
 .. list-table::
    :header-rows: 1
@@ -448,15 +449,15 @@ only), and their rows are the figures of ``make pnr`` on that revision.
      - 8 s
      - 125 s
    * - ``ldn_policy``
-     - 29,603
-     - 61
-     - 12
-     - 117.0
-     - 34.9
-     - 648.2
-     - 7.3
-     - 28 s
-     - 495 s
+     - 33,535
+     - 71
+     - 2
+     - 69.5
+     - 29.4
+     - 619.4
+     - 8.3
+     - 59 s
+     - 457 s
    * - ``ldn_ctr_bank`` (8,192 entries)
      - 74,076
      - 32
@@ -468,15 +469,15 @@ only), and their rows are the figures of ``make pnr`` on that revision.
      - 45 s
      - 644 s
    * - ``ldn_ctr_path``
-     - 89,359
+     - 135,937
      - 0
-     - 21
-     - 124.9
-     - 44.2
-     - 441.4
-     - 13.0
-     - 91 s
-     - 704 s
+     - 16
+     - 128.8
+     - 33.2
+     - 437.0
+     - 11.8
+     - 230 s
+     - 564 s
    * - ``ldn_event``
      - 27,190
      - 6

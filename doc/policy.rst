@@ -409,15 +409,13 @@ run.
      - No lookup during initialization, a gate pass or the stolen slot's
        lookup stage.
 
-The test passes in the simulator and under Verilator on seeds 1 to 3. The
-synthesis, layout and timing figures below were measured before the bucket
-fields, the rate divider and the restart fields table were added, and have not
-been measured again since. Run alone at the slow corner with its RAM macros
-(``make synth-unit UNIT=ldn_policy``), synthesis of the unit gives about
-29,600 cells, 10,600 of them registers, and meets the 1,739 ps clock by its
-own layout estimate with 12 ps to spare. The layout of the unit alone (``make
-pnr UNIT=ldn_policy``) routes with no open net and no router violation, the
-routed netlist is proved equal to the RTL, and timing is met at both corners.
+The test passes in the simulator and under Verilator on seeds 1 to 3. Run
+alone at the slow corner with its RAM macros, as ``make pnr UNIT=ldn_policy``
+synthesizes it, the unit gives 33,535 cells and 71 macros and meets the
+1,739 ps clock by its own layout estimate with 2 ps to spare. The layout of
+the unit alone (``make pnr UNIT=ldn_policy``) routes with no open net and no
+router violation, the routed netlist is proved equal to the RTL, and timing
+is met at both corners.
 
 .. list-table::
    :header-rows: 1
@@ -426,15 +424,14 @@ routed netlist is proved equal to the RTL, and timing is met at both corners.
      - Setup slack
      - Hold slack
    * - WC
-     - 117.0 ps
-     - 34.9 ps
+     - 69.5 ps
+     - 29.4 ps
    * - BC
-     - 648.2 ps
-     - 7.3 ps
+     - 619.4 ps
+     - 8.3 ps
 
-The worst setup path of that layout runs from the registered anchor
-(``anchor_c8``) into the low half of the lookup's ``t - S + W`` add
-(``u_behind``). The worst hold path is the static write data into its macros.
+The worst setup path in synthesis runs from the sweeper's window start into
+its time advance (``start_d`` to ``start_lo_e``).
 
 In the whole design the latest path lies outside the unit. With ``make synth
 SYNTH_CTR_ENTRIES=8192`` its latest path is in the sweeper's time advance with
