@@ -429,15 +429,15 @@ revision.
      - Equivalence
      - Layout time
    * - ``ldn_ingress``
-     - 37,394
+     - 37,775
      - 0
-     - 1
-     - 159.5
-     - 40.7
-     - 407.8
-     - 12.8
-     - 31 s
-     - 156 s
+     - 2
+     - 123.6
+     - 39.6
+     - 389.5
+     - 12.7
+     - 53 s
+     - 377 s
    * - ``ldn_classify``
      - 7,506
      - 12
