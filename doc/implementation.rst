@@ -499,15 +499,15 @@ revision.
      - 67 s
      - 663 s
    * - ``ldn_csr``
-     - 6,070
+     - 6,068
      - 0
-     - 23
-     - 494.0
-     - 61.4
-     - 570.5
-     - 20.9
-     - 10 s
-     - 142 s
+     - 7
+     - 522.7
+     - 58.8
+     - 585.8
+     - 21.5
+     - 9 s
+     - 126 s
    * - ``ldn_fifo`` (egress queue)
      - 28,893
      - 0
