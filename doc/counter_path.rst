@@ -704,10 +704,10 @@ depth. The bucket policies and the two added stages cost the unit 28,097
 cells and 9,195 registers, mostly in the fields carried to the refill
 product and the record.
 
-The layout below was made before the bucket policies were added and has not
-been repeated. A layout of the unit alone (``make pnr UNIT=ldn_ctr_path``,
-89,359 cells) routed without violations, and the routed netlist was proved
-equal to the RTL. Its worst slacks at the two corners are:
+A layout of the unit alone with the bucket policies (``make pnr
+UNIT=ldn_ctr_path``, 135,937 cells, estimate 16 ps) routed without
+violations, and the routed netlist was proved equal to the RTL. Its worst
+slacks at the two corners are:
 
 .. list-table::
    :header-rows: 1
@@ -716,11 +716,11 @@ equal to the RTL. Its worst slacks at the two corners are:
      - Setup
      - Hold
    * - WC
-     - +124.9 ps
-     - +44.2 ps
+     - +128.8 ps
+     - +33.2 ps
    * - BC
-     - +441.4 ps
-     - +13.0 ps
+     - +437.0 ps
+     - +11.8 ps
 
 The landing register and the key and chain registers that are kept apart
 add 2,938 registers and 6,714 cells to the unit. The worst setup path at WC
