@@ -301,28 +301,28 @@ Full design
      - ``make pnr-full``, synthesis step (8,192 entries)
    * - Cells
      - 587,079
-     - PNRCELLS
+     - 581,609
    * - Registers
      - 127,487
-     - PNRREGS
+     - 126,689
    * - Macros
      - 521
-     - PNRMACROS
+     - 233
    * - Area, all cells (um²)
      - 1,793,800
-     - PNRAREA
+     - 769,387
    * - Area, macros (um²)
      - 1,707,446
-     - PNRMACROAREA
+     - 683,746
    * - Setup slack, layout estimate
      - 12 ps
-     - PNRSLACK
+     - 17 ps
    * - Latest path of the estimate
      - ``ldn_stats`` ``tier_totals`` to ``low_carry``
-     - PNRPATH
+     - ``ldn_stats`` ``tier_totals`` to ``low_half``
    * - Setup slack, netlist
      - -403 ps
-     - PNRNET
+     - -288 ps
 
 These figures are of the revision with token-bucket and GCRA policies. Both
 builds meet the clock in the layout estimate. At 65,536 entries the netlist
@@ -527,8 +527,9 @@ Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 Measured with ``make gate`` on the synthesized netlist of ``make
-pnr-full`` (default build, 8,192 entries, 527,719 cells, 223 macros) of this
-revision, which meets the clock in the synthesis estimate. Time is the wall
+pnr-full`` (default build, 8,192 entries, 581,609 cells, 233 macros) of the
+revision with bucket policies, which meets the clock in the synthesis
+estimate. Time is the wall
 time of each run on a shared eight-core machine.
 
 .. list-table::
@@ -539,18 +540,19 @@ time of each run on a shared eight-core machine.
      - Cycles checked after reset
      - Time
    * - ``smoke-zero``
-     - Passed, 9 decisions checked exactly, latency 26 cycles
-     - 9,452
-     - 55 s
+     - Passed, 9 decisions checked exactly, latency 28 cycles
+     - 9,465
+     - 61 s
    * - ``smoke-x``
      - Passed, no unknown control output
-     - 9,452
-     - 69 s
+     - 9,465
+     - 50 s
 
 Not run
 -------
 
-* The whole-design layout of this revision misses hold at BC by 2.3 ps (see
+* The whole-design layout was not run again after the bucket policies were
+  added. The last one, of release 1.0, misses hold at BC by 2.3 ps (see
   *Whole-design layout*), and no netlist of the whole design has been proved
   equal to the RTL. Only the routed netlists of the sign-off units have.
 * The logic of ``ldn_top`` itself (the reset pipeline, the port gates, the

@@ -142,7 +142,7 @@ level that has not quite reached zero, for at most `W / 2^31`.
 | Bucket cover points | `make coverage` (CI) | FIGURE |
 | Over-admission against an exact token bucket and GCRA, Poisson, on-off and ramp traffic | `make accuracy` | token bucket never above the exact form, GCRA at most 3 calls in 537,871 (0.0013%), level at most 0.0098 of a call above exact |
 | Full design at 65,536 entries | `make synth` | meets 575 MHz in the layout estimate, 12 ps to spare |
-| Full design at 8,192 entries, synthesis step of the whole-design layout | `make gate` (the netlist of `make pnr-full`) | FIGURE |
+| Full design at 8,192 entries, synthesis step of the whole-design layout | `make gate` (the synthesis of `make pnr-full`) | meets 575 MHz in the layout estimate, 17 ps to spare; the netlist passes `smoke` from zero and from X |
 | Sign-off layout and equivalence of the changed units | `make pnr UNIT=...` | `ldn_ingress`, `ldn_policy`, `ldn_ctr_path` and `ldn_csr` pass, each routed netlist proved equivalent, worst setup 69.5 ps (WC, `ldn_policy`), worst hold 8.3 ps (BC, `ldn_policy`) |
 
 ## Measured results
