@@ -153,20 +153,21 @@ given for comparison.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Decisions per cycle, 100,000 requests, random keys | 1 | 1.0000, no hold after warm-up | `make test` (`throughput_random`) |
-| Decisions per cycle, 100,000 requests, one hot key | 1 | 1.0000, no hold after warm-up | `make test` (`throughput_hot`) |
-| Decisions per cycle, distinct keys aimed at one bank | at least 0.5 | 0.744 | `make test` (`one_bank`) |
-| Latency from acceptance to decision | fixed, at most 40 cycles | 26 cycles on every decision with an empty decision queue | `make test` (every top-level test) |
+| Decisions per cycle, 100,000 requests, random keys | 1 | 1.0000, no hold after warm-up, with sliding windows and with the three types mixed | `make test` (`throughput_random`, seeds 51 and 84) |
+| Decisions per cycle, 100,000 requests, one hot key | 1 | 1.0000, no hold after warm-up, with sliding windows and with the three types mixed | `make test` (`throughput_hot`, seeds 52 and 85) |
+| Decisions per cycle, distinct keys aimed at one bank | at least 0.5 | 0.7445 with sliding windows, 0.7443 with the three types mixed | `make test` (`one_bank`, seeds 53 and 86) |
+| Latency from acceptance to decision | fixed, at most 40 cycles | 28 cycles on every decision with an empty decision queue, for every policy type | `make test` (every top-level test) |
 | Decisions equal to the reference model | every request | every request of every top-level test | `make test` |
+| Bucket calls against an exact token bucket and GCRA | none admitted that the exact form denies, GCRA level never below and under 1/64 above | none admitted, GCRA level at most 0.0098 of a call above | `make test` (every bucket call of every top-level test), `make accuracy` |
 | Estimate above the exact formula | never below, under 1/64 | never below, at most 0.0039 (top level) and 0.0141 (counter path, 20,000 samples) | `make test` (`random`, `ldn_ctr_path`) |
 | Time gate hold after a 1 ms step | one sweeper pass | 4,134 cycles | `make test` (`time_gate`) |
 | Record throughput in a denial storm, host accepting every beat | one W beat per cycle | 1.0000 in the default and one-tier builds | `make test` (`burst_storm`) |
-| Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate, 17 ps to spare | `make synth` |
-| Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate, 33 ps to spare | `make pnr-full`, synthesis step |
+| Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate, 12 ps to spare | `make synth` |
+| Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate, 17 ps to spare | `make pnr-full`, synthesis step |
 | Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 69.5 ps (WC, `ldn_policy`), worst hold 8.3 ps (BC, `ldn_policy`); the four units that the bucket policies changed were laid out again | `make pnr` |
 | Routed netlists equal to the RTL | every sign-off unit | all nine proved equivalent | `make pnr` |
 | Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` |
-| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | not met: every net routed with no router violation in 78.5 minutes, setup met at WC (29.9 ps) and BC, hold met at WC, hold at BC -2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` |
+| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | not met on release 1.0 and not run again since: every net routed with no router violation in 78.5 minutes, setup met at WC (29.9 ps) and BC, hold met at WC, hold at BC -2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` |
 | Line and branch coverage of `rtl/` | 90% | 99.6% of lines, 99.4% of branches | `make coverage` |
 | Cover points of the test plan | every point hit or waived with its reason | 104 of 106 hit, the other two waived with their reasons | `make coverage` |
 
