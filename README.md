@@ -172,8 +172,8 @@ given for comparison.
 | Cover points of the test plan | every point hit or waived with its reason | 104 of 106 hit, the other two waived with their reasons | `make coverage` |
 
 The design signs off unit by unit, as the requirements allow past 40,000
-cells, because its layout takes far longer than that of a unit and still
-misses hold by 2.3 ps at one macro pin. Synthesis and layout figures are in
+cells, because its layout takes far longer than that of a unit, and its
+last run (release 1.0) missed hold by 2.3 ps at one macro pin. Synthesis and layout figures are in
 `doc/implementation.rst`, coverage and cover points in `doc/verification.rst`
 and the formal proofs in `doc/formal.rst`. The known
 issues are listed in `dv/known_issues.txt`.
