@@ -181,10 +181,10 @@ def main():
     # Judge the totals against the target
     failed = 0
     line_hits, lines, branch_hits, branches = totals["total"]
-    for kind, hit, total in (("lines", line_hits, lines), ("branches", branch_hits, branches)):
-        good = total > 0 and 100.0 * hit >= TARGET * total
+    for kind, reached, total in (("lines", line_hits, lines), ("branches", branch_hits, branches)):
+        good = total > 0 and 100.0 * reached >= TARGET * total
         failed += not good
-        print(f"{'PASS' if good else 'FAIL'} {kind} {percent(hit, total).strip()} of {total}, "
+        print(f"{'PASS' if good else 'FAIL'} {kind} {percent(reached, total).strip()} of {total}, "
               f"target {TARGET:.0f}%")
     if missed_covers:
         failed += 1
