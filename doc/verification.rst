@@ -1103,67 +1103,67 @@ unit test and every top-level run, all instances and builds together.
    * - ``c_mixed_sliding_bucket``
      - ``dv/checkers/ldn_commit_cover.sv``
      - ``MIXED_TYPES``: a request has a sliding-window tier and a bucket tier enabled.
-     - FIGURE
+     - 179,716
    * - ``c_mixed_token_gcra``
      - ``dv/checkers/ldn_commit_cover.sv``
      - A request has a token-bucket tier and a GCRA tier enabled.
-     - FIGURE
+     - 143,176
    * - ``c_tier0_sliding``
      - ``dv/checkers/ldn_commit_tier_cover.sv``
      - Tier 0 decides with a way of a sliding-window policy.
-     - FIGURE
+     - 644,559
    * - ``c_tier0_token``
      - ``dv/checkers/ldn_commit_tier_cover.sv``
      - Tier 0 decides with a way of a token-bucket policy.
-     - FIGURE
+     - 51,652
    * - ``c_tier0_gcra``
      - ``dv/checkers/ldn_commit_tier_cover.sv``
      - Tier 0 decides with a way of a GCRA policy.
-     - FIGURE
+     - 163,419
    * - ``c_tier1_sliding``
      - ``dv/checkers/ldn_commit_tier_cover.sv``
      - The same for tier 1, sliding window.
-     - FIGURE
+     - 424,120
    * - ``c_tier1_token``
      - ``dv/checkers/ldn_commit_tier_cover.sv``
      - The same for tier 1, token bucket.
-     - FIGURE
+     - 139,879
    * - ``c_tier1_gcra``
      - ``dv/checkers/ldn_commit_tier_cover.sv``
      - The same for tier 1, GCRA.
-     - FIGURE
+     - 41,506
    * - ``c_tier2_sliding``
      - ``dv/checkers/ldn_commit_tier_cover.sv``
      - The same for tier 2, sliding window.
-     - FIGURE
+     - 532,367
    * - ``c_tier2_token``
      - ``dv/checkers/ldn_commit_tier_cover.sv``
      - The same for tier 2, token bucket.
-     - FIGURE
+     - 33,735
    * - ``c_tier2_gcra``
      - ``dv/checkers/ldn_commit_tier_cover.sv``
      - The same for tier 2, GCRA.
-     - FIGURE
+     - 39,101
    * - ``c_bucket_drained``
      - ``dv/checkers/ldn_commit_tier_cover.sv``
      - ``BUCKET_DRAINED``: a bucket tier with a way finds its bucket drained.
-     - FIGURE
+     - 263,701
    * - ``c_bucket_prev_forward``
      - ``dv/checkers/ldn_commit_tier_cover.sv``
      - ``BUCKET_PREV_FRAME``: a bucket level of the previous window comes from a slot still in flight.
-     - FIGURE
+     - 18
    * - ``c_bucket_prev_row``
      - ``dv/checkers/ldn_commit_tier_cover.sv``
      - ``BUCKET_PREV_FRAME``: a bucket level of the previous window comes from the row.
-     - FIGURE
+     - 10,521
    * - ``c_bucket_denied_cap``
      - ``dv/checkers/ldn_commit_tier_cover.sv``
      - A denied call of a ``count_denied`` bucket, not drained, raises the level past the cap ``Du + B``.
-     - FIGURE
+     - 27,036
    * - ``c_bucket_denied_floor``
      - ``dv/checkers/ldn_commit_tier_cover.sv``
      - A denied call without ``count_denied`` finds a drained level of the previous window, which is set to ``Dd``.
-     - FIGURE
+     - 1,315
 
 The tier points of tiers 1 and 2 exist only in builds with those tiers. The
 model counts the token-bucket and GCRA tiers of every tier together
@@ -1516,10 +1516,11 @@ Measured coverage
 ~~~~~~~~~~~~~~~~~
 
 These figures were measured by ``make coverage`` in a run of ``.ci/run``
-on the databases of its ``make test``: the unit tests under Verilator, the 63
-top-level Verilator runs and the four build inventories. Every Verilator run
-passed. 103 of the 105 cover points were hit and the other two are waived
-(see `Cover points`_).
+on the revision with bucket policies, on the databases of its ``make test``:
+the unit tests under Verilator, the 91 top-level Verilator runs and the four
+build inventories. Every Verilator run passed. 121 of the 122 cover points
+were hit, and the one left (``c_host_exokay``) and one that was hit are
+waived (see `Cover points`_).
 
 .. list-table::
    :header-rows: 1
@@ -1531,32 +1532,32 @@ passed. 103 of the 105 cover points were hit and the other two are waived
      - 198/199 (99.5%)
      - 54/54 (100%)
    * - ``rtl/commit``
-     - 235/235 (100%)
-     - 46/46 (100%)
+     - 337/337 (100%)
+     - 72/72 (100%)
    * - ``rtl/common``
-     - 29/29 (100%)
+     - 35/36 (97.2%)
      - 18/18 (100%)
    * - ``rtl/csr``
-     - 302/308 (98.1%)
+     - 304/308 (98.7%)
      - 146/146 (100%)
    * - ``rtl/ctr``
-     - 450/450 (100%)
-     - 110/110 (100%)
+     - 550/550 (100%)
+     - 126/126 (100%)
    * - ``rtl/event``
      - 322/322 (100%)
      - 130/130 (100%)
    * - ``rtl/ingress``
-     - 195/197 (99.0%)
+     - 199/201 (99.0%)
      - 50/50 (100%)
    * - ``rtl/policy``
-     - 540/544 (99.3%)
-     - 134/140 (95.7%)
+     - 585/588 (99.5%)
+     - 156/160 (97.5%)
    * - ``rtl/stats``
      - 242/242 (100%)
      - 80/80 (100%)
    * - Total
-     - 2513/2526 (99.5%)
-     - 768/774 (99.2%)
+     - 2772/2783 (99.6%)
+     - 832/836 (99.5%)
 
 ``ldn_top`` holds only instances and connections, which carry no line or
 branch points, so the report has no row for it. The simulator counts no
@@ -1564,8 +1565,7 @@ coverage, so its runs are not part of the figures. Toggle, expression and FSM
 coverage are not collected.
 
 With the databases of ``make test`` current, the target only builds the four
-inventories and merges, which took 174 s with ``make -j4`` on a machine shared
-with other jobs.
+inventories and merges, which took 103 s in that run of ``.ci/run``.
 
 Mutants
 -------
