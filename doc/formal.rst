@@ -114,7 +114,10 @@ times above come from, and ``make formal-ldn_ctr_path_bucket`` was run alone
 on the same shared machine. The bucket proof reaches 25 cycles, which decides
 the slots that enter in the first nine cycles after reset, enough for every
 slot ahead that the hazard window compares. Cycle 26 was still undecided after
-five more minutes, so the depth was set to 25.
+five more minutes, so the depth was set to 25. In the ``make formal`` run of
+``.ci/run`` on the same revision, with every proof side by side on a machine
+also running layouts, the bucket proof took 867 s (bmc) and 608 s (cover),
+and the whole target 868 s, so its tasks have a limit of 1,800 s.
 
 A depth of 24 cycles decides every slot that enters the counter path in the
 first 11 cycles after reset, more than the six slots ahead that the hazard

@@ -134,16 +134,24 @@ level that has not quite reached zero, for at most `W / 2^31`.
 
 | Check | Make target | Result |
 |---|---|---|
-| Directed bucket tests (B1 to B7 of the design review, each type alone and mixed, edge values of `B` and `W`, count-denied, full set, refused writes, write time) | `make test` (CI) | FIGURE |
-| Random traffic with a third of the policies buckets, in every build, every bucket call judged against an exact token bucket and GCRA | `make test` (CI) | FIGURE |
-| Unit benches of the drain values, the commit loop and the policy fields | `make test` (CI) | FIGURE |
-| Bounded proof that a bucket tier loses no update (`ldn_ctr_path_bucket`, depth 25) | `make formal` (CI) | FIGURE |
-| Five mutant rows drawn on the new lines (M031 to M035) | `make mutants` (CI) | FIGURE |
-| Bucket cover points | `make coverage` (CI) | FIGURE |
+| Directed bucket tests (B1 to B7 of the design review, each type alone and mixed, edge values of `B` and `W`, count-denied, full set, refused writes, write time) | `make test` (CI) | 15 tests in 20 rows across the four builds, every row passes in both simulators |
+| Random traffic with a third of the policies buckets, in every build, every bucket call judged against an exact token bucket and GCRA | `make test` (CI) | the 7 `random` rows pass in both simulators, no call admitted that the exact form denies |
+| Unit benches of the drain values, the commit loop and the policy fields | `make test` (CI) | `ldn_interp`, `ldn_commit_bucket`, `ldn_ref_selftest` and the bucket phase of `ldn_policy` pass in both simulators |
+| Bounded proof that a bucket tier loses no update (`ldn_ctr_path_bucket`, depth 25) | `make formal` (CI) | passes, and fails on two planted faults applied to copies |
+| Five mutant rows drawn on the new lines (M031 to M035) | `make mutants` (CI) | four killed, M034 survives as an equivalent mutant and is waived with its reason |
+| Bucket cover points (each type in each tier, drained, previous-window forward, count-denied cap, mixed types) | `make coverage` (CI) | all 16 hit |
 | Over-admission against an exact token bucket and GCRA, Poisson, on-off and ramp traffic | `make accuracy` | token bucket never above the exact form, GCRA at most 3 calls in 537,871 (0.0013%), level at most 0.0098 of a call above exact |
 | Full design at 65,536 entries | `make synth` | meets 575 MHz in the layout estimate, 12 ps to spare |
 | Full design at 8,192 entries, synthesis step of the whole-design layout | `make gate` (the synthesis of `make pnr-full`) | meets 575 MHz in the layout estimate, 17 ps to spare; the netlist passes `smoke` from zero and from X |
 | Sign-off layout and equivalence of the changed units | `make pnr UNIT=...` | `ldn_ingress`, `ldn_policy`, `ldn_ctr_path` and `ldn_csr` pass, each routed netlist proved equivalent, worst setup 69.5 ps (WC, `ldn_policy`), worst hold 8.3 ps (BC, `ldn_policy`) |
+
+`.ci/run` on a fresh clone with an empty home folder passed on this
+revision in 60 minutes on eight cores beside layout runs: 335 checks passed
+and none failed, with M013 and M027 reported as known issues. `make test`
+ran 278 tests, unit and top-level, each in both simulators, and coverage is
+99.6% of lines and 99.5% of branches with 121 of 122 cover points hit and
+the other one waived. The Murphi models and the whole-design layout were not
+run again for this addition.
 
 ## Measured results
 
@@ -168,8 +176,8 @@ given for comparison.
 | Routed netlists equal to the RTL | every sign-off unit | all nine proved equivalent | `make pnr` |
 | Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` |
 | Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | not met on release 1.0 and not run again since: every net routed with no router violation in 78.5 minutes, setup met at WC (29.9 ps) and BC, hold met at WC, hold at BC -2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` |
-| Line and branch coverage of `rtl/` | 90% | 99.6% of lines, 99.4% of branches | `make coverage` |
-| Cover points of the test plan | every point hit or waived with its reason | 104 of 106 hit, the other two waived with their reasons | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 99.6% of lines, 99.5% of branches | `make coverage` |
+| Cover points of the test plan | every point hit or waived with its reason | 121 of 122 hit, the other one waived with its reason | `make coverage` |
 
 The design signs off unit by unit, as the requirements allow past 40,000
 cells, because its layout takes far longer than that of a unit, and its
