@@ -148,7 +148,8 @@ level that has not quite reached zero, for at most `W / 2^31`.
 `.ci/run` on a fresh clone with an empty home folder passed on this
 revision in 60 minutes on eight cores beside layout runs: 335 checks passed
 and none failed, with M013 and M027 reported as known issues. `make test`
-ran 278 tests, unit and top-level, each in both simulators, and coverage is
+recorded 278 passing results (the unit tests and 91 top-level runs, each in
+both simulators), and coverage is
 99.6% of lines and 99.5% of branches with 121 of 122 cover points hit and
 the other one waived. The Murphi models and the whole-design layout were not
 run again for this addition.
