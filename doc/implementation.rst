@@ -300,33 +300,37 @@ Full design
      - ``make synth`` (65,536 entries)
      - ``make pnr-full``, synthesis step (8,192 entries)
    * - Cells
-     - 533,402
-     - 527,719
+     - 587,079
+     - 581,609
    * - Registers
-     - 112,767
-     - 111,990
+     - 127,487
+     - 126,689
    * - Macros
-     - 511
-     - 223
+     - 521
+     - 233
    * - Area, all cells (um²)
-     - 1,752,003
-     - 727,540
+     - 1,793,800
+     - 769,387
    * - Area, macros (um²)
-     - 1,673,908
-     - 650,207
+     - 1,707,446
+     - 683,746
    * - Setup slack, layout estimate
+     - 12 ps
      - 17 ps
-     - 33 ps
    * - Latest path of the estimate
-     - ``ldn_policy_lookup`` ``anchor_c8`` to ``u_prev_start``
-     - ``ldn_interp`` ``prod_q`` to ``sum16_q``
+     - ``ldn_stats`` ``tier_totals`` to ``low_carry``
+     - ``ldn_stats`` ``tier_totals`` to ``low_half``
    * - Setup slack, netlist
-     - -341 ps
-     - -302 ps
+     - -403 ps
+     - -288 ps
 
-Both builds meet the clock in the layout estimate. The netlist slack is
-negative on the statistics bank select into the macro data pins, a wide net
-that layout buffers, as described under *Reading the results*.
+These figures are of the revision with token-bucket and GCRA policies. Both
+builds meet the clock in the layout estimate. At 65,536 entries the netlist
+slack is most negative from a register of the commit tier to the drain
+product of the interpolation (``tier_q`` to ``drain_prod_q``), so synthesis
+has merged the two units' copies of a policy field into one register with a
+wide fan-out, which layout buffers, as described under *Reading the
+results*.
 
 Whole-design layout
 ~~~~~~~~~~~~~~~~~~~
@@ -405,10 +409,11 @@ and hold at both corners, and its routed netlist is proved equivalent to its
 RTL. Cells and the estimate slack are those of the unit's synthesis, slacks
 are in ps, and the times are each step's wall time on a shared eight-core
 machine. The rows of ``ldn_ingress``, ``ldn_policy``, ``ldn_csr`` and
-``ldn_ctr_path``, whose RTL changed in this revision, were measured with
-``make pnr UNIT=<unit> PNR_THREADS=2`` on that RTL. The other five units have
-the same logic as in the revision before (``ldn_stats`` gained a comment
-only), and their rows are the figures of ``make pnr`` on that revision.
+``ldn_ctr_path``, whose RTL changed with the bucket policies, were measured
+with ``make pnr UNIT=<unit>`` (``PNR_THREADS=3`` for ``ldn_ctr_path``, 2 for
+the others) on that RTL. The other five units have the same logic as in
+release 1.0, and their rows are the figures of ``make pnr`` on that
+revision.
 
 .. list-table::
    :header-rows: 1
@@ -424,15 +429,15 @@ only), and their rows are the figures of ``make pnr`` on that revision.
      - Equivalence
      - Layout time
    * - ``ldn_ingress``
-     - 37,394
+     - 37,775
      - 0
-     - 1
-     - 159.5
-     - 40.7
-     - 407.8
-     - 12.8
-     - 31 s
-     - 156 s
+     - 2
+     - 123.6
+     - 39.6
+     - 389.5
+     - 12.7
+     - 53 s
+     - 377 s
    * - ``ldn_classify``
      - 7,506
      - 12
@@ -444,15 +449,15 @@ only), and their rows are the figures of ``make pnr`` on that revision.
      - 8 s
      - 125 s
    * - ``ldn_policy``
-     - 29,603
-     - 61
-     - 12
-     - 117.0
-     - 34.9
-     - 648.2
-     - 7.3
-     - 28 s
-     - 495 s
+     - 33,535
+     - 71
+     - 2
+     - 69.5
+     - 29.4
+     - 619.4
+     - 8.3
+     - 59 s
+     - 457 s
    * - ``ldn_ctr_bank`` (8,192 entries)
      - 74,076
      - 32
@@ -464,15 +469,15 @@ only), and their rows are the figures of ``make pnr`` on that revision.
      - 45 s
      - 644 s
    * - ``ldn_ctr_path``
-     - 89,359
+     - 135,937
      - 0
-     - 21
-     - 124.9
-     - 44.2
-     - 441.4
-     - 13.0
-     - 91 s
-     - 704 s
+     - 16
+     - 128.8
+     - 33.2
+     - 437.0
+     - 11.8
+     - 230 s
+     - 564 s
    * - ``ldn_event``
      - 27,190
      - 6
@@ -494,15 +499,15 @@ only), and their rows are the figures of ``make pnr`` on that revision.
      - 67 s
      - 663 s
    * - ``ldn_csr``
-     - 6,070
+     - 6,068
      - 0
-     - 23
-     - 494.0
-     - 61.4
-     - 570.5
-     - 20.9
-     - 10 s
-     - 142 s
+     - 7
+     - 522.7
+     - 58.8
+     - 585.8
+     - 21.5
+     - 9 s
+     - 126 s
    * - ``ldn_fifo`` (egress queue)
      - 28,893
      - 0
@@ -522,8 +527,9 @@ Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 Measured with ``make gate`` on the synthesized netlist of ``make
-pnr-full`` (default build, 8,192 entries, 527,719 cells, 223 macros) of this
-revision, which meets the clock in the synthesis estimate. Time is the wall
+pnr-full`` (default build, 8,192 entries, 581,609 cells, 233 macros) of the
+revision with bucket policies, which meets the clock in the synthesis
+estimate. Time is the wall
 time of each run on a shared eight-core machine.
 
 .. list-table::
@@ -534,18 +540,19 @@ time of each run on a shared eight-core machine.
      - Cycles checked after reset
      - Time
    * - ``smoke-zero``
-     - Passed, 9 decisions checked exactly, latency 26 cycles
-     - 9,452
-     - 55 s
+     - Passed, 9 decisions checked exactly, latency 28 cycles
+     - 9,465
+     - 61 s
    * - ``smoke-x``
      - Passed, no unknown control output
-     - 9,452
-     - 69 s
+     - 9,465
+     - 50 s
 
 Not run
 -------
 
-* The whole-design layout of this revision misses hold at BC by 2.3 ps (see
+* The whole-design layout was not run again after the bucket policies were
+  added. The last one, of release 1.0, misses hold at BC by 2.3 ps (see
   *Whole-design layout*), and no netlist of the whole design has been proved
   equal to the RTL. Only the routed netlists of the sign-off units have.
 * The logic of ``ldn_top`` itself (the reset pipeline, the port gates, the

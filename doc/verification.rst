@@ -78,9 +78,10 @@ The scoreboard applies these checks in every test, whatever the test does.
      - Decisions leave in acceptance order. A decision with no request
        outstanding, or a request never decided, fails.
    * - Latency
-     - No decision is presented before 26 cycles. When every earlier decision
-       was taken within 25 cycles of the request's acceptance, the decision
-       must be presented exactly 26 cycles after acceptance.
+     - No decision is presented before 28 cycles. When every earlier decision
+       was taken within 27 cycles of the request's acceptance, the decision
+       must be presented exactly 28 cycles after acceptance, whatever the
+       policy types.
    * - Stream stability
      - ``m_dec_tdata`` and ``m_dec_tvalid`` hold until the handshake.
    * - Register responses
@@ -119,6 +120,10 @@ The scoreboard applies these checks in every test, whatever the test does.
      - The fixed-point estimate of every request with a way is at least the
        real-valued formula and less than 1/64 above it, checked exactly in
        integers.
+   * - Bucket calls
+     - Every bucket tier of every decision is judged by the ideal forms of
+       the reference model, and no bucket value may leave the 35 bits of
+       the count fields (see `Reference model`_).
    * - Watchdog
      - A run that passes ``+max_cycles`` (2,000,000 by default) ends with
        ``$fatal``.
@@ -148,6 +153,18 @@ does. The manager rule of the request stream (``s_req_tvalid`` held with
 stable data until taken) is checked here at the port, because the ingress
 unit leaves reset two edges after the port closes and sees the valid fall in
 between.
+
+The counter path checkers also hold the bucket rules. ``ldn_hazard_checker``
+asserts that a new way starts from zero in the slot's own window, that a
+bucket slot carries no previous-window chain, and that, with no slot pending
+ahead, a bucket value of the slot's own window carries the slot's label bit
+and any other value that carries it is zero. ``ldn_commit_tier_checker``
+asserts that a forwarded bucket level equals the youngest committed way in
+both fields, that a new level stays at or below ``(limit + B) x 2^10`` and
+carries the slot's label bit, that a bucket tier allows only when
+``c <= B``, that the level follows the add, restart and keep rules of the
+interface specification, that a level of the previous window brings no event
+bit, and that the way write holds both fields of the level.
 
 Inside the top level each unit is reset from a register, so a unit checker
 disables its assertions by the reset as sampled at the edge
@@ -213,6 +230,38 @@ Beside the fixed-point estimate the model computes
 ``curr + prev * (1 - elapsed / W)`` in real arithmetic, and every test
 reports the largest excess it saw.
 
+Bucket policies
+~~~~~~~~~~~~~~~
+
+For a token-bucket or GCRA tier the model keeps ``U`` in the way's two count
+fields and applies the fixed-point rules of the interface specification
+(section "Bucket policies"): the drains ``Dd`` and ``Du`` from the policy's
+reciprocal, the previous-window frame, the conformance test, the update
+table, and the remaining quota, mark and reset time of the reported values.
+A run fails when a bucket value leaves the 35 bits of the count fields.
+
+Beside these rules the model runs an ideal form of every bucket key. The
+ideal token bucket gives one whole token at every instant ``k x W / limit``
+from the policy's anchor. The ideal GCRA keeps its theoretical arrival time
+in exact rational arithmetic (held as ``TAT x limit`` in integers), with
+emission interval ``W / limit`` and tolerance ``(B - 1) x W / limit``. The
+scoreboard judges every bucket tier of every decision, in decision order,
+and the run fails when any of these occurs:
+
+- The block admits a call that the ideal form denies.
+- The fixed-point level before the call is below the ideal level.
+- A GCRA level is 1/64 of a call or more above the ideal level.
+
+The fixed-point level that is judged is the model's own level, not a value
+read from the block. The decision comparison already ties the block to the
+model, so the ideal forms check the rules themselves. The ideal forms move
+by the block's verdict, with denied calls of a ``count_denied`` policy
+capped at ``B``, so they follow the same history as the block. A counter
+clear returns the ideal level of its key to zero, and a restart of the
+policy returns every ideal level of the policy to zero. Every test reports the bucket calls
+judged, the calls admitted, the calls denied where the ideal form conforms,
+and the largest excess over the ideal level for each type.
+
 Tolerances
 ~~~~~~~~~~
 
@@ -267,6 +316,11 @@ coverage on and leave one coverage database for each run that passes, so
    * - ``+requests=N``
      - Requests of the random, throughput, ``burst_storm`` and
        ``stats_clear_race`` tests.
+   * - ``+bucket_percent=N``
+     - Share of bucket policies among the random policies of ``random``, 33
+       by default. With 0 the test draws sliding windows only.
+   * - ``+bucket_policies``
+     - Token-bucket and GCRA policies in the throughput tests.
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -451,8 +505,15 @@ fails.
      - Sixteen random policies, twelve random profiles and a random default,
        8,000 requests with random gaps, costs, steps, late timestamps and
        1 to 5 ms jumps, back-pressure on every port, and policy rewrites and
-       control requests alongside.
-     - DENY, MARK, ROLL_ONE
+       control requests alongside. Each random policy is a token bucket or
+       a GCRA with the probability that ``+bucket_percent`` gives (33% by
+       default), with ``B`` of 1, of the limit or between. Policies 15 and 16
+       are always one of each, on tier 0 of two busy profiles. One policy
+       write in ten among the software actions is a bucket write that must
+       answer SLVERR and change nothing.
+     - DENY, MARK, ROLL_ONE, and with bucket policies TOKEN_CALL,
+       GCRA_CALL, BUCKET_DRAINED, and MIXED_TYPES in builds with more than
+       one tier
    * - ``stall``
      - Beats presented during initialization, then 300 requests while the
        decision sink takes nothing, so that credits run out and the egress
@@ -543,9 +604,139 @@ fails.
        against the response time given in the interface specification
        (section Policies), and the times are reported.
      -
-   * - ``throughput_random``, ``throughput_hot``, ``one_bank``
-     - Measured targets, below.
+   * - ``bucket_token``
+     - A token bucket of 10 per 10 ms with ``B`` 5 and soft mark 3: a burst
+       with marks and a denial, calls one below, on and one above a refill
+       instant, costs of 6 and 2, the window boundary and a gap of 2.5
+       windows. Verdict, tier, remaining quota and reset time of every call
+       are compared with values worked by hand, and so are the stored
+       ``U``, the records, a policy read and the statistics.
      -
+   * - ``bucket_gcra``
+     - The same for a GCRA of 100 per 10 ms with ``B`` 4, including calls
+       one emission interval apart. Calls at one instant on an idle key are
+       admitted ``B - 1`` times, as the specification gives.
+     -
+   * - ``bucket_mixed``
+     - A sliding window, a token bucket and a GCRA on the three tiers of one
+       request, with two keys: atomic admission, the reported tier,
+       remaining quota and reset time across types, the records of each
+       tier, counter reads and policy reads.
+     -
+   * - ``bucket_boundary``
+     - A hot key on each bucket type (100 per 100 ms, ``B`` 100) restarts
+       10 us before a window ends and then sends 2,000 calls 10 ns apart
+       across the boundary, with costs of 100 and of 1. The calls admitted
+       must equal the count worked out for each case, and their cost must
+       not exceed ``B`` plus one refill.
+     - STRADDLE
+   * - ``bucket_large``
+     - Limit 2^24 - 1 and ``B`` 1,000,000 on each type: calls of cost 65,535
+       from 10 us before a window end, a stored ``U`` above 2^24 that must
+       not saturate, then 5,001 calls 200 ns apart through the next window.
+     -
+   * - ``bucket_rewrite``
+     - A drained key, then rewrites of the soft mark, ``W``, the limit,
+       ``B``, the type to GCRA and the type to sliding window, each while
+       600 calls of another key are in flight. Every rewrite but the first
+       must restart the policy at ``now`` with the label moved on by three,
+       and refill the drained key.
+     -
+   * - ``bucket_gcra_fraction``
+     - A GCRA that restarts where the drain is 10 + 1/128 calls. A call at
+       a drain of 11 is denied, and the next one conforms only once the
+       drain rounded down passes ``U``.
+     -
+   * - ``bucket_reset_time``
+     - Reset times just before a refill tick of a token bucket, and one call
+       an hour on a token bucket and a GCRA of 1 per hour, just before a
+       window boundary.
+     -
+   * - ``bucket_cost_above_burst``
+     - Costs of 11 and 20 against ``B`` 10 on an idle and on a drained
+       bucket of each type are denied and change nothing. Costs of 10, 0
+       and 1 follow, and a call of cost 0 on a GCRA filled to ``B`` is
+       denied.
+     -
+   * - ``bucket_count_denied``
+     - Denied calls counted by each bucket type move the level, capped at
+       ``B``.
+     - COUNT_DENIED
+   * - ``bucket_grid``
+     - A token bucket of 1 per us with ``B`` 1 and three keys that call at,
+       1 ns after and 1 ns before each of 1,000 refill instants. The key at
+       the instants conforms at every second instant, because the drain
+       there is one token short.
+     -
+   * - ``bucket_shapes``
+     - ``B`` of 1 and of the limit, ``W`` of 1 ms and of one hour, and gaps
+       of two windows.
+     -
+   * - ``bucket_set_full``
+     - Four live keys of a token bucket fill a set, and a fifth overflows
+       under deny, mark and allow while a key of the set keeps calling. A
+       GCRA key then meets the same full set. No record may be written.
+     - FULL_DENY
+   * - ``bucket_bad_write``
+     - The reserved type, and ``B`` of 0 or of the limit plus one on each
+       bucket type, answer SLVERR and leave the fields, the label and the
+       start unchanged, and a drained key stays drained. ``B`` of 1 and of
+       the limit are accepted, and a sliding window keeps any ``B``.
+     -
+   * - ``bucket_write_time``
+     - Eight bucket policy writes on an idle block and eight while requests
+       stream at up to one a cycle, each checked against the response time
+       of the interface specification (section Policies).
+     -
+   * - ``throughput_random``, ``throughput_hot``, ``one_bank``
+     - Measured targets, below. With ``+bucket_policies``, token-bucket and
+       GCRA policies run beside the sliding windows. Each tier of each
+       profile of ``throughput_random`` picks one of the three types, the hot
+       key of ``throughput_hot`` has a GCRA, a token bucket and a sliding
+       window on its three tiers, and the keys of ``one_bank`` are spread
+       over three routes, one for each type.
+     - With ``+bucket_policies``: TOKEN_CALL and GCRA_CALL in all three,
+       BUCKET_DRAINED and MIXED_TYPES in ``throughput_random``,
+       BUCKET_PREV_FRAME in ``throughput_hot``
+
+Unit tests of the bucket arithmetic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three unit tests of ``dv/tests.mk`` check the bucket arithmetic apart from
+the top level. Each runs in both simulators on the seeds given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Test
+     - Seeds
+     - What it checks
+   * - ``ldn_interp``
+     - 1 to 3
+     - Every bucket output of the interpolation unit (bound, drain and cap
+       for both label bits, restart, full and floor levels, and the cost
+       test) against the drain formulas in 128-bit arithmetic, on 192
+       corner slots and 20,000 random slots.
+   * - ``ldn_commit_bucket``
+     - 1
+     - ``ldn_commit`` with one token-bucket tier and hazard and
+       interpolation values worked out by hand: every row of the update
+       table, the previous-window floor and forward, the record, the
+       refill time and a counter read (document "Counter path", section
+       Verification).
+   * - ``ldn_ref_selftest``
+     - 1 and 2
+     - The bucket functions of the reference model: cases worked by hand,
+       20,000 drains that must bracket ``elapsed x limit / W``, 20,000 rates
+       and reset times against the exact refill time, the ideal forms made
+       to fail on purpose, streams of 20,000 calls of one hot key on each
+       type judged by the ideal forms, and token grids at 1 ms and one hour
+       on which no token may be taken before its instant.
+
+The ``bucket`` phase of ``ldn_policy`` checks the type and ``B`` fields, the
+refused writes, the rate ``T`` and its shift, and the restart rule (document
+"Policy unit", section Verification).
 
 Reset tests
 ~~~~~~~~~~~
@@ -620,7 +811,7 @@ closing report.
    * - Fixed latency of at most 40 cycles
      - Every test
      - Latency of every decision, exact when the queue is empty.
-     - 26 cycles
+     - 28 cycles for every policy type
    * - Decisions equal the model
      - Every test
      - Every decision beat compared.
@@ -641,6 +832,30 @@ The throughput tests start from ``ts`` 100 ms and advance about 20 ns a
 request, so the time gate closes once at the start and never after the
 warm-up.
 
+The three throughput targets are also measured with bucket policies, under
+the same pass rules. These runs of ``dv/tests/tests.list`` print the figures
+below under ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Option
+     - Seed
+     - Result
+   * - ``throughput_random``
+     - ``+bucket_policies``
+     - 84
+     - 1.0000 decisions per cycle, no hold after warm-up
+   * - ``throughput_hot``
+     - ``+bucket_policies``
+     - 85
+     - 1.0000 decisions per cycle, no hold after warm-up
+   * - ``one_bank``
+     - ``+bucket_policies``
+     - 86
+     - 0.7443 decisions per cycle
+
 Cover points
 ------------
 
@@ -651,7 +866,7 @@ block's ports and the interfaces between units, apart from a few that need a
 unit's own state (the classification way, the restart of a policy, the ring
 slot). ``ldn_ctr_cover`` keeps a copy of every way written to its bank and
 compares each write with the way it replaces. ``ldn_top_cover`` follows the
-tier-0 key of every request for the 13 cycles between the counter path's
+tier-0 key of every request for the 15 cycles between the counter path's
 entry and the decision, which is the time a request is in flight there.
 
 The reference model counts the same events under the upper-case names. Every
@@ -763,15 +978,15 @@ unit test and every top-level run, all instances and builds together.
      - 0
    * - ``c_straddle``
      - ``dv/checkers/ldn_ctr_cover.sv``
-     - ``STRADDLE``: a one-window roll of a way written less than 26 cycles before.
+     - ``STRADDLE``: a one-window roll of a way written less than 28 cycles before.
      - 146
    * - ``c_key_hazard``
      - ``dv/checkers/ldn_ctr_cover.sv``
-     - ``KEY_HAZARD``: a key's way is written twice less than 26 cycles apart.
+     - ``KEY_HAZARD``: a key's way is written twice less than 28 cycles apart.
      - 538,399
    * - ``c_row_hazard``
      - ``dv/checkers/ldn_ctr_cover.sv``
-     - ``ROW_HAZARD``: another way of the row was written less than 26 cycles before.
+     - ``ROW_HAZARD``: another way of the row was written less than 28 cycles before.
      - 2,608
    * - ``c_saturate``
      - ``dv/checkers/ldn_ctr_cover.sv``
@@ -875,7 +1090,7 @@ unit test and every top-level run, all instances and builds together.
      - 2
    * - ``c_counter_key_in_flight``
      - ``dv/checkers/ldn_top_cover.sv``
-     - A counter read or clear enters the counter path less than 13 cycles behind a request of the same tier-0 key.
+     - A counter read or clear enters the counter path less than 15 cycles behind a request of the same tier-0 key.
      - 7
    * - ``c_policy_write_in_gate``
      - ``dv/checkers/ldn_top_cover.sv``
@@ -883,8 +1098,82 @@ unit test and every top-level run, all instances and builds together.
      - 57
    * - ``c_hot_key_crosses_window``
      - ``dv/checkers/ldn_top_cover.sv``
-     - A request enters the counter path less than 13 cycles behind a request of the same tier-0 key in another window.
+     - A request enters the counter path less than 15 cycles behind a request of the same tier-0 key in another window.
      - 250
+   * - ``c_mixed_sliding_bucket``
+     - ``dv/checkers/ldn_commit_cover.sv``
+     - ``MIXED_TYPES``: a request has a sliding-window tier and a bucket tier enabled.
+     - 179,716
+   * - ``c_mixed_token_gcra``
+     - ``dv/checkers/ldn_commit_cover.sv``
+     - A request has a token-bucket tier and a GCRA tier enabled.
+     - 143,176
+   * - ``c_tier0_sliding``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - Tier 0 decides with a way of a sliding-window policy.
+     - 644,559
+   * - ``c_tier0_token``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - Tier 0 decides with a way of a token-bucket policy.
+     - 51,652
+   * - ``c_tier0_gcra``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - Tier 0 decides with a way of a GCRA policy.
+     - 163,419
+   * - ``c_tier1_sliding``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - The same for tier 1, sliding window.
+     - 424,120
+   * - ``c_tier1_token``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - The same for tier 1, token bucket.
+     - 139,879
+   * - ``c_tier1_gcra``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - The same for tier 1, GCRA.
+     - 41,506
+   * - ``c_tier2_sliding``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - The same for tier 2, sliding window.
+     - 532,367
+   * - ``c_tier2_token``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - The same for tier 2, token bucket.
+     - 33,735
+   * - ``c_tier2_gcra``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - The same for tier 2, GCRA.
+     - 39,101
+   * - ``c_bucket_drained``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - ``BUCKET_DRAINED``: a bucket tier with a way finds its bucket drained.
+     - 263,701
+   * - ``c_bucket_prev_forward``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - ``BUCKET_PREV_FRAME``: a bucket level of the previous window comes from a slot still in flight.
+     - 18
+   * - ``c_bucket_prev_row``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - ``BUCKET_PREV_FRAME``: a bucket level of the previous window comes from the row.
+     - 10,521
+   * - ``c_bucket_denied_cap``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - A denied call of a ``count_denied`` bucket, not drained, raises the level past the cap ``Du + B``.
+     - 27,036
+   * - ``c_bucket_denied_floor``
+     - ``dv/checkers/ldn_commit_tier_cover.sv``
+     - A denied call without ``count_denied`` finds a drained level of the previous window, which is set to ``Dd``.
+     - 1,315
+
+The tier points of tiers 1 and 2 exist only in builds with those tiers. The
+model counts the token-bucket and GCRA tiers of every tier together
+(``TOKEN_CALL`` and ``GCRA_CALL``). It also counts bucket events that no
+cover module watches: a drained
+bucket of the previous window (``BUCKET_PREV_DRAINED``), the count-denied cap
+(``BUCKET_CAP``), a cost above ``B`` (``BUCKET_COST_ABOVE_BURST``), a bucket
+tier's own denial (``BUCKET_DENY``) and mark (``BUCKET_MARK``), a bucket tier
+reported (``BUCKET_REPORTED``) and a policy write that restarts a bucket
+policy (``BUCKET_RESTART``).
 
 The checkers hold 51 further cover points on the units' own
 handshakes, pools and queues. ``make coverage`` lists them in
@@ -975,6 +1264,141 @@ The largest excess of the estimate over the real formula was 0.0039 in every
 case. On-off traffic over-admits most, because a burst that starts late in one
 window and continues into the next is weighed against a previous count that
 the rule assumes to be spread evenly.
+
+Accuracy of the bucket policies
+-------------------------------
+
+``dv/accuracy/bucket_accuracy.py`` runs the fixed-point token bucket and GCRA
+of one key with the integer arithmetic of the interface specification
+(section "Bucket policies"), including the roll of the entry into a new
+window and the restart rule, and compares each with an exact form. The exact
+token bucket gives one token at every instant ``k x W / limit`` from the
+policy's window start. The exact GCRA keeps its theoretical arrival time in
+rational arithmetic (held as ``TAT x limit`` in integers), with emission
+interval ``W / limit`` and tolerance ``(B - 1) x W / limit``.
+
+Each exact form runs twice. Run alone on the traffic, it gives the admitted
+count that over-admission and under-admission are measured against. Run
+again on the decisions of the fixed-point rule, it is compared with that
+rule before and after every call, and the script fails when any of these
+occurs:
+
+- The fixed-point rule admits a call that the exact form denies with the
+  same admitted history.
+- A token-bucket level is below the exact level, which means that a token
+  was given early.
+- A GCRA level is below the exact level or more than 1/64 of a call above
+  it.
+- ``Uq`` leaves its 35 bits.
+
+Over-admission is the sum over all runs of the calls that the fixed-point
+rule admitted beyond the exact count of the same run, and under-admission
+is the sum of the shortfalls. Both are reported and do not gate. ``make
+accuracy`` runs the script after the sliding-log comparison and fails when
+a check fails or the script cannot run.
+
+Traffic and parameters
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each of the three traffic shapes of the sliding-log comparison runs against
+72 parameter sets with seed 1. Poisson traffic runs at 1.5 times the refill
+rate, on-off traffic sends bursts at 6 times the rate separated by gaps of
+0.2 to 5 time units, and the ramp climbs from 0.05 to 3 times the rate.
+Twelve sets are corners, with ``W`` of 1 ms, 2^20 ns, 2^21 - 1 ns, 1 s,
+2^41 - 1 ns, 2^41 ns and 3,600 s, ``limit`` of 1 to 2^24 - 1 and ``B`` of 1
+and of ``limit``. The other 60 are drawn log-uniform, with ``W`` from 1 ms
+to 3,600 s, ``limit`` from 1 to 2^24 - 1 and ``B`` from 1 to ``limit``. Half
+the runs use calls of cost 1. The other half draw costs from 1 to the
+smallest of ``B``, 65,535 and ``limit / 50``, and 1% of their calls cost
+``B + 1``.
+
+The time unit of the traffic is ``W`` while a window refills at most 300
+calls. For a faster refill the unit shrinks until it refills 300 calls. A
+run lasts 40 units when the unit is shorter than ``W``, and otherwise as
+many windows as refill 12,000 calls, at most 400. A run with a large ``limit`` and calls of cost 1 therefore covers a
+small fraction of a window, and it is placed across a window boundary. The
+runs lasted from 0.0007 to 497 windows. Over the three shapes, 19,988 GCRA
+calls found the entry one window old, 2,978 found it two or more windows
+old, and the policy restarted 1,098 times after a gap of four windows,
+mostly in on-off traffic. ``count_denied`` is clear in every run, and the
+reported values (remaining quota, reset time and soft mark) are not
+checked by this script.
+
+Results
+~~~~~~~
+
+These figures were printed by ``make accuracy`` (seed 1). Every check
+passed: no call was admitted early, and no level was out of bounds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Traffic
+     - Type
+     - Calls
+     - Exact admitted
+     - Over-admission
+     - Under-admission
+     - Largest level above exact
+   * - Poisson
+     - Token bucket
+     - 1,309,675
+     - 925,466
+     - 0
+     - 7 (0.0008%)
+     - 1 token
+   * - Poisson
+     - GCRA
+     - 1,309,675
+     - 913,324
+     - 2 (0.0002%)
+     - 35 (0.0038%)
+     - 0.0088 calls
+   * - On-off
+     - Token bucket
+     - 537,871
+     - 234,840
+     - 0
+     - 0
+     - 1 token
+   * - On-off
+     - GCRA
+     - 537,871
+     - 233,487
+     - 3 (0.0013%)
+     - 7 (0.0030%)
+     - 0.0097 calls
+   * - Ramp
+     - Token bucket
+     - 1,091,098
+     - 706,647
+     - 0
+     - 10 (0.0014%)
+     - 1 token
+   * - Ramp
+     - GCRA
+     - 1,091,098
+     - 699,048
+     - 1 (0.0001%)
+     - 30 (0.0043%)
+     - 0.0098 calls
+
+The token bucket never admitted more than its exact form. It admitted fewer
+where a call came a few nanoseconds after a token's instant and before the
+fixed-point rule gives that token, and such a late token is also the level
+difference of one token. The GCRA level was never below the exact level,
+and its excess stayed within the bound of the interface specification
+(section "Drain"), which is 0.0098 of a call at its largest. That excess
+causes the GCRA under-admission. GCRA over-admission was seen only in runs
+with mixed costs, after the two forms had already made different decisions,
+so it reflects a different history and not a call admitted early.
+
+Each check was seen to fail once, on a copy of the script that was not
+kept. With the GCRA ``Du`` rounded down, 198 of the 216 GCRA runs failed,
+with levels up to 0.00098 of a call below the exact level and 373 calls
+admitted early. With one extra token in the token-bucket ``Dd``, 214 of the
+216 token-bucket runs failed, with calls admitted early and levels below
+the exact level.
 
 Interpretations
 ---------------
@@ -1092,10 +1516,11 @@ Measured coverage
 ~~~~~~~~~~~~~~~~~
 
 These figures were measured by ``make coverage`` in a run of ``.ci/run``
-on the databases of its ``make test``: the unit tests under Verilator, the 63
-top-level Verilator runs and the four build inventories. Every Verilator run
-passed. 103 of the 105 cover points were hit and the other two are waived
-(see `Cover points`_).
+on the revision with bucket policies, on the databases of its ``make test``:
+the unit tests under Verilator, the 91 top-level Verilator runs and the four
+build inventories. Every Verilator run passed. 121 of the 122 cover points
+were hit, and the one left (``c_host_exokay``) and one that was hit are
+waived (see `Cover points`_).
 
 .. list-table::
    :header-rows: 1
@@ -1107,32 +1532,32 @@ passed. 103 of the 105 cover points were hit and the other two are waived
      - 198/199 (99.5%)
      - 54/54 (100%)
    * - ``rtl/commit``
-     - 235/235 (100%)
-     - 46/46 (100%)
+     - 337/337 (100%)
+     - 72/72 (100%)
    * - ``rtl/common``
-     - 29/29 (100%)
+     - 35/36 (97.2%)
      - 18/18 (100%)
    * - ``rtl/csr``
-     - 302/308 (98.1%)
+     - 304/308 (98.7%)
      - 146/146 (100%)
    * - ``rtl/ctr``
-     - 450/450 (100%)
-     - 110/110 (100%)
+     - 550/550 (100%)
+     - 126/126 (100%)
    * - ``rtl/event``
      - 322/322 (100%)
      - 130/130 (100%)
    * - ``rtl/ingress``
-     - 195/197 (99.0%)
+     - 199/201 (99.0%)
      - 50/50 (100%)
    * - ``rtl/policy``
-     - 540/544 (99.3%)
-     - 134/140 (95.7%)
+     - 585/588 (99.5%)
+     - 156/160 (97.5%)
    * - ``rtl/stats``
      - 242/242 (100%)
      - 80/80 (100%)
    * - Total
-     - 2513/2526 (99.5%)
-     - 768/774 (99.2%)
+     - 2772/2783 (99.6%)
+     - 832/836 (99.5%)
 
 ``ldn_top`` holds only instances and connections, which carry no line or
 branch points, so the report has no row for it. The simulator counts no
@@ -1140,8 +1565,7 @@ coverage, so its runs are not part of the figures. Toggle, expression and FSM
 coverage are not collected.
 
 With the databases of ``make test`` current, the target only builds the four
-inventories and merges, which took 174 s with ``make -j4`` on a machine shared
-with other jobs.
+inventories and merges, which took 103 s in that run of ``.ci/run``.
 
 Mutants
 -------
@@ -1168,8 +1592,9 @@ Any other survivor fails, and so does a row that no longer applies, does not
 build, names no test, or whose test fails without the mutant.
 
 A proof runs eqy in the mutant's copy, with the design as gold and the copy
-as gate. Every partition is an induction of depth 4 in SymbiYosys with a limit
-of 600 s, and ``run.sh`` stops eqy after 1,800 s. A proof that fails, times
+as gate. Every partition is an induction of depth 4 in SymbiYosys with the
+limit that the proof file gives (600 s), and ``run.sh``
+stops eqy after 1,800 s. A proof that fails, times
 out or stays undecided fails the row. A proof can read the submodules that do
 not hold the mutant line as black boxes, and it then holds whatever they
 contain.
@@ -1213,3 +1638,54 @@ not equivalent. With the tiers as black boxes it finds a counterexample in
 which ``reported_tier`` and ``reset_ns`` differ, while the same setup proves
 an unchanged copy equivalent. A proof that can only fail would add to the CI
 time, so none is kept for M027.
+
+Bucket rows
+~~~~~~~~~~~
+
+Rows M031 to M035 were drawn later, on the lines that the bucket policies
+added or changed. A run of ``dv/mutants/run.sh`` on these five rows killed four and found M034
+equivalent, and the row is waived.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 18 22
+
+   * - Row
+     - Fault
+     - Test
+     - Result
+   * - M031
+     - The interpolation unit swaps the drain rounding of the two bucket
+       types, so a GCRA drain is cut to whole tokens and a token-bucket
+       drain keeps its fraction
+     - ``ldn_interp``
+     - Killed
+   * - M032
+     - The hazard unit drops the count that a request takes from a slot of
+       the same key in flight ahead
+     - ``ldn_ctr_path``
+     - Killed
+   * - M033
+     - A tier with a full set marks under every overflow action but mark
+     - ``ldn_ctr_path``
+     - Killed
+   * - M034
+     - The count-denied cap of ``ldn_commit_tier`` also applies when the
+       raised level equals the cap
+     - ``ldn_commit_bucket``
+     - Survives, waived as equivalent
+   * - M035
+     - The policy unit enables its restart fields table only in a cycle
+       with both a static write and a restart read, so the table is never
+       written or read
+     - ``ldn_policy``
+     - Killed
+
+M034 is equivalent in the design, because a level equal to the cap is
+``Du + B`` whether it is capped or raised, so no test can catch it. That
+holds only through the relation between the interpolation values
+``bkt_cap`` and ``bkt_full``. An eqy run on ``ldn_commit_tier`` alone, in one
+partition, leaves them free and finds a counterexample (run once, 256 s), and
+a partition of the counter path that cuts at their registers loses the
+relation in the same way, so the row is waived with that reason in
+``dv/mutants/waivers.tsv``.

@@ -164,12 +164,14 @@ class ldn_env;
 
   task program_policy(input int index, input int limit, input int soft_mark,
                       input longint unsigned window, input int action = ACTION_ALLOW,
-                      input bit count_denied = 1'b0, input logic [1:0] expect_resp = RESP_OKAY);
+                      input bit count_denied = 1'b0, input logic [1:0] expect_resp = RESP_OKAY,
+                      input int policy_type = POLICY_SLIDING, input int burst = 0);
     write(REG_POL_LIMIT, 32'(limit));
     write(REG_POL_SOFT, 32'(soft_mark));
     write(REG_POL_WINDOW_LO, window[31:0]);
     write(REG_POL_WINDOW_HI, window[63:32]);
-    write(REG_POL_FLAGS, {27'd0, count_denied, 2'b00, 2'(action)});
+    if (policy_type != POLICY_SLIDING || burst != 0) write(REG_POL_BURST, 32'(burst));
+    write(REG_POL_FLAGS, {22'd0, 2'(policy_type), 3'd0, count_denied, 2'b00, 2'(action)});
     write(REG_POL_CMD, 32'(index), expect_resp);
   endtask
 
@@ -695,6 +697,14 @@ class ldn_env;
         sb.cycle, test_name, sb.table_writes, sb.table_writes_moved);
     sb.check(model.below_real == 0 && model.beyond_bound == 0,
              "fixed-point estimate outside its bound");
+    if (model.ideal.calls != 0) begin
+      $display(
+          "[%0d] %s: ideal forms judged %0d bucket calls, %0d admitted, %0d denied where the ideal conforms, largest excess %.6f (token bucket) and %.6f (GCRA) calls",
+          sb.cycle, test_name, model.ideal.calls, model.ideal.admitted,
+          model.ideal.denied_conforming, model.ideal.excess_max[0], model.ideal.excess_max[1]);
+    end
+    sb.check(model.bucket_overflows == 0, $sformatf(
+             "%0d bucket values outside the 35 bits of the count fields", model.bucket_overflows));
     sb.check(sb.expected.size() == 0, $sformatf("%0d decisions never seen", sb.expected.size()));
     for (int point = 0; point < COVER_COUNT; point++) begin
       if (model.hits[point] != 0) begin

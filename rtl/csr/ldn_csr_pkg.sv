@@ -27,7 +27,7 @@ package ldn_csr_pkg;
   localparam logic [WINDOW_ADDR_W-1:0] GLOBAL_IRQ_STATUS = 12'h018;
   localparam logic [WINDOW_ADDR_W-1:0] GLOBAL_IRQ_ENABLE = 12'h01C;
   localparam logic [31:0] ID_VALUE = 32'h4C44_4E52;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
 
   // Interrupt status bits
   localparam int unsigned IRQ_W = 2;
@@ -63,7 +63,7 @@ package ldn_csr_pkg;
   localparam int unsigned TEMPLATE_STRIDE = 'h20;
   localparam int unsigned TEMPLATE_WORDS = 6;
   localparam int unsigned CLASSIFY_WORDS = 6;
-  localparam int unsigned POLICY_WORDS = 10;
+  localparam int unsigned POLICY_WORDS = 11;
   localparam int unsigned EVENT_WORDS = 8;
 
   // Expand byte strobes to a bit mask

@@ -1,15 +1,17 @@
 # Loden-RL
 
-Loden-RL is a three-tier sliding-window rate limiter for an API-gateway
-SmartNIC, written in SystemVerilog. It takes one API call per clock from the
+Loden-RL is a three-tier rate limiter for an API-gateway SmartNIC, written
+in SystemVerilog. It takes one API call per clock from the
 L7 engines, checks it against per-key, per-tenant and per-route quotas held in
 hashed SRAM, and returns an allow, mark or deny decision a fixed number of
 cycles later, in request order. Quota exhaustion is written to a ring in host
 memory.
 
-This revision is release 1.0. Every feature below belongs to it, and nothing
-has been added since. The checks that the release passed are listed under
-*Release 1.0*.
+This revision is release 1.0 with one feature added after it: token-bucket
+and GCRA policy types. The features of the release are listed under
+*Features* and the checks it passed under *Release 1.0*. The addition, with
+the checks it passed, is described under *Added after release 1.0*. The
+measured results are those of this revision.
 
 ```
              +-------------------------------------------------------------+
@@ -28,6 +30,8 @@ has been added since. The checks that the release passed are listed under
 ```
 
 ## Features
+
+These are the features of release 1.0.
 
 - One decision per clock, fixed latency of 26 cycles from acceptance to
   decision, in request order. The only stall is `s_req_tready`.
@@ -71,7 +75,7 @@ has been added since. The checks that the release passed are listed under
 | `make formal` | The SymbiYosys proofs. |
 | `make mutants` | The mutant table, each row against its test. |
 | `make model` | The Murphi models (outside CI, needs the Debian package `rumur`). |
-| `make accuracy` | Over-admission against an exact sliding log (outside CI). |
+| `make accuracy` | Over-admission against an exact sliding log, and of the bucket policies against an exact token bucket and GCRA (outside CI). |
 | `make synth` | Synthesis of the default build at 65,536 entries (outside CI). |
 | `make pnr` | Sign-off layout unit by unit at 8,192 entries, with equivalence of each routed netlist (outside CI). |
 | `make pnr-full` | Layout of the whole design at 8,192 entries (outside CI). |
@@ -101,6 +105,55 @@ seconds on six cores beside a layout run. Held to two cores (`taskset -c
 0,1`) it passed in 69 minutes 44 seconds, on the revision before the last
 two design changes, against the two hours at which CI is stopped.
 
+## Added after release 1.0
+
+### Token-bucket and GCRA policies
+
+A policy can now be a token bucket or a GCRA besides a sliding window. Both
+admit a burst of `B` calls (1 to `limit`, written in `POL_BURST`) and refill
+at `limit` per `W`, with the type in `POL_FLAGS` [9:8]. The token bucket
+refills whole tokens on a tick shared by every key of the policy, and GCRA
+drains each key continuously, within 1/64 of a call above a GCRA in exact
+arithmetic and never below it. The three types can be mixed across the tiers
+of one request, a single hot key of any type still runs at one decision per
+clock, and the decision reports a bucket tier's remaining burst and the time
+until its bucket is full. A reserved type, or `B` of zero or above `limit`,
+answers SLVERR. A write that changes the type, or a bucket policy's `W`,
+`limit` or `B`, restarts the policy's windows. The register header and
+`doc/interface.rst` (section *Bucket policies*) give the rules bit by bit.
+
+To give the reset-time product of a bucket tier its stages, the decision
+latency became 28 cycles for every policy type (26 in release 1.0). The
+register `VERSION` reads `0x00010001`.
+
+Two rounding limits are specified and listed in `dv/known_issues.txt`: calls
+of cost one that reach an idle GCRA key at a single instant are admitted
+`B - 1` times until the key has drained at most 1/64 of an emission interval,
+and a call made exactly when a bucket's reset time ends can still meet a
+level that has not quite reached zero, for at most `W / 2^31`.
+
+| Check | Make target | Result |
+|---|---|---|
+| Directed bucket tests (B1 to B7 of the design review, each type alone and mixed, edge values of `B` and `W`, count-denied, full set, refused writes, write time) | `make test` (CI) | 15 tests in 20 rows across the four builds, every row passes in both simulators |
+| Random traffic with a third of the policies buckets, in every build, every bucket call judged against an exact token bucket and GCRA | `make test` (CI) | the 7 `random` rows pass in both simulators, no call admitted that the exact form denies |
+| Unit benches of the drain values, the commit loop and the policy fields | `make test` (CI) | `ldn_interp`, `ldn_commit_bucket`, `ldn_ref_selftest` and the bucket phase of `ldn_policy` pass in both simulators |
+| Bounded proof that a bucket tier loses no update (`ldn_ctr_path_bucket`, depth 25) | `make formal` (CI) | passes, and fails on two planted faults applied to copies |
+| Five mutant rows drawn on the new lines (M031 to M035) | `make mutants` (CI) | four killed, M034 survives as an equivalent mutant and is waived with its reason |
+| Bucket cover points (each type in each tier, drained, previous-window forward, count-denied cap, mixed types) | `make coverage` (CI) | all 16 hit |
+| Over-admission against an exact token bucket and GCRA, Poisson, on-off and ramp traffic | `make accuracy` | token bucket never above the exact form, GCRA at most 3 calls in 537,871 (0.0013%), level at most 0.0098 of a call above exact |
+| Full design at 65,536 entries | `make synth` | meets 575 MHz in the layout estimate, 12 ps to spare |
+| Full design at 8,192 entries, synthesis step of the whole-design layout | `make gate` (the synthesis of `make pnr-full`) | meets 575 MHz in the layout estimate, 17 ps to spare; the netlist passes `smoke` from zero and from X |
+| Sign-off layout and equivalence of the changed units | `make pnr UNIT=...` | `ldn_ingress`, `ldn_policy`, `ldn_ctr_path` and `ldn_csr` pass, each routed netlist proved equivalent, worst setup 69.5 ps (WC, `ldn_policy`), worst hold 8.3 ps (BC, `ldn_policy`) |
+
+`.ci/run` on a fresh clone with an empty home folder passed on this
+revision in 60 minutes on eight cores beside layout runs: 335 checks passed
+and none failed, with M013 and M027 reported as known issues. `make test`
+recorded 278 passing results (the unit tests and 91 top-level runs, each in
+both simulators), and coverage is
+99.6% of lines and 99.5% of branches with 121 of 122 cover points hit and
+the other one waived. The Murphi models and the whole-design layout were not
+run again for this addition.
+
 ## Measured results
 
 Each figure below was measured by the make target named beside it, on the
@@ -109,26 +162,27 @@ given for comparison.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Decisions per cycle, 100,000 requests, random keys | 1 | 1.0000, no hold after warm-up | `make test` (`throughput_random`) |
-| Decisions per cycle, 100,000 requests, one hot key | 1 | 1.0000, no hold after warm-up | `make test` (`throughput_hot`) |
-| Decisions per cycle, distinct keys aimed at one bank | at least 0.5 | 0.744 | `make test` (`one_bank`) |
-| Latency from acceptance to decision | fixed, at most 40 cycles | 26 cycles on every decision with an empty decision queue | `make test` (every top-level test) |
+| Decisions per cycle, 100,000 requests, random keys | 1 | 1.0000, no hold after warm-up, with sliding windows and with the three types mixed | `make test` (`throughput_random`, seeds 51 and 84) |
+| Decisions per cycle, 100,000 requests, one hot key | 1 | 1.0000, no hold after warm-up, with sliding windows and with the three types mixed | `make test` (`throughput_hot`, seeds 52 and 85) |
+| Decisions per cycle, distinct keys aimed at one bank | at least 0.5 | 0.7445 with sliding windows, 0.7443 with the three types mixed | `make test` (`one_bank`, seeds 53 and 86) |
+| Latency from acceptance to decision | fixed, at most 40 cycles | 28 cycles on every decision with an empty decision queue, for every policy type | `make test` (every top-level test) |
 | Decisions equal to the reference model | every request | every request of every top-level test | `make test` |
+| Bucket calls against an exact token bucket and GCRA | none admitted that the exact form denies, GCRA level never below and under 1/64 above | none admitted, GCRA level at most 0.0098 of a call above | `make test` (every bucket call of every top-level test), `make accuracy` |
 | Estimate above the exact formula | never below, under 1/64 | never below, at most 0.0039 (top level) and 0.0141 (counter path, 20,000 samples) | `make test` (`random`, `ldn_ctr_path`) |
 | Time gate hold after a 1 ms step | one sweeper pass | 4,134 cycles | `make test` (`time_gate`) |
 | Record throughput in a denial storm, host accepting every beat | one W beat per cycle | 1.0000 in the default and one-tier builds | `make test` (`burst_storm`) |
-| Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate, 17 ps to spare | `make synth` |
-| Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate, 33 ps to spare | `make pnr-full`, synthesis step |
-| Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 117.0 ps (WC, `ldn_policy`), worst hold 7.3 ps (BC, `ldn_policy`) | `make pnr` |
+| Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate, 12 ps to spare | `make synth` |
+| Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate, 17 ps to spare | `make pnr-full`, synthesis step |
+| Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 69.5 ps (WC, `ldn_policy`), worst hold 8.3 ps (BC, `ldn_policy`); the four units that the bucket policies changed were laid out again | `make pnr` |
 | Routed netlists equal to the RTL | every sign-off unit | all nine proved equivalent | `make pnr` |
 | Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` |
-| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | not met: every net routed with no router violation in 78.5 minutes, setup met at WC (29.9 ps) and BC, hold met at WC, hold at BC -2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` |
-| Line and branch coverage of `rtl/` | 90% | 99.6% of lines, 99.4% of branches | `make coverage` |
-| Cover points of the test plan | every point hit or waived with its reason | 104 of 106 hit, the other two waived with their reasons | `make coverage` |
+| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | not met on release 1.0 and not run again since: every net routed with no router violation in 78.5 minutes, setup met at WC (29.9 ps) and BC, hold met at WC, hold at BC -2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` |
+| Line and branch coverage of `rtl/` | 90% | 99.6% of lines, 99.5% of branches | `make coverage` |
+| Cover points of the test plan | every point hit or waived with its reason | 121 of 122 hit, the other one waived with its reason | `make coverage` |
 
 The design signs off unit by unit, as the requirements allow past 40,000
-cells, because its layout takes far longer than that of a unit and still
-misses hold by 2.3 ps at one macro pin. Synthesis and layout figures are in
+cells, because its layout takes far longer than that of a unit, and its
+last run (release 1.0) missed hold by 2.3 ps at one macro pin. Synthesis and layout figures are in
 `doc/implementation.rst`, coverage and cover points in `doc/verification.rst`
 and the formal proofs in `doc/formal.rst`. The known
 issues are listed in `dv/known_issues.txt`.
