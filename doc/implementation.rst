@@ -551,8 +551,11 @@ time of each run on a shared eight-core machine.
 Not run
 -------
 
-* The whole-design layout was not run again after the bucket policies were
-  added. The last one, of release 1.0, misses hold at BC by 2.3 ps (see
+* The whole-design layout with bucket policies (``make pnr-full``, three
+  threads, started beside the unit layouts and a CI run) ended detailed
+  routing with 45 router violations, and its final report stopped with an
+  extraction error while the disk was full, so it gives no timing figure. The
+  last complete one, of release 1.0, misses hold at BC by 2.3 ps (see
   *Whole-design layout*), and no netlist of the whole design has been proved
   equal to the RTL. Only the routed netlists of the sign-off units have.
 * The logic of ``ldn_top`` itself (the reset pipeline, the port gates, the

@@ -151,8 +151,10 @@ and none failed, with M013 and M027 reported as known issues. `make test`
 recorded 278 passing results (the unit tests and 91 top-level runs, each in
 both simulators), and coverage is
 99.6% of lines and 99.5% of branches with 121 of 122 cover points hit and
-the other one waived. The Murphi models and the whole-design layout were not
-run again for this addition.
+the other one waived. The Murphi models were not run again for this
+addition. The whole-design layout (`make pnr-full`) was run once on it and
+did not finish: detailed routing ended with 45 router violations, and the
+final report stopped with an extraction error while the disk was full.
 
 ## Measured results
 
@@ -176,13 +178,14 @@ given for comparison.
 | Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 69.5 ps (WC, `ldn_policy`), worst hold 8.3 ps (BC, `ldn_policy`); the four units that the bucket policies changed were laid out again | `make pnr` |
 | Routed netlists equal to the RTL | every sign-off unit | all nine proved equivalent | `make pnr` |
 | Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` |
-| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | not met on release 1.0 and not run again since: every net routed with no router violation in 78.5 minutes, setup met at WC (29.9 ps) and BC, hold met at WC, hold at BC -2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` |
+| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | not met. With bucket policies the detailed route ended with 45 router violations and the final report stopped (disk full), so no timing figure. On release 1.0: every net routed with no router violation in 78.5 minutes, setup met at WC (29.9 ps) and BC, hold met at WC, hold at BC -2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` |
 | Line and branch coverage of `rtl/` | 90% | 99.6% of lines, 99.5% of branches | `make coverage` |
 | Cover points of the test plan | every point hit or waived with its reason | 121 of 122 hit, the other one waived with its reason | `make coverage` |
 
 The design signs off unit by unit, as the requirements allow past 40,000
-cells, because its layout takes far longer than that of a unit, and its
-last run (release 1.0) missed hold by 2.3 ps at one macro pin. Synthesis and layout figures are in
+cells, because its layout takes far longer than that of a unit and has not
+met sign-off (release 1.0 missed hold by 2.3 ps at one macro pin, and the
+run with bucket policies left 45 router violations). Synthesis and layout figures are in
 `doc/implementation.rst`, coverage and cover points in `doc/verification.rst`
 and the formal proofs in `doc/formal.rst`. The known
 issues are listed in `dv/known_issues.txt`.
