@@ -105,4 +105,13 @@ for test in $(printf '%s\n' "${ids[@]}" | awk -F'\t' 'NR == FNR { chosen[$1] = 1
 done
 
 printf '%s\n' "${ids[@]}" | xargs -P "${JOBS:-$(nproc)}" -I{} "$self" --one {}
-dv/scripts/summary.sh mutants
+
+# A row whose verdict could not be recorded fails, for example on a full disk
+missing=0
+for id in "${ids[@]}"; do
+  if [ ! -s "$results/$id.res" ]; then
+    echo "failed: mutants $id left no verdict"
+    missing=1
+  fi
+done
+dv/scripts/summary.sh mutants && [ "$missing" = 0 ]
