@@ -1589,7 +1589,9 @@ simulator on every registered seed. A row passes in one of three ways:
   test can catch it.
 
 Any other survivor fails, and so does a row that no longer applies, does not
-build, names no test, or whose test fails without the mutant.
+build, names no test, or whose test fails without the mutant. A row that
+leaves no recorded verdict, for example because the disk filled, fails the
+run as well.
 
 A proof runs eqy in the mutant's copy, with the design as gold and the copy
 as gate. Every partition is an induction of depth 4 in SymbiYosys with the
