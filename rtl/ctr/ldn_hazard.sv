@@ -42,6 +42,14 @@ module ldn_hazard
     logic                    bucket;
   } key_t;
 
+  // Chains a slot takes from a row way or from a slot ahead
+  typedef struct packed {
+    logic take_curr;
+    logic take_prev;
+    logic roll_prev;
+    logic take_event;
+  } choice_t;
+
   typedef struct packed {
     logic same_row;
     logic same_key;
@@ -49,10 +57,7 @@ module ldn_hazard
     logic label_same;
     logic label_next;
     logic expired;
-    logic take_curr;
-    logic take_prev;
-    logic roll_prev;
-    logic take_event;
+    choice_t choice;
   } pair_t;
 
   typedef struct packed {
@@ -167,6 +172,23 @@ module ldn_hazard
     return !diff[EXPIRY_W-1];
   endfunction
 
+  // Choose the chains by label difference. A bucket keeps a previous-window value in its
+  // current chain, in that window's frame, and control slots take the way as stored.
+  function automatic choice_t choose(input logic control, input logic bucket,
+                                     input logic label_same, input logic label_next,
+                                     input logic expired);
+    choice_t choice;
+    logic    current;
+    logic    previous;
+    current = label_same && !expired;
+    previous = label_next && !expired;
+    choice.take_curr = control || current || (bucket && previous);
+    choice.take_prev = !bucket && (control || current);
+    choice.roll_prev = !bucket && !control && previous;
+    choice.take_event = control || current;
+    return choice;
+  endfunction
+
   // Keep pending slots within reach and take the base from the youngest committed one
   function automatic level_expr_t prune(input logic [CHAIN:1] chain, input level_t base,
                                         input level_t [LANDED-1:0] done);
@@ -230,11 +252,7 @@ module ldn_hazard
   always_comb begin
     logic [EPOCH_W-1:0] label_diff;
     logic control;
-    logic bucket;
-    logic current;
-    logic previous;
     control = key_q[KEY_ROW].op inside {OP_CTR_READ, OP_CTR_CLEAR};
-    bucket  = key_q[KEY_ROW].bucket;
     for (int k = 1; k <= WINDOW; k++) begin
       label_diff = key_q[KEY_ROW].label - key_q[KEY_ROW+k].label;
       pair_d[k].same_row = (key_q[KEY_ROW+k].bank == key_q[KEY_ROW].bank) &&
@@ -246,14 +264,14 @@ module ldn_hazard
       pair_d[k].label_next = (label_diff == LABEL_NEXT);
       pair_d[k].expired = is_expired(key_q[KEY_ROW].now_coarse, key_q[KEY_ROW+k].expiry);
 
-      // Choose the chains this slot would take from slot k, ahead of the way select.
-      // A bucket keeps a previous-window value in its current chain, in that window's frame.
-      current = pair_d[k].label_same && !pair_d[k].expired;
-      previous = pair_d[k].label_next && !pair_d[k].expired;
-      pair_d[k].take_curr = control || current || (bucket && previous);
-      pair_d[k].take_prev = !bucket && (control || current);
-      pair_d[k].roll_prev = !bucket && !control && previous;
-      pair_d[k].take_event = control || current;
+      // Choose the chains from slot k a stage ahead of the way select
+      pair_d[k].choice = choose(
+        control,
+        key_q[KEY_ROW].bucket,
+        pair_d[k].label_same,
+        pair_d[k].label_next,
+        pair_d[k].expired
+      );
     end
   end
 
@@ -336,13 +354,8 @@ module ldn_hazard
   assign me_zero = {key_q[KEY_HAZARD].label[0], BKT_W'(0)};
 
   always_comb begin
-    logic   taken;
-    logic   current;
-    logic   previous;
-    logic   take_curr;
-    logic   take_prev;
-    logic   roll_prev;
-    logic   take_event;
+    logic taken;
+    choice_t row_choice;
     level_t row_level;
     for (int w = 0; w < NUM_WAYS; w++) begin
       taken = 1'b0;
@@ -367,24 +380,20 @@ module ldn_hazard
       end
 
       // Roll the row forward, or take it as stored for control slots
-      current = row_q[w].label_same && !row_q[w].expired;
-      previous = row_q[w].label_next && !row_q[w].expired;
-      take_curr = me_control || current || (me_bucket && previous);
-      take_prev = !me_bucket && (me_control || current);
-      roll_prev = !me_bucket && !me_control && previous;
-      take_event = me_control || current;
+      row_choice =
+          choose(me_control, me_bucket, row_q[w].label_same, row_q[w].label_next, row_q[w].expired);
       row_level = {
         row_q[w].epoch[0], me_bucket ? row_q[w].prev[BKT_W-COUNT_W-1:0] : '0, row_q[w].curr
       };
 
       way_state[w] = '0;
       way_state[w].epoch = row_q[w].epoch;
-      way_state[w].fresh = take_event;
-      way_state[w].chain.event_base = take_event && row_q[w].event_sent;
-      way_state[w].chain.curr.base = take_curr ? row_level : me_zero;
-      if (take_prev) begin
+      way_state[w].fresh = row_choice.take_event;
+      way_state[w].chain.event_base = row_choice.take_event && row_q[w].event_sent;
+      way_state[w].chain.curr.base = row_choice.take_curr ? row_level : me_zero;
+      if (row_choice.take_prev) begin
         way_state[w].chain.prev.base = row_q[w].prev;
-      end else if (roll_prev) begin
+      end else if (row_choice.roll_prev) begin
         way_state[w].chain.prev.base = row_q[w].curr;
       end
 
@@ -393,15 +402,15 @@ module ldn_hazard
         if (youngest[w][k]) begin
           way_state[w] = '0;
           way_state[w].epoch = key_q[KEY_HAZARD+k].label;
-          way_state[w].fresh = pair_q[k].take_event;
-          way_state[w].chain.event_base = pair_q[k].take_event && ahead_event[k];
+          way_state[w].fresh = pair_q[k].choice.take_event;
+          way_state[w].chain.event_base = pair_q[k].choice.take_event && ahead_event[k];
           way_state[w].chain.curr = '{base: me_zero, pend: '0};
-          if (pair_q[k].take_curr) begin
+          if (pair_q[k].choice.take_curr) begin
             way_state[w].chain.curr = ahead_curr[k];
           end
-          if (pair_q[k].take_prev) begin
+          if (pair_q[k].choice.take_prev) begin
             way_state[w].chain.prev = ahead_prev[k];
-          end else if (pair_q[k].roll_prev) begin
+          end else if (pair_q[k].choice.roll_prev) begin
             way_state[w].chain.prev = '{
                 base: ahead_curr[k].base[COUNT_W-1:0],
                 pend: ahead_curr[k].pend
