@@ -14,4 +14,5 @@
 ../../rtl/commit/ldn_commit_tier.sv
 ../../rtl/commit/ldn_commit.sv
 ../../rtl/ctr/ldn_ctr_path.sv
+ldn_ctr_path_formal_bank.sv
 ldn_ctr_path_bucket_formal.sv

@@ -117,31 +117,15 @@ module ldn_ctr_path_bucket_formal
       .ctl_rsp(ctl_rsp)
   );
 
-  // Model the bank as the count proof does
-  ctr_row_t                      table_rows [TABLE_ROWS];
-  logic     [CTR_RD_LATENCY-1:0] read_q;
-  logic     [CTR_RD_LATENCY-1:0] read_row_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int r = 0; r < TABLE_ROWS; r++) begin
-        table_rows[r] <= '0;
-      end
-      read_q <= '0;
-    end else begin
-      if (wr[0].wr_valid && wr[0].wr_en) begin
-        table_rows[wr[0].wr.row[0]][wr[0].wr.way] <= wr[0].wr.data;
-      end
-      read_q <= {read_q[CTR_RD_LATENCY-2:0], rd[0].rd_valid};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    read_row_q <= {read_row_q[CTR_RD_LATENCY-2:0], rd[0].rd_row[0]};
-  end
-
-  assign rd[0].rd_data_valid = read_q[CTR_RD_LATENCY-1];
-  assign rd[0].rd_data = table_rows[read_row_q[CTR_RD_LATENCY-1]];
+  // Model the bank
+  ldn_ctr_path_formal_bank #(
+      .TABLE_ROWS(TABLE_ROWS)
+  ) u_bank (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .rd   (rd[0]),
+      .wr   (wr[0])
+  );
 
   // Start in reset and hold the settings constant
   always_ff @(posedge clk) begin
