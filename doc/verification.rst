@@ -1663,8 +1663,8 @@ equivalent, and the row is waived.
      - ``ldn_interp``
      - Killed
    * - M032
-     - The hazard unit drops the count that a request takes from a slot of
-       the same key in flight ahead
+     - The hazard unit takes no current-window count from an entry of the
+       row or from a slot ahead, except for a control operation
      - ``ldn_ctr_path``
      - Killed
    * - M033
