@@ -34,15 +34,19 @@ synth_run = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEFS='$(SYNTH_LEFS)' SYNTH_SDC=$(SD
 	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EQUIV=$(SYNTH_EQUIV) \
 	tools/synth.sh $(1) $(2) $(3) $(4)
 
-# Stock layout flow on a synthesized netlist: $(call pnr_run,TOP,NETLIST,WORK_DIR).
+# Stock layout flow on a synthesized netlist: $(call pnr_run,TOP,NETLIST,WORK_DIR,NAME=VALUE...).
 # The flow's own Makefile runs serially, because its stage targets break under -j.
 PNR_EXE := $(shell command -v laypnr)
+
+# The whole design leaves a few shorts on M6 after detailed route, so its
+# layout runs finish_route on them and counts the violations again.
+PNR_FULL_VARS := POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/route_mend.tcl
 pnr_run = results=$(abspath $(3))/results/asap7/$(1)/base && mkdir -p $$results && \
 	cp $(2) $$results/1_2_yosys.v && cp $(SDC) $$results/1_2_yosys.sdc && \
 	$(MAKE) -j1 --no-print-directory -C $(3) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 		DESIGN_NAME=$(1) WORK_HOME=$(abspath $(3)) OPENROAD_EXE=$(PNR_EXE) \
 		SYNTH_NETLIST_FILES=$(abspath $(2)) NUM_CORES=$(SYNTH_THREADS) \
-		-o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish
+		$(4) -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish
 
 # Equivalence of a netlist with the RTL, from the reference and stages that
 # synthesis wrote under SYNTH_EQUIV=1: $(call equiv_run,TOP,SYNTH_DIR,NETLIST,WORK_DIR)
