@@ -212,7 +212,7 @@ pnr-full: SYNTH_THREADS = $(PNR_THREADS)
 pnr-full:
 	@rm -rf $(PNR_DIR)/$(TOP)
 	@$(call synth_run,$(TOP),rtl/ldn.f,$(PNR_DIR)/$(TOP)/synth,CTR_ENTRIES=$(PNR_CTR_ENTRIES))
-	@$(call pnr_run,$(TOP),$(PNR_DIR)/$(TOP)/synth/$(TOP).v,$(PNR_DIR)/$(TOP))
+	@$(call pnr_run,$(TOP),$(PNR_DIR)/$(TOP)/synth/$(TOP).v,$(PNR_DIR)/$(TOP),$(PNR_FULL_VARS))
 	@syn/corner_check.sh $(PNR_DIR)/$(TOP)/reports/asap7/$(TOP)/base/corners.txt
 
 # Gate-level runs of the top-level test smoke on the synthesized default build
