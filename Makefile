@@ -7,6 +7,9 @@ MODEL_TIMEOUT := 300
 CHECK := dv/scripts/check.sh
 SUMMARY := dv/scripts/summary.sh
 
+# Builds and models take make's own job count (make -j2), or one job without -j
+JOBS = $(or $(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS))),1)
+
 include tools/tools.mk
 include dv/tests.mk
 
@@ -66,7 +69,7 @@ $(SIM_RUNS): test-sim-%: | fresh-test
 	@dv/scripts/run_test.sh sim $* $(TEST.$*)
 
 $(VERILATOR_RUNS): test-verilator-%: | fresh-test coverage-stamp
-	@dv/scripts/run_test.sh verilator $* $(TEST.$*)
+	@BUILD_JOBS=$(JOBS) dv/scripts/run_test.sh verilator $* $(TEST.$*)
 
 # Synthesis lint of every shipped build, macros as black boxes
 elab: $(ELAB_RUNS)
@@ -80,7 +83,7 @@ model: $(MODEL_RUNS)
 	@if [ -z "$(MODELS)" ]; then echo "no models in dv/model"; else $(SUMMARY) model; fi
 
 $(MODEL_RUNS): model-%: | fresh-model
-	@$(CHECK) model $* -- sh -c 'rumur --output build/model/$*.c dv/model/$*.m && \
+	@$(CHECK) model $* -- sh -c 'rumur --threads $(JOBS) --output build/model/$*.c dv/model/$*.m && \
 		cc -O2 -mcx16 -o build/model/$* build/model/$*.c -lpthread && \
 		{ timeout $(MODEL_TIMEOUT) build/model/$*; status=$$?; \
 		[ $$status -ne 124 ] || echo "timed out after $(MODEL_TIMEOUT) s"; exit $$status; }'
@@ -128,7 +131,7 @@ coverage-databases: | fresh-coverage
 $(COVERAGE_INVENTORIES): coverage-inventory-%: | fresh-coverage
 	@$(CHECK) coverage inventory-$* -- sh -c 'mkdir -p build/coverage/inventory && \
 		OBJCACHE=$$(command -v ccache) CCACHE_DIR=$${CCACHE_DIR:-$$PWD/build/ccache} \
-		verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps --build-jobs 0 \
+		verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps -j $(JOBS) \
 		--coverage-line --coverage-user dv/coverage_waivers.vlt \
 		-GCTR_ENTRIES=$(COVERAGE_CTR_ENTRIES) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 		-F rtl/ldn_sim.f -F rtl/$*.f --top-module $(TOP) -Mdir build/coverage/inventory/$* -o $(TOP) && \

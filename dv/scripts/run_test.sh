@@ -5,7 +5,8 @@
 # A Verilator run also writes a coverage database for every seed that passes, under
 # build/coverage/NAME.
 # A run passes when it exits 0 and its last summary line reads "N passed, 0 failed" with N above 0.
-# STOP_ON_FAIL=1 skips the seeds after a failure, TEST_TIMEOUT limits each run (seconds).
+# STOP_ON_FAIL=1 skips the seeds after a failure, TEST_TIMEOUT limits each run (seconds), and
+# BUILD_JOBS sets the parallel jobs of the Verilator build (1 unless set).
 set -uo pipefail
 
 mode=$1
@@ -23,6 +24,7 @@ if [ "$mode" = verilator ]; then
   rm -f "$databases"/seed*.dat
 fi
 timeout_s=${TEST_TIMEOUT:-600}
+build_jobs=${BUILD_JOBS:-1}
 mkdir -p "$dir" "$(dirname "$results")"
 : >"$results"
 
@@ -49,9 +51,9 @@ if [ "$mode" != sim ]; then
   fi
   start=$SECONDS
   verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
-    --x-assign unique --x-initial unique --build-jobs 0 "${coverage[@]}" -F "$file_list" --top-module "$top" \
+    --x-assign unique --x-initial unique -j "$build_jobs" "${coverage[@]}" -F "$file_list" --top-module "$top" \
     -Mdir "$dir/obj_dir" -o "$top" >"$dir/build.log" 2>&1 || built=0
-  echo "$([ "$built" = 1 ] && echo built || echo "failed to build") test $name for $mode ($((SECONDS - start)) s)"
+  echo "$([ "$built" = 1 ] && echo built || echo "failed to build") test $name for $mode ($((SECONDS - start)) s, -j $build_jobs)"
 fi
 
 for seed in "$@"; do
