@@ -17,29 +17,29 @@ module ldn_commit_bucket_tb;
   localparam logic [WINDOW_W-1:0] WINDOW = 42'd1_000_000;
   localparam logic [RATE_W-1:0] RATE = 33'd2_621_440_000;
   localparam logic [RATE_SHIFT_W-1:0] RATE_SHIFT = 6'd28;
+  localparam logic [COUNT_W-1:0] BURST = 24'd10;
 
   typedef logic signed [BKT_CMP_W-1:0] cmp_t;
 
-  // One slot, the hazard and interpolation values it meets, and what it must produce
+  // One slot: when it enters, the hazard and interpolation values it meets (own label bit
+  // and drains Dd and Du), and what it must produce
   typedef struct {
+    longint               at;
     string                name;
     op_e                  op;
     logic [EPOCH_W-1:0]   label;
     logic [COST_W-1:0]    cost;
-    logic [COUNT_W-1:0]   burst;
-    logic [COUNT_W-1:0]   soft_mark;
     logic                 count_denied;
+    logic [COUNT_W-1:0]   soft_mark;
     logic [WINDOW_W-1:0]  elapsed;
     logic [ROW_W_MAX-1:0] row;
-    logic [BKT_W:0]       base;
+    longint               level;
+    logic                 source;
     logic                 forward;
     logic                 event_base;
-    longint               bound[2];
-    longint               drain[2];
-    longint               cap[2];
-    longint               restart;
-    longint               full;
-    longint               floor;
+    logic                 mine;
+    longint               dd;
+    longint               du;
     verdict_e             verdict;
     longint               level_new;
     logic                 event_new;
@@ -106,7 +106,10 @@ module ldn_commit_bucket_tb;
 
   // Drive the front end, the hazard result and the interpolation values of each slot
   always @(negedge clk) begin
-    case_t c;
+    case_t  c;
+    longint spare;
+    longint other;
+    longint restart_calls;
     fe.valid = 1'b0;
     fe.slot  = '0;
     fe.tier  = '0;
@@ -123,7 +126,7 @@ module ldn_commit_bucket_tb;
       fe.tier[0].label = c.label;
       fe.tier[0].elapsed = c.elapsed;
       fe.tier[0].pol.cfg.ptype = PTYPE_TOKEN;
-      fe.tier[0].pol.cfg.burst = c.burst;
+      fe.tier[0].pol.cfg.burst = BURST;
       fe.tier[0].pol.cfg.count_denied = c.count_denied;
       fe.tier[0].pol.cfg.action = ACTION_DENY;
       fe.tier[0].pol.cfg.soft_mark = c.soft_mark;
@@ -155,7 +158,7 @@ module ldn_commit_bucket_tb;
       hz[0].row = c.row;
       hz[0].wr_en = (c.op == OP_REQUEST);
       hz[0].epoch = c.label;
-      hz[0].curr_base = c.base;
+      hz[0].curr_base = {c.source, BKT_W'(c.level)};
       hz[0].curr_pend[0] = c.forward;
       hz[0].event_base = c.event_base;
     end
@@ -173,15 +176,23 @@ module ldn_commit_bucket_tb;
     ip[0].bkt_cost_fits = 1'b0;
     if (at_ip.exists(cycle)) begin
       c = at_ip[cycle];
-      for (int b = 0; b < 2; b++) begin
-        ip[0].bkt_bound[b] = calls(c.bound[b]);
-        ip[0].bkt_drain[b] = calls(c.drain[b]);
-        ip[0].bkt_cap[b]   = calls(c.cap[b]);
+      ip[0].bkt_cost_fits = (COUNT_W'(c.cost) <= BURST);
+
+      // Fill the compare values of a request from burst B, cost c, drains Dd and Du, and own
+      // label bit
+      if (c.op == OP_REQUEST) begin
+        spare = (longint'(BURST) - longint'(c.cost)) * CALL;
+        for (int b = 0; b < 2; b++) begin
+          other = (b == c.mine) ? 0 : longint'(LIMIT) * CALL;
+          ip[0].bkt_bound[b] = calls(spare + c.dd + other);
+          ip[0].bkt_drain[b] = calls(c.dd + other);
+          ip[0].bkt_cap[b] = calls(c.du + spare + other);
+        end
+        restart_calls = (c.cost <= BURST) ? longint'(c.cost) : longint'(BURST);
+        ip[0].bkt_restart = BKT_W'(c.du + restart_calls * CALL);
+        ip[0].bkt_full = BKT_W'(c.du + longint'(BURST) * CALL);
+        ip[0].bkt_floor = BKT_W'(c.dd);
       end
-      ip[0].bkt_restart = BKT_W'(c.restart);
-      ip[0].bkt_full = BKT_W'(c.full);
-      ip[0].bkt_floor = BKT_W'(c.floor);
-      ip[0].bkt_cost_fits = (COUNT_W'(c.cost) <= c.burst);
     end
   end
 
@@ -227,14 +238,14 @@ module ldn_commit_bucket_tb;
       end else begin
         check(!dec.valid && ctl_rsp.ctr_valid, {c.name, ": counter result"});
         check(ctl_rsp.ctr[0].hit, {c.name, ": counter hit"});
-        check(ctl_rsp.ctr[0].curr == c.base[COUNT_W-1:0], $sformatf(
-              "%s: counter curr %h, expected %h", c.name, ctl_rsp.ctr[0].curr, c.base[COUNT_W-1:0]
+        check(ctl_rsp.ctr[0].curr == c.level[COUNT_W-1:0], $sformatf(
+              "%s: counter curr %h, expected %h", c.name, ctl_rsp.ctr[0].curr, c.level[COUNT_W-1:0]
               ));
-        check(ctl_rsp.ctr[0].prev == COUNT_W'(c.base[BKT_W-1:COUNT_W]), $sformatf(
+        check(ctl_rsp.ctr[0].prev == COUNT_W'(c.level[BKT_W-1:COUNT_W]), $sformatf(
               "%s: counter prev %h, expected %h",
               c.name,
               ctl_rsp.ctr[0].prev,
-              COUNT_W'(c.base[BKT_W-1:COUNT_W])
+              COUNT_W'(c.level[BKT_W-1:COUNT_W])
               ));
       end
     end
@@ -242,168 +253,98 @@ module ldn_commit_bucket_tb;
   end
 
   // Place one slot at the front end and its values at the later stages
-  function automatic void plan(input longint at, input case_t c);
-    at_fe[at] = c;
-    at_hz[at+HZ_DELAY] = c;
-    at_ip[at+IP_DELAY] = c;
-    at_write[at+WRITE_DELAY] = c;
-    at_out[at+OUT_DELAY] = c;
-  endfunction
-
-  // Fill the compare values of a policy with burst b, cost c, drains Dd and Du, and own label bit
-  function automatic void drains(inout case_t c, input logic mine, input longint dd,
-                                 input longint du);
-    longint spare;
-    spare = (longint'(c.burst) - longint'(c.cost)) * CALL;
-    for (int b = 0; b < 2; b++) begin
-      c.bound[b] = spare + dd + ((b == mine) ? 0 : longint'(LIMIT) * CALL);
-      c.drain[b] = dd + ((b == mine) ? 0 : longint'(LIMIT) * CALL);
-      c.cap[b]   = du + spare + ((b == mine) ? 0 : longint'(LIMIT) * CALL);
-    end
-    c.restart = du + ((c.cost <= c.burst) ? longint'(c.cost) : longint'(c.burst)) * CALL;
-    c.full = du + longint'(c.burst) * CALL;
-    c.floor = dd;
-  endfunction
-
-  function automatic case_t request(input string name, input logic [EPOCH_W-1:0] label,
-                                    input logic [COST_W-1:0] cost, input logic count_denied,
-                                    input longint level, input logic source);
-    case_t c;
-    c.name = name;
-    c.op = OP_REQUEST;
-    c.label = label;
-    c.cost = cost;
-    c.burst = 24'd10;
-    c.soft_mark = 24'd10;
-    c.count_denied = count_denied;
-    c.elapsed = 42'd20_000;
-    c.row = '0;
-    c.base = {source, BKT_W'(level)};
-    c.forward = 1'b0;
-    c.event_base = 1'b0;
-    c.bound = '{0, 0};
-    c.drain = '{0, 0};
-    c.cap = '{0, 0};
-    c.restart = 0;
-    c.full = 0;
-    c.floor = 0;
-    c.verdict = VERDICT_ALLOW;
-    c.level_new = 0;
-    c.event_new = 1'b0;
-    c.record = 1'b0;
-    c.remaining = '0;
-    c.reset_ns = 0;
-    return c;
+  function automatic void plan(input case_t c);
+    at_fe[c.at] = c;
+    at_hz[c.at+HZ_DELAY] = c;
+    at_ip[c.at+IP_DELAY] = c;
+    at_write[c.at+WRITE_DELAY] = c;
+    at_out[c.at+OUT_DELAY] = c;
   endfunction
 
   initial begin
-    case_t c;
-    case_t first;
+    case_t cases[];
 
-    // Allowed, not drained, marked: U 5 -> 6, level 4 above the soft mark of 3
-    c = request("allowed", 20'd8, 16'd1, 1'b0, 5 * CALL, 1'b0);
-    drains(c, 1'b0, 2 * CALL, 2 * CALL);
-    c.soft_mark = 24'd3;
-    c.row = 13'd1;
-    c.verdict = VERDICT_MARK;
-    c.level_new = 6 * CALL;
-    c.remaining = 24'd6;
-    c.reset_ns = 60_000 - 20_000;
-    plan(10, c);
+    // verilog_format: off
+    cases = '{
+      // Allowed, not drained, marked: U 5 -> 6, level 4 above the soft mark of 3
+      '{at: 10, name: "allowed", op: OP_REQUEST, label: 20'd8, cost: 16'd1, count_denied: 1'b0,
+        soft_mark: 24'd3, elapsed: 42'd20_000, row: 13'd1,
+        level: 5 * CALL, source: 1'b0, forward: 1'b0, event_base: 1'b0,
+        mine: 1'b0, dd: 2 * CALL, du: 2 * CALL,
+        verdict: VERDICT_MARK, level_new: 6 * CALL, event_new: 1'b0, record: 1'b0,
+        remaining: 24'd6, reset_ns: 60_000 - 20_000},
 
-    // Allowed on a drained bucket: restart at Du + c
-    c = request("drained", 20'd8, 16'd1, 1'b0, 1 * CALL, 1'b0);
-    drains(c, 1'b0, 2 * CALL, 2 * CALL);
-    c.row = 13'd2;
-    c.level_new = 3 * CALL;
-    c.remaining = 24'd9;
-    c.reset_ns = 30_000 - 20_000;
-    plan(30, c);
+      // Allowed on a drained bucket: restart at Du + c
+      '{at: 30, name: "drained", op: OP_REQUEST, label: 20'd8, cost: 16'd1, count_denied: 1'b0,
+        soft_mark: 24'd10, elapsed: 42'd20_000, row: 13'd2,
+        level: 1 * CALL, source: 1'b0, forward: 1'b0, event_base: 1'b0,
+        mine: 1'b0, dd: 2 * CALL, du: 2 * CALL,
+        verdict: VERDICT_ALLOW, level_new: 3 * CALL, event_new: 1'b0, record: 1'b0,
+        remaining: 24'd9, reset_ns: 30_000 - 20_000},
 
-    // Denied with count_denied and over the cap: level held at the burst
-    c = request("denied cap", 20'd8, 16'd1, 1'b1, 11 * CALL + 512, 1'b0);
-    drains(c, 1'b0, 2 * CALL, 2 * CALL);
-    c.row = 13'd3;
-    c.verdict = VERDICT_DENY;
-    c.level_new = 12 * CALL;
-    c.event_new = 1'b1;
-    c.record = 1'b1;
-    c.remaining = 24'd0;
-    c.reset_ns = 120_000 - 20_000;
-    plan(50, c);
+      // Denied with count_denied and over the cap: level held at the burst
+      '{at: 50, name: "denied cap", op: OP_REQUEST, label: 20'd8, cost: 16'd1, count_denied: 1'b1,
+        soft_mark: 24'd10, elapsed: 42'd20_000, row: 13'd3,
+        level: 11 * CALL + 512, source: 1'b0, forward: 1'b0, event_base: 1'b0,
+        mine: 1'b0, dd: 2 * CALL, du: 2 * CALL,
+        verdict: VERDICT_DENY, level_new: 12 * CALL, event_new: 1'b1, record: 1'b1,
+        remaining: 24'd0, reset_ns: 120_000 - 20_000},
 
-    // Cost above the burst with count_denied on a drained bucket: restart at Du + B
-    c = request("cost above burst", 20'd8, 16'd20, 1'b1, 1 * CALL, 1'b0);
-    drains(c, 1'b0, 2 * CALL, 2 * CALL);
-    c.row = 13'd4;
-    c.verdict = VERDICT_DENY;
-    c.level_new = 12 * CALL;
-    c.event_new = 1'b1;
-    c.record = 1'b1;
-    c.remaining = 24'd0;
-    c.reset_ns = 120_000 - 20_000;
-    plan(70, c);
+      // Cost above the burst with count_denied on a drained bucket: restart at Du + B
+      '{at: 70, name: "cost above burst", op: OP_REQUEST, label: 20'd8, cost: 16'd20,
+        count_denied: 1'b1, soft_mark: 24'd10, elapsed: 42'd20_000, row: 13'd4,
+        level: 1 * CALL, source: 1'b0, forward: 1'b0, event_base: 1'b0,
+        mine: 1'b0, dd: 2 * CALL, du: 2 * CALL,
+        verdict: VERDICT_DENY, level_new: 12 * CALL, event_new: 1'b1, record: 1'b1,
+        remaining: 24'd0, reset_ns: 120_000 - 20_000},
 
-    // Denied without count_denied, event already sent: level kept, the refill rounds up
-    c = request("denied kept", 20'd8, 16'd1, 1'b0, 11 * CALL + 513, 1'b0);
-    drains(c, 1'b0, 2 * CALL, 2 * CALL);
-    c.row = 13'd5;
-    c.event_base = 1'b1;
-    c.verdict = VERDICT_DENY;
-    c.level_new = 11 * CALL + 513;
-    c.event_new = 1'b1;
-    c.remaining = 24'd0;
-    c.reset_ns = 115_010 - 20_000;
-    plan(90, c);
+      // Denied without count_denied, event already sent: level kept, the refill rounds up
+      '{at: 90, name: "denied kept", op: OP_REQUEST, label: 20'd8, cost: 16'd1, count_denied: 1'b0,
+        soft_mark: 24'd10, elapsed: 42'd20_000, row: 13'd5,
+        level: 11 * CALL + 513, source: 1'b0, forward: 1'b0, event_base: 1'b1,
+        mine: 1'b0, dd: 2 * CALL, du: 2 * CALL,
+        verdict: VERDICT_DENY, level_new: 11 * CALL + 513, event_new: 1'b1, record: 1'b0,
+        remaining: 24'd0, reset_ns: 115_010 - 20_000},
 
-    // Previous window from the row, drained and denied: level to Dd, the old event bit
-    // is dropped so a record goes out, and the refill time is already past
-    c = request("previous floor", 20'd9, 16'd20, 1'b0, 50 * CALL, 1'b0);
-    drains(c, 1'b1, 2 * CALL, 2 * CALL);
-    c.row = 13'd6;
-    c.elapsed = 42'd30_000;
-    c.event_base = 1'b1;
-    c.verdict = VERDICT_DENY;
-    c.level_new = 2 * CALL;
-    c.event_new = 1'b1;
-    c.record = 1'b1;
-    c.remaining = 24'd10;
-    c.reset_ns = 0;
-    plan(110, c);
+      // Previous window from the row, drained and denied: level to Dd, the old event bit
+      // is dropped so a record goes out, and the refill time is already past
+      '{at: 110, name: "previous floor", op: OP_REQUEST, label: 20'd9, cost: 16'd20,
+        count_denied: 1'b0, soft_mark: 24'd10, elapsed: 42'd30_000, row: 13'd6,
+        level: 50 * CALL, source: 1'b0, forward: 1'b0, event_base: 1'b1,
+        mine: 1'b1, dd: 2 * CALL, du: 2 * CALL,
+        verdict: VERDICT_DENY, level_new: 2 * CALL, event_new: 1'b1, record: 1'b1,
+        remaining: 24'd10, reset_ns: 0},
 
-    // A slot at the end of its window, then the same key in the next window forwarded
-    // from it: U 101 in the previous frame becomes 101 + 1 - 100
-    first = request("window end", 20'd4, 16'd1, 1'b0, 100 * CALL, 1'b0);
-    drains(first, 1'b0, 95 * CALL, 95 * CALL);
-    first.row = 13'd7;
-    first.elapsed = 42'd950_000;
-    first.event_base = 1'b1;
-    first.level_new = 101 * CALL;
-    first.event_new = 1'b1;
-    first.remaining = 24'd4;
-    first.reset_ns = 1_010_000 - 950_000;
-    plan(130, first);
+      // A slot at the end of its window, then the same key in the next window forwarded
+      // from it: U 101 in the previous frame becomes 101 + 1 - 100
+      '{at: 130, name: "window end", op: OP_REQUEST, label: 20'd4, cost: 16'd1, count_denied: 1'b0,
+        soft_mark: 24'd10, elapsed: 42'd950_000, row: 13'd7,
+        level: 100 * CALL, source: 1'b0, forward: 1'b0, event_base: 1'b1,
+        mine: 1'b0, dd: 95 * CALL, du: 95 * CALL,
+        verdict: VERDICT_ALLOW, level_new: 101 * CALL, event_new: 1'b1, record: 1'b0,
+        remaining: 24'd4, reset_ns: 1_010_000 - 950_000},
+      '{at: 131, name: "previous forward", op: OP_REQUEST, label: 20'd5, cost: 16'd1,
+        count_denied: 1'b0, soft_mark: 24'd10, elapsed: 42'd5_000, row: 13'd7,
+        level: 0, source: 1'b1, forward: 1'b1, event_base: 1'b0,
+        mine: 1'b1, dd: 0, du: 0,
+        verdict: VERDICT_ALLOW, level_new: 2 * CALL, event_new: 1'b0, record: 1'b0,
+        remaining: 24'd8, reset_ns: 20_000 - 5_000},
 
-    c = request("previous forward", 20'd5, 16'd1, 1'b0, 0, 1'b1);
-    drains(c, 1'b1, 0, 0);
-    c.row = 13'd7;
-    c.forward = 1'b1;
-    c.elapsed = 42'd5_000;
-    c.level_new = 2 * CALL;
-    c.remaining = 24'd8;
-    c.reset_ns = 20_000 - 5_000;
-    plan(131, c);
+      // Counter read of a bucket entry returns the two fields as stored
+      '{at: 150, name: "counter read", op: OP_CTR_READ, label: 20'd8, cost: 16'd1,
+        count_denied: 1'b0, soft_mark: 24'd10, elapsed: 42'd20_000, row: 13'd8,
+        level: (longint'(11'h4ab) << COUNT_W) | 24'h123456, source: 1'b0, forward: 1'b0,
+        event_base: 1'b0, mine: 1'b0, dd: 0, du: 0,
+        verdict: VERDICT_ALLOW, level_new: 0, event_new: 1'b0, record: 1'b0,
+        remaining: 24'd0, reset_ns: 0}
+    };
+    // verilog_format: on
 
-    // Counter read of a bucket entry returns the two fields as stored
-    c = request("counter read", 20'd8, 16'd1, 1'b0, (longint'(11'h4ab) << COUNT_W) | 24'h123456,
-                1'b0);
-    c.op = OP_CTR_READ;
-    c.row = 13'd8;
-    plan(150, c);
+    foreach (cases[i]) plan(cases[i]);
 
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
-    $display("[%0t] bucket commit cases running", $time);
+    $display("[%0t] bucket commit cases running, %0d cases", $time, cases.size());
     repeat (200) @(posedge clk);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
