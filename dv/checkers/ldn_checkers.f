@@ -1,4 +1,5 @@
 // Every bound checker, for the top-level testbench
++incdir+.
 ldn_fifo_checker.sv
 ldn_credit_checker.sv
 ldn_ingress_checker.sv

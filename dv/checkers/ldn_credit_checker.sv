@@ -11,17 +11,7 @@ module ldn_credit_checker #(
     input logic                         has_credit
 );
 
-  // Check from the first reset on, by the reset as sampled at the edge. The unit's reset is a
-  // register in the top level, and a disable condition reads the value after the edge.
-  logic reset_seen = 1'b0;
-
-  always @(posedge clk) begin
-    reset_seen <= reset_seen || (rst_n === 1'b0);
-  end
-
-  // verilog_format: off
-  let checks_off = !reset_seen || !$sampled(rst_n);
-  // verilog_format: on
+  `include "ldn_checks_off.svh"
 
   localparam int unsigned AVAIL_W = $clog2(CREDITS + 1);
   localparam logic [AVAIL_W-1:0] FULL = AVAIL_W'(CREDITS);

@@ -19,17 +19,7 @@ module ldn_event_cover
     input logic [RING_INDEX_W-1:0] ring_slot
 );
 
-  // Check from the first reset on, by the reset as sampled at the edge. The unit's reset is a
-  // register in the top level, and a disable condition reads the value after the edge.
-  logic reset_seen = 1'b0;
-
-  always @(posedge clk) begin
-    reset_seen <= reset_seen || (rst_n === 1'b0);
-  end
-
-  // verilog_format: off
-  let checks_off = !reset_seen || !$sampled(rst_n);
-  // verilog_format: on
+  `include "ldn_checks_off.svh"
 
   // Count bursts still owed a response
   int owed;

@@ -6,17 +6,10 @@ module ldn_policy_cover (
     input logic restart
 );
 
-  // Check from the first reset on, by the reset as sampled at the edge. The unit's reset is a
-  // register in the top level, and a disable condition reads the value after the edge.
-  logic reset_seen = 1'b0;
+  `include "ldn_checks_off.svh"
 
-  always @(posedge clk) begin
-    reset_seen <= reset_seen || (rst_n === 1'b0);
-  end
-
-  // verilog_format: off
-  let checks_off = !reset_seen || !$sampled(rst_n);
-  // verilog_format: on c_restart :
+  // Window restarts
+  c_restart :
   cover property (@(posedge clk) disable iff (checks_off) restart);
 
 endmodule

@@ -8,6 +8,7 @@
 ../../rtl/common/ldn_sram_macro.sv
 ../../rtl/classify/ldn_cls_regs.sv
 ../../rtl/classify/ldn_classify.sv
++incdir+../checkers
 ../checkers/ldn_classify_checker.sv
 ../ingress/ldn_fe_tb_clk_if.sv
 ../ingress/ldn_fe_model_pkg.sv

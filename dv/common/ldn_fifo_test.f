@@ -1,3 +1,4 @@
 ../../rtl/common/ldn_fifo.sv
++incdir+../checkers
 ../checkers/ldn_fifo_checker.sv
 ldn_fifo_tb.sv

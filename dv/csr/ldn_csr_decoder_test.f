@@ -3,6 +3,7 @@
 ../../rtl/csr/ldn_csr_pkg.sv
 ../../rtl/csr/ldn_csr_map.sv
 ../../rtl/csr/ldn_csr_decoder.sv
++incdir+../checkers
 ../checkers/ldn_csr_checker.sv
 ldn_csr_tb_pkg.sv
 ldn_csr_tb_manager.sv

@@ -12,6 +12,7 @@
 ../../rtl/csr/ldn_csr_stats.sv
 ../../rtl/csr/ldn_csr_ctl.sv
 ../../rtl/csr/ldn_csr.sv
++incdir+../checkers
 ../checkers/ldn_csr_checker.sv
 ldn_csr_tb_pkg.sv
 ldn_csr_tb_manager.sv

@@ -8,6 +8,7 @@
 ../../rtl/common/ldn_sram.sv
 ../../rtl/ctr/ldn_ctr_wb_pool.sv
 ../../rtl/ctr/ldn_ctr_bank.sv
++incdir+../checkers
 ../checkers/ldn_ctr_wb_pool_checker.sv
 ../checkers/ldn_ctr_bank_checker.sv
 ldn_ctr_bank_tb.sv

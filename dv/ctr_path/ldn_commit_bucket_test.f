@@ -10,6 +10,7 @@
 ../../rtl/if/ldn_ip_if.sv
 ../../rtl/commit/ldn_commit_tier.sv
 ../../rtl/commit/ldn_commit.sv
++incdir+../checkers
 ../checkers/ldn_commit_tier_checker.sv
 ../checkers/ldn_commit_checker.sv
 ../checkers/ldn_commit_tier_cover.sv

@@ -16,6 +16,7 @@
 ../../rtl/commit/ldn_commit_tier.sv
 ../../rtl/commit/ldn_commit.sv
 ../../rtl/ctr/ldn_ctr_path.sv
++incdir+../checkers
 ../checkers/ldn_hazard_checker.sv
 ../checkers/ldn_commit_tier_checker.sv
 ../checkers/ldn_commit_checker.sv

@@ -14,6 +14,7 @@
 ../../rtl/event/ldn_event_dma.sv
 ../../rtl/event/ldn_event_regs.sv
 ../../rtl/event/ldn_event.sv
++incdir+../checkers
 ../checkers/ldn_fifo_checker.sv
 ../checkers/ldn_event_queue_checker.sv
 ../checkers/ldn_event_checker.sv

@@ -17,6 +17,7 @@
 ../../rtl/ingress/ldn_ingress_slot.sv
 ../../rtl/ingress/ldn_tier_key.sv
 ../../rtl/ingress/ldn_ingress.sv
++incdir+../checkers
 ../checkers/ldn_classify_checker.sv
 ../checkers/ldn_ingress_checker.sv
 ldn_fe_tb_clk_if.sv

@@ -14,6 +14,7 @@
 ../../rtl/policy/ldn_policy_sweeper.sv
 ../../rtl/policy/ldn_policy_regs.sv
 ../../rtl/policy/ldn_policy.sv
++incdir+../checkers
 ../checkers/ldn_policy_checker.sv
 ldn_policy_model_pkg.sv
 ldn_policy_tb.sv

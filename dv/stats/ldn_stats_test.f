@@ -11,6 +11,7 @@
 ../../rtl/stats/ldn_stats_bank.sv
 ../../rtl/stats/ldn_stats_tier.sv
 ../../rtl/stats/ldn_stats.sv
++incdir+../checkers
 ../checkers/ldn_stats_tier_checker.sv
 ../checkers/ldn_stats_checker.sv
 ldn_stats_tb.sv
