@@ -4,7 +4,9 @@ Protocol models
 Two Murphi models check the parts of Loden-RL whose ordering rules are easy
 to get wrong: the counter pipeline, where a slot reads a row and writes it
 back several cycles later, and the register decoder's ordered responses.
-``make model`` runs both with rumur. They are not part of CI.
+``make model`` runs both with rumur. They are not part of CI. Each model
+checks on as many threads as make was given jobs (``make -j2 model``), or on
+one thread without ``-j``.
 
 Counter pipeline
 ----------------

@@ -303,6 +303,10 @@ template (``--simulator command --run-cmd ...``), which ``tools/`` supplies.
 ``dv/tests/tests.list`` in both simulators. Its Verilator runs are built with
 coverage on and leave one coverage database for each run that passes, so
 ``make coverage`` reads them and builds no testbench of its own.
+Each Verilator build of a unit test compiles with as many jobs as make was
+given (``make -j2``), or with one job without ``-j``. You can set the count
+of a single run with ``BUILD_JOBS`` when you call ``dv/scripts/run_test.sh``
+directly.
 
 .. list-table:: Plusargs
    :header-rows: 1
