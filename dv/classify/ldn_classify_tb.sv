@@ -4,6 +4,7 @@ module ldn_classify_tb;
   timeunit 1ns; timeprecision 1ps;
   import ldn_pkg::*;
   import ldn_fe_model_pkg::*;
+  import ldn_tb_check_pkg::*;
 
   localparam int unsigned LOOKUP_DELAY = 4;
   localparam int unsigned INIT_CYCLES = CLS_ROWS;
@@ -20,8 +21,6 @@ module ldn_classify_tb;
   logic rst_n;
   logic init_busy;
   longint unsigned cycle = 0;
-  int unsigned passed = 0;
-  int unsigned failed = 0;
 
   ldn_cls_if cls ();
   ldn_reg_if regs ();
@@ -72,16 +71,6 @@ module ldn_classify_tb;
   always @(posedge clk) begin
     cycle <= cycle + 1;
   end
-
-  // Compare one value and keep the tally
-  function automatic void check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $error("%s", what);
-    end
-  endfunction
 
   function automatic cls_key_t random_key();
     return cls_key_t'({$urandom, $urandom});

@@ -12,4 +12,5 @@
 ../checkers/ldn_classify_checker.sv
 ../ingress/ldn_fe_tb_clk_if.sv
 ../ingress/ldn_fe_model_pkg.sv
+../common/ldn_tb_check_pkg.sv
 ldn_classify_tb.sv

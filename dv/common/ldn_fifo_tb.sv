@@ -2,6 +2,7 @@
 
 module ldn_fifo_tb;
   timeunit 1ns; timeprecision 1ps;
+  import ldn_tb_check_pkg::*;
 
   localparam int unsigned NUM_DUTS = 3;
   localparam int unsigned DEPTHS[NUM_DUTS] = '{1, 4, 5};
@@ -10,21 +11,9 @@ module ldn_fifo_tb;
   localparam int unsigned RESET_CYCLE = 2500;
 
   logic clk = 1'b0;
-  int unsigned passed = 0;
-  int unsigned failed = 0;
   logic [NUM_DUTS-1:0] done = '0;
 
   always #1 clk = ~clk;
-
-  // Compare one value and keep the tally
-  function automatic void check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $error("%s", what);
-    end
-  endfunction
 
   for (genvar d = 0; d < NUM_DUTS; d++) begin : g_dut
     localparam int unsigned DEPTH = DEPTHS[d];

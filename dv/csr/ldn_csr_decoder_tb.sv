@@ -6,6 +6,7 @@ module ldn_csr_decoder_tb;
   import ldn_pkg::*;
   import ldn_csr_pkg::*;
   import ldn_csr_tb_pkg::*;
+  import ldn_tb_check_pkg::*;
 
   localparam int unsigned RANDOM_ACCESSES = 3000;
   localparam int unsigned IDLE_TIMEOUT = 20000;

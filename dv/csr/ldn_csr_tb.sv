@@ -10,6 +10,7 @@ module ldn_csr_tb #(
 
   import ldn_pkg::*;
   import ldn_csr_tb_pkg::*;
+  import ldn_tb_check_pkg::*;
 
   localparam int unsigned RANDOM_ACCESSES = 2000;
   localparam int unsigned IDLE_TIMEOUT = 20000;

@@ -2,6 +2,7 @@
 
 module ldn_csr_tb_manager
   import ldn_csr_tb_pkg::*;
+  import ldn_tb_check_pkg::*;
 (
     input logic clk,
     input logic rst_n,

@@ -2,6 +2,8 @@
 
 package ldn_csr_tb_pkg;
 
+  import ldn_tb_check_pkg::*;
+
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam logic [1:0] DECERR = 2'b11;
@@ -42,10 +44,6 @@ package ldn_csr_tb_pkg;
   // Children see accesses in acceptance order across windows, not only within each one
   bit global_issue_order = 1'b1;
 
-  // Tally
-  int unsigned passed = 0;
-  int unsigned failed = 0;
-
   // Stimulus waiting for the manager
   request_t aw_stimulus[$];
   beat_t w_stimulus[$];
@@ -75,16 +73,6 @@ package ldn_csr_tb_pkg;
   int unsigned child_latency_max = 12;
   int unsigned child_error_rate = 20;
   bit [WINDOWS-1:0] child_stall = '0;
-
-  // Record one check
-  function automatic void check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $error("%s", what);
-    end
-  endfunction
 
   // Map an address to its window, from the register map tables
   function automatic bit decode(input logic [15:0] addr, output int unsigned window);

@@ -2,6 +2,7 @@
 
 module ldn_csr_tb_target
   import ldn_csr_tb_pkg::*;
+  import ldn_tb_check_pkg::*;
 #(
     parameter int unsigned WINDOW = 1
 ) (

@@ -14,6 +14,7 @@
 ../../rtl/csr/ldn_csr.sv
 +incdir+../checkers
 ../checkers/ldn_csr_checker.sv
+../common/ldn_tb_check_pkg.sv
 ldn_csr_tb_pkg.sv
 ldn_csr_tb_manager.sv
 ldn_csr_tb_target.sv

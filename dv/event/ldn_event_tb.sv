@@ -3,6 +3,7 @@
 module ldn_event_tb;
   timeunit 1ns; timeprecision 1ps;
   import ldn_pkg::*;
+  import ldn_tb_check_pkg::*;
 
   localparam int unsigned NUM_TIERS = 3;
   localparam int unsigned PIPE_LATENCY = STAGE_DECISION;
@@ -48,19 +49,6 @@ module ldn_event_tb;
       .error  (error),
       .drop   (drop)
   );
-
-  // Tally
-  int unsigned passed = 0;
-  int unsigned failed = 0;
-
-  function automatic void check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $error("%s", what);
-    end
-  endfunction
 
   // ---------------------------------------------------------------------
   // Pipeline model: accepts slots while hold allows and delivers their

@@ -18,4 +18,5 @@
 ../checkers/ldn_fifo_checker.sv
 ../checkers/ldn_event_queue_checker.sv
 ../checkers/ldn_event_checker.sv
+../common/ldn_tb_check_pkg.sv
 ldn_event_tb.sv

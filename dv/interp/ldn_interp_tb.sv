@@ -3,6 +3,7 @@
 module ldn_interp_tb;
   timeunit 1ns; timeprecision 1ps;
   import ldn_pkg::*;
+  import ldn_tb_check_pkg::*;
 
   localparam int unsigned TIER = 1;
   localparam int unsigned LATENCY = STAGE_COMMIT - STAGE_TIER;
@@ -37,8 +38,6 @@ module ldn_interp_tb;
 
   logic clk = 1'b0;
   logic rst_n;
-  int unsigned passed = 0;
-  int unsigned failed = 0;
   int unsigned draws = 0;
   expect_t pending[$];
 
@@ -57,16 +56,6 @@ module ldn_interp_tb;
   );
 
   always #1 clk = ~clk;
-
-  // Compare one value and keep the tally
-  function automatic void check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $error("%s", what);
-    end
-  endfunction
 
   function automatic int floor_log2(input longint unsigned value);
     for (int i = 63; i >= 0; i--) begin

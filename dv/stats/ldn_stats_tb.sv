@@ -3,6 +3,7 @@
 module ldn_stats_tb;
   timeunit 1ns; timeprecision 1ps;
   import ldn_pkg::*;
+  import ldn_tb_check_pkg::*;
 
   localparam int unsigned NUM_TIERS = 3;
   localparam int unsigned PIPE_LATENCY = STAGE_DECISION;
@@ -31,19 +32,6 @@ module ldn_stats_tb;
       .result   (result),
       .init_busy(init_busy)
   );
-
-  // Tally
-  int unsigned passed = 0;
-  int unsigned failed = 0;
-
-  function automatic void check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $error("%s", what);
-    end
-  endfunction
 
   // ---------------------------------------------------------------------
   // Traffic: each accepted slot reaches the unit a fixed time later

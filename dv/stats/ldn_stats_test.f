@@ -14,4 +14,5 @@
 +incdir+../checkers
 ../checkers/ldn_stats_tier_checker.sv
 ../checkers/ldn_stats_checker.sv
+../common/ldn_tb_check_pkg.sv
 ldn_stats_tb.sv
