@@ -14,7 +14,9 @@
 ../../rtl/event/ldn_event_dma.sv
 ../../rtl/event/ldn_event_regs.sv
 ../../rtl/event/ldn_event.sv
++incdir+../checkers
 ../checkers/ldn_fifo_checker.sv
 ../checkers/ldn_event_queue_checker.sv
 ../checkers/ldn_event_checker.sv
+../common/ldn_tb_check_pkg.sv
 ldn_event_tb.sv
