@@ -1,6 +1,6 @@
 // Random traffic and measured targets
 
-class ldn_tests extends ldn_test_bucket;
+class ldn_tests extends ldn_test_bucket_regs;
 
   localparam int THROUGHPUT_REQUESTS = 100000;
   localparam int WARM_UP_REQUESTS = 2000;
@@ -481,6 +481,11 @@ class ldn_tests extends ldn_test_bucket;
       "bucket_set_full": test_bucket_set_full();
       "bucket_bad_write": test_bucket_bad_write();
       "bucket_write_time": test_bucket_write_time();
+      "bucket_reg_fields": test_bucket_reg_fields();
+      "bucket_reg_refused": test_bucket_reg_refused();
+      "bucket_reg_restart": test_bucket_reg_restart();
+      "bucket_reg_labels": test_bucket_reg_labels();
+      "bucket_reg_write_time": test_bucket_reg_write_time();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
