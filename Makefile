@@ -21,13 +21,17 @@ MODEL_RUNS := $(MODELS:%=model-%)
 FRESH := fresh-lint fresh-test fresh-elab fresh-model
 
 .PHONY: all lint test elab model mutants clean check-tools print-test $(FRESH)
-.PHONY: $(VERILATOR_LINT) $(SLANG_LINT) $(ELAB_RUNS) $(SIM_RUNS) $(VERILATOR_RUNS) $(MODEL_RUNS)
+.PHONY: lint-regs $(VERILATOR_LINT) $(SLANG_LINT) $(ELAB_RUNS) $(SIM_RUNS) $(VERILATOR_RUNS) $(MODEL_RUNS)
 
 all: lint test elab
 
 # Lint every shipped build with Verilator and slang
-lint: $(VERILATOR_LINT) $(SLANG_LINT)
+lint: $(VERILATOR_LINT) $(SLANG_LINT) lint-regs
 	@$(SUMMARY) lint
+
+# Register header and testbench map against the register tables of the specification
+lint-regs: | fresh-lint
+	@$(CHECK) lint regs -- python3 dv/scripts/check_regs.py
 
 $(VERILATOR_LINT): lint-verilator-%: | fresh-lint
 	@$(CHECK) lint verilator-$* -- verilator --lint-only -Wall syn/lint_waivers.vlt \
