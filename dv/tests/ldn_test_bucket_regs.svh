@@ -20,10 +20,14 @@ class ldn_test_bucket_regs extends ldn_test_bucket;
   logic [63:0] track_start[int];
   logic [63:0] track_window[int];
   logic [63:0] track_now;
+  int label_reads;
+  int lagging_reads;
 
   function new(ldn_env env);
     super.new(env);
     track_now = '0;
+    label_reads = 0;
+    lagging_reads = 0;
   endfunction
 
   function policy_fields_t make_fields(
@@ -142,6 +146,8 @@ class ldn_test_bucket_regs extends ldn_test_bucket;
     steps = view.start <= now ? (now - view.start) / 64'(view.fields.window) : '0;
     label = view.label + 20'(steps);
     start = view.start + steps * 64'(view.fields.window);
+    label_reads++;
+    if (steps != 0) lagging_reads++;
   endtask
 
   // A write that restarts moves the label on by three and the start to now
@@ -691,6 +697,24 @@ class ldn_test_bucket_regs extends ldn_test_bucket;
     env.note($sformatf("%0d restarts in a row", restarts));
     expect_tracked(1, "token bucket after the GCRA restarts");
     expect_tracked(3, "sliding window after the GCRA restarts");
+
+    // The held beat goes ahead of the write, so the write restarts from the beat's window
+    env.note("a restarting beat held by the time gate, then a write that restarts the GCRA");
+    ts = track_now + 70 * MS;
+    tags.delete();
+    tags.push_back(tracked_call(digests[1], TENANT_B, ts));
+    env.wait_cycles(50);
+    env.sb.check(env.sb.expected.size() == 0 && !env.req.idle(), "the beat was not held");
+    write_policy(2, make_fields(20, 20, 9 * MS, ACTION_ALLOW, 1'b0, POLICY_GCRA, 4));
+    track_restart(2, track_now);
+    track_window[2] = 64'(9 * MS);
+    env.drain();
+    for (int policy = 1; policy <= 3; policy++) expect_tracked(policy, "after the held beat");
+    expect_decision(tags[0], "held GCRA call", ALLOW, 0, 3, -1);
+    env.note(
+        $sformatf(
+        "%0d of %0d label reads showed a window before the one at now", lagging_reads, label_reads
+        ));
   endtask
 
   // Labels of every tier's policy in a counter read, against the tracker
@@ -831,6 +855,10 @@ class ldn_test_bucket_regs extends ldn_test_bucket;
              quiet_writes,
              restarts
              ));
+    env.note(
+        $sformatf(
+        "%0d of %0d label reads showed a window before the one at now", lagging_reads, label_reads
+        ));
     expect_hits(COVER_RESTART, "restart by traffic");
     expect_hits(COVER_BUCKET_RESTART, "bucket restart by a write");
   endtask
@@ -860,6 +888,50 @@ class ldn_test_bucket_regs extends ldn_test_bucket;
     latency = b_at - (aw_at > w_at ? aw_at : w_at);
   endtask
 
+  // A bucket command written during initialization, answered within 97 cycles of the end. The
+  // end is bracketed by STATUS reads, so only an answer later than 97 cycles after the first
+  // read that saw init_done is surely late.
+  task init_write_time();
+    longint answered;
+    longint last_clear;
+    longint first_set;
+    bit done;
+    env.reset(4);
+    done = 1'b0;
+    last_clear = 0;
+    first_set = 0;
+    fork
+      begin
+        write_policy(20, make_fields(50, 50, 3 * MS, ACTION_ALLOW, 1'b0, POLICY_GCRA, 5));
+        answered = env.sb.cycle;
+      end
+      while (!done) begin
+        logic [31:0] status;
+        longint issued;
+        issued = env.sb.cycle;
+        env.read(REG_STATUS, status);
+        if (status[STATUS_INIT_DONE_BIT]) begin
+          first_set = env.sb.cycle;
+          done = 1'b1;
+        end else begin
+          last_clear = issued;
+        end
+      end
+    join
+    env.sb.check(answered - first_set <= POLICY_ANSWER_MAX, $sformatf(
+                 "command during initialization answered %0d cycles after init_done was seen",
+                 answered - first_set
+                 ));
+    env.figure($sformatf(
+               "bucket command during initialization: answered %0d to %0d cycles after init_done rose",
+               answered - first_set,
+               answered - last_clear
+               ));
+    env.wait_settled();
+    expect_fields(20, make_fields(50, 50, 3 * MS, ACTION_ALLOW, 1'b0, POLICY_GCRA, 5),
+                  "written during initialization");
+  endtask
+
   // Write time of every kind of policy command, idle and in traffic, with AW and W apart
   task test_bucket_reg_write_time();
     logic [127:0] keys[16];
@@ -875,6 +947,7 @@ class ldn_test_bucket_regs extends ldn_test_bucket;
     int read_high;
 
     foreach (keys[i]) keys[i] = env.random_digest();
+    init_write_time();
     bucket_bring_up();
     fields[1] = make_fields(1_000_000, 1_000_000, MS, ACTION_ALLOW, 1'b0, POLICY_TOKEN, 1000);
     fields[2] = make_fields(1_000_000, 1_000_000, MS, ACTION_ALLOW, 1'b0, POLICY_GCRA, 1000);
