@@ -340,7 +340,9 @@ aim is thirty minutes on eight cores. The job is stopped after two hours.
      - Six cores
      - Two cores
    * - ``make lint``
-     - Verilator and slang lint of the four shipped builds.
+     - Verilator and slang lint of the four shipped builds, and a check of
+       the C register header and the testbench register package against the
+       register tables of the interface specification.
      - 14 s
      - 20 s
    * - ``make test``
@@ -687,6 +689,46 @@ fails.
      - Eight bucket policy writes on an idle block and eight while requests
        stream at up to one a cycle, each checked against the response time
        of the interface specification (section Policies).
+     -
+   * - ``bucket_reg_fields``
+     - Policies after reset, every bit of each policy staging register, the
+       read-only registers, the addresses past ``POL_BURST`` and every type
+       code. ``B`` of 0, 1, the limit and the limit plus one (also 2^24) on
+       each bucket type, limit 0, ``W`` at and beyond its range, and every
+       field at its widest on policy 4,095. After each command every field
+       and ``POL_RECIP`` are read back and compared with the written values
+       and the reciprocal formula.
+     -
+   * - ``bucket_reg_refused``
+     - Nine refused writes on a token bucket, a GCRA and a sliding window,
+       each staged from a policy read and changed in one register (the limit
+       alone below ``B``, for example). Fields, label, start and the stored
+       ``U`` of two keys must stay, and calls then go on from the same
+       buckets. An accepted soft mark write keeps the buckets and a limit
+       write refills them.
+     -
+   * - ``bucket_reg_restart``
+     - The label and start of ``POL_LABEL`` and ``POL_START`` after every
+       kind of policy write, checked against the restart rule: writes that
+       keep the windows, five restarting writes that each refill a drained
+       key, a restart from the middle of a later window, six restarts in a
+       row, and a write behind a beat held by the time gate.
+     -
+   * - ``bucket_reg_labels``
+     - Six policies of all types on the three tiers of two profiles, with
+       traffic that steps, jumps four windows or more and arrives late.
+       After each round the label of every policy and ``CTR_LABEL`` of each
+       tier are compared with the restart rule, kept by the test apart from
+       the model, and one or two policies are rewritten.
+     -
+   * - ``bucket_reg_write_time``
+     - Every kind of policy write command (fields kept, limit, ``B``,
+       ``W``, each type change, the same fields, and four refused writes)
+       timed on an idle block and in traffic with ``AW`` and ``W`` apart,
+       and a bucket command issued during initialization. Accepted writes
+       are checked against the response time of the interface
+       specification (section Policies). Refused writes and read commands
+       have no specified time and are only reported.
      -
    * - ``throughput_random``, ``throughput_hot``, ``one_bank``
      - Measured targets, below. With ``+bucket_policies``, token-bucket and

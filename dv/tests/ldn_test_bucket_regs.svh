@@ -71,15 +71,15 @@ class ldn_test_bucket_regs extends ldn_test_bucket;
     );
   endfunction
 
-  // Stage every field, then write the command
+  // Stage every field, then write the command. A burst word of -1 writes the field as it is.
   task write_policy(input int policy, input policy_fields_t fields,
-                    input logic [1:0] resp = RESP_OKAY);
+                    input logic [1:0] resp = RESP_OKAY, input longint burst_word = -1);
     env.write(REG_POL_LIMIT, 32'(fields.limit));
     env.write(REG_POL_SOFT, 32'(fields.soft_mark));
     env.write(REG_POL_WINDOW_LO, fields.window[31:0]);
     env.write(REG_POL_WINDOW_HI, 32'(fields.window[41:32]));
     env.write(REG_POL_FLAGS, flags_of(fields));
-    env.write(REG_POL_BURST, 32'(fields.burst));
+    env.write(REG_POL_BURST, burst_word < 0 ? 32'(fields.burst) : 32'(burst_word));
     env.write(REG_POL_CMD, 32'(policy), resp);
   endtask
 
@@ -401,7 +401,7 @@ class ldn_test_bucket_regs extends ldn_test_bucket;
           valid  = bursts[j] >= 1 && bursts[j] <= limits[i] && bursts[j] < (1 << 24);
           fields = make_fields(limits[i], limits[i], 2 * MS, ACTION_DENY, 1'b1, code, bursts[j]);
           what   = $sformatf("type %0d limit %0d B %0d", code, limits[i], bursts[j]);
-          write_policy(8, fields, valid ? RESP_OKAY : RESP_SLVERR);
+          write_policy(8, fields, valid ? RESP_OKAY : RESP_SLVERR, bursts[j]);
           if (valid) kept = fields;
           env.read(REG_POL_BURST, value);
           env.sb.check(value[23:0] == 24'(bursts[j]), $sformatf(
