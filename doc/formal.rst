@@ -78,13 +78,13 @@ Results
      - 26 cycles
      - pass
      - 138 s
-   * - ``ldn_ctr_path_bucket`` bmc
+   * - ``ldn_ctr_path_bucket`` bmc, step_22, step_23, step_24
      - A bucket level holds exactly the admitted costs since its restart or
        window step
-     - smtbmc bitwuzla, BMC
+     - smtbmc bitwuzla, BMC split by step
      - 25 cycles
      - pass
-     - 619 s
+     - 497 s
    * - ``ldn_csr_decoder`` reads
      - The decoder's ordering contract holds for reads
      - abc pdr
@@ -110,14 +110,14 @@ counter path proofs were run again alone (``make formal-ldn_ctr_path_order``
 and ``make formal-ldn_ctr_path_count``) after the decision moved to stage
 27, with their depths raised by the two added stages, on a shared machine.
 They were run alone once more on the design with bucket policies, where the
-times above come from, and ``make formal-ldn_ctr_path_bucket`` was run alone
-on the same shared machine. The bucket proof reaches 25 cycles, which decides
-the slots that enter in the first nine cycles after reset, enough for every
-slot ahead that the hazard window compares. Cycle 26 was still undecided after
-five more minutes, so the depth was set to 25. In the ``make formal`` run of
-``.ci/run`` on the same revision, with every proof side by side on a machine
-also running layouts, the bucket proof took 867 s (bmc) and 608 s (cover),
-and the whole target 868 s, so its tasks have a limit of 1,800 s.
+times above come from. The bucket proof reaches 25 cycles, which decides the
+slots that enter in the first nine cycles after reset, enough for every slot
+ahead that the hazard window compares. Cycle 26 was still undecided after
+five more minutes, so the depth was set to 25. Its time in the table is that
+of its longest BMC task, from the run of ``make -j2
+formal-ldn_ctr_path_bucket`` given under `Counter path bucket level`_. Its
+cover time comes from a run of ``make formal-ldn_ctr_path_bucket`` alone
+before the BMC task was split, with the same cover task.
 
 A depth of 24 cycles decides every slot that enters the counter path in the
 first 11 cycles after reset, more than the six slots ahead that the hazard
@@ -280,11 +280,96 @@ capped at ``Du + B``, the floor of a denied request of the next window, a
 request denied by another tier alone, and a read of a level with a
 fraction.
 
-Two planted faults were each applied to a copy of the design, and the
-``bmc`` task failed on ``a_level_written`` for both: the previous-window
-offset left out of the commit's raised level (at cycle 18), and the restart
-value formed from ``Dd`` in place of ``Du`` in the interpolation (at cycle
-17).
+One incremental BMC run to depth 25 took 619 s alone and 867 s in the
+``make formal`` run of ``.ci/run`` beside layouts, too close to the limit of
+1,800 s at which an undecided task fails. The proof is therefore split by
+step into four BMC tasks, each with that limit. Step ``N`` is cycle ``N`` of
+the trace, with reset in step 0, so a depth of 25 ends at step 24.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Steps checked
+     - Steps assumed
+   * - ``bmc``
+     - 0 to 21, incrementally
+     - none
+   * - ``step_22``
+     - 22
+     - 0 to 21
+   * - ``step_23``
+     - 23
+     - 0 to 22
+   * - ``step_24``
+     - 24
+     - 0 to 23
+
+A step task unrolls to its step, takes every assertion of the steps before it
+as an assumption (the ``skip`` option with the smtbmc option
+``--assume-skipped 0``) and checks that step alone. The ``bmc`` task proves
+steps 0 to 21 on every trace, and each step task proves its step on every
+trace that passes the steps before it, so the four tasks together prove every
+assertion at every step up to 24, as one run to depth 25 does. A step task
+first checks that its assumptions leave a trace (smtbmc ``--presat``), and it
+fails if they do not. Solving the last step alone, without the clauses that an
+incremental run keeps from the steps before, turned out faster than the
+incremental run to that step.
+
+You can compare the two forms with these wall-clock times of the solver,
+from one shared machine of six cores at a load average of about 15. The four
+BMC tasks and the ``cover`` task come from one run of ``make -j2
+formal-ldn_ctr_path_bucket``, which ran the five tasks two at a time and took
+1,029 s in all. The previous single task was run with sby by itself on the
+same machine at the same load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Wall clock
+   * - Previous single ``bmc`` task, steps 0 to 24
+     - 1,373 s
+   * - ``bmc``, steps 0 to 21
+     - 248 s
+   * - ``step_22``
+     - 126 s
+   * - ``step_23``
+     - 389 s
+   * - ``step_24``
+     - 497 s
+   * - ``cover``, unchanged
+     - 625 s
+
+Times at this load vary from run to run. In an earlier run by itself,
+``step_24`` took 362 s (246 s of CPU time, against 422 s in the run above),
+so the figures are a guide only. These other forms were tried on the same
+machine, each stopped before step 24, and gained less than the split by step:
+
+- smtbmc with yices, more than five times slower at step 18, and btormc,
+  also slower from step 18.
+- ``abc bmc3``, about 1.4 times faster per step up to step 22, with the same
+  growth from step to step. After ``scorr`` (9,094 latches cut to 7,946) it
+  was no faster.
+- Tasks split by policy type and ``count_denied``, with the setting tied so
+  that synthesis folds it. The AIG stayed almost the same size, and
+  ``abc bmc3`` was no faster.
+
+An unbounded proof was not tried, because it would need invariants that tie
+the levels in the bank to the harness's model, which the harness does not
+state.
+
+Two planted faults were each applied to a copy of the design with the split
+proof, and the ``bmc`` task failed on both at step 18: a commit that leaves
+the cost out of the raised level of a previous-window level
+(``a_level_written`` and ``a_level_forwarded``), and a denied level that is
+forwarded with the label bit of the level it came from in place of the
+request's own (``a_level_forwarded``). The ``step_24`` task, run alone on
+each copy, also failed on the same assertions, with a trace that passes
+every step before 24. Before the split, the single ``bmc`` task failed on
+``a_level_written`` for two other faults: the previous-window offset left
+out of the commit's raised level (at cycle 18), and the restart value formed
+from ``Dd`` in place of ``Du`` in the interpolation (at cycle 17).
 
 Register decoder ordering
 -------------------------
