@@ -1,6 +1,6 @@
 // Random traffic and measured targets
 
-class ldn_tests extends ldn_test_bucket;
+class ldn_tests extends ldn_test_bucket_system;
 
   localparam int THROUGHPUT_REQUESTS = 100000;
   localparam int WARM_UP_REQUESTS = 2000;
@@ -481,6 +481,14 @@ class ldn_tests extends ldn_test_bucket;
       "bucket_set_full": test_bucket_set_full();
       "bucket_bad_write": test_bucket_bad_write();
       "bucket_write_time": test_bucket_write_time();
+      "bucket_records": test_bucket_records();
+      "bucket_statistics": test_bucket_statistics();
+      "bucket_late_gate": test_bucket_late_gate();
+      "bucket_overflow": test_bucket_overflow();
+      "bucket_soft_mark": test_bucket_soft_mark();
+      "bucket_type_change": test_bucket_type_change();
+      "bucket_costs": test_bucket_costs();
+      "bucket_system_random": test_bucket_system_random();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
