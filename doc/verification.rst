@@ -688,6 +688,63 @@ fails.
        stream at up to one a cycle, each checked against the response time
        of the interface specification (section Policies).
      -
+   * - ``bucket_records``
+     - Four token-bucket and four GCRA keys on one tier call every 100 us
+       over 2.5 windows, and every record must be the first denial of its
+       key in its window, compared field by field (24 records). A token
+       bucket and a GCRA on two tiers of one call then give records of both
+       tiers, of one tier across a boundary, and none where the event-sent
+       bit is already set. In the build without events no burst may leave
+       and the event window must answer DECERR.
+     - RECORD, BUCKET_DENY
+   * - ``bucket_statistics``
+     - 2,500 calls on three profiles, one of which has a policy on two
+       tiers, with marks and counted denials. The statistics of every policy
+       must equal the verdicts of the decisions seen, tallied per enabled
+       tier, before and after a read-and-clear and with reads in traffic.
+     - BUCKET_MARK, COUNT_DENIED
+   * - ``bucket_late_gate``
+     - Late calls on each bucket type, within a window and across a
+       boundary, with their late flags and records at ``now``. A step of
+       2.5 ms passes the time gate without a restart, and a step of 50.5 ms
+       restarts both policies at the held beat, where ``B`` calls of either
+       type conform because the drains are exact. Then 800 random calls with
+       late timestamps, gates and restarts.
+     - LATE, RESTART, BUCKET_PREV_FRAME
+   * - ``bucket_overflow``
+     - A set full of token-bucket ways under actions 0 to 3 for a token
+       bucket and a GCRA key, with the reported tier, remaining quota and
+       reset time, no record, and the table-full statistics. A full tier 0
+       then sits beside a GCRA tier with a way, whose own denial alone
+       writes a record.
+     - FULL_ALLOW, FULL_MARK, FULL_DENY
+   * - ``bucket_soft_mark``
+     - Token buckets of ``B`` 6 with soft marks 0, 1, 5 and 6 and GCRA of
+       ``B`` 4 with 0, 1, 3 and 4, called at the window start and 100 ns
+       later. A GCRA with soft mark 1 marks its first call 100 ns into a
+       window, because the level is then a fraction above 1. A bucket mark
+       beside a sliding tier that denies, and 600 random calls.
+     - BUCKET_MARK
+   * - ``bucket_type_change``
+     - One policy on two tiers goes from sliding window to token bucket to
+       GCRA and back, and the other way round, each write made while 600
+       calls of another key are in flight. Every type change restarts the
+       policy with the label moved on by three, refills the drained key and
+       lets it write one record per tier again. Writes that change only
+       ``B`` of a sliding window, or nothing, or only the soft mark, action
+       and ``count_denied`` of a bucket, must not restart it.
+     - BUCKET_RESTART
+   * - ``bucket_costs``
+     - Costs of 0, ``B`` and the limit on each bucket type with ``B`` equal
+       to and below the limit, at the window start and across a boundary,
+       with the stored ``U``, then 800 calls of edge costs.
+     - BUCKET_COST_ABOVE_BURST, BUCKET_DRAINED
+   * - ``bucket_system_random``
+     - Random bucket and sliding policies on up to three tiers of six
+       profiles, with late timestamps, gates, back-pressure on every port,
+       policy rewrites, counter reads and statistics reads and clears
+       alongside, then the statistics balance and the event registers.
+     - TOKEN_CALL, GCRA_CALL, BUCKET_DENY, BUCKET_MARK
    * - ``throughput_random``, ``throughput_hot``, ``one_bank``
      - Measured targets, below. With ``+bucket_policies``, token-bucket and
        GCRA policies run beside the sliding windows. Each tier of each
