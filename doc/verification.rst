@@ -716,14 +716,17 @@ fails.
        bucket and a GCRA key, with the reported tier, remaining quota and
        reset time, no record, and the table-full statistics. A full tier 0
        then sits beside a GCRA tier with a way, whose own denial alone
-       writes a record.
+       writes a record. Last, 400 calls of the five keys on both policies
+       while the actions are rewritten, with the table-full statistics
+       tallied from the decisions.
      - FULL_ALLOW, FULL_MARK, FULL_DENY
    * - ``bucket_soft_mark``
      - Token buckets of ``B`` 6 with soft marks 0, 1, 5 and 6 and GCRA of
        ``B`` 4 with 0, 1, 3 and 4, called at the window start and 100 ns
        later. A GCRA with soft mark 1 marks its first call 100 ns into a
        window, because the level is then a fraction above 1. A bucket mark
-       beside a sliding tier that denies, and 600 random calls.
+       beside a sliding tier that denies, 600 random calls, and four hot keys
+       10 ns apart across a window boundary.
      - BUCKET_MARK
    * - ``bucket_type_change``
      - One policy on two tiers goes from sliding window to token bucket to
@@ -732,7 +735,9 @@ fails.
        policy with the label moved on by three, refills the drained key and
        lets it write one record per tier again. Writes that change only
        ``B`` of a sliding window, or nothing, or only the soft mark, action
-       and ``count_denied`` of a bucket, must not restart it.
+       and ``count_denied`` of a bucket, must not restart it. Three more
+       type changes land while 600 calls of the drained key itself are in
+       flight, and exactly the new burst or limit of them is admitted.
      - BUCKET_RESTART
    * - ``bucket_costs``
      - Costs of 0, ``B`` and the limit on each bucket type with ``B`` equal
