@@ -1,6 +1,6 @@
 // Bucket policy registers
 
-class ldn_test_bucket_regs extends ldn_test_bucket;
+class ldn_test_bucket_regs extends ldn_test_bucket_system;
 
   localparam logic [31:0] ALL_ONES = 32'hFFFF_FFFF;
   localparam logic [31:0] READ_COMMAND = 32'h8000_0000;

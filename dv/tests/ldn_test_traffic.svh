@@ -486,6 +486,14 @@ class ldn_tests extends ldn_test_bucket_regs;
       "bucket_reg_restart": test_bucket_reg_restart();
       "bucket_reg_labels": test_bucket_reg_labels();
       "bucket_reg_write_time": test_bucket_reg_write_time();
+      "bucket_records": test_bucket_records();
+      "bucket_statistics": test_bucket_statistics();
+      "bucket_late_gate": test_bucket_late_gate();
+      "bucket_overflow": test_bucket_overflow();
+      "bucket_soft_mark": test_bucket_soft_mark();
+      "bucket_type_change": test_bucket_type_change();
+      "bucket_costs": test_bucket_costs();
+      "bucket_system_random": test_bucket_system_random();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
