@@ -620,7 +620,8 @@ Exhaustion records
 When a tier with a way denies a request on its own compare and the way's
 event-sent bit (after roll-forward) is clear, the bit is set and the tier
 emits one record. A key therefore produces at most one record per tier and
-window. A tier denied by another tier, or by its overflow action, emits no
+window, unless a counter clear invalidates its way within the window. The
+key's next request then takes a new way, so its next denial records again. A tier denied by another tier, or by its overflow action, emits no
 record.
 
 .. list-table:: Record (32 bytes, little-endian)
