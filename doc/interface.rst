@@ -78,7 +78,7 @@ Build options
        their enables are ignored.
    * - ``CTR_ENTRIES`` parameter
      - 65,536
-     - Counter entries of each tier (a power of two, at least 8,192).
+     - Counter entries of each tier, a power of two from 8,192 to 262,144.
    * - ``LDN_NO_EVENT`` define
      - absent
      - Leaves out the event engine. The ``m_axi`` outputs are held idle
@@ -770,7 +770,8 @@ Addresses are byte offsets, every register is 32 bits, address bits 1:0
 are ignored, and an address outside every window or register answers DECERR.
 Registers of a tier index below 3 are always mapped and read zero for a tier
 that the build leaves out. Table commands issued
-before ``STATUS.init_done`` wait and complete after it. Reading a write-only
+before ``STATUS.init_done`` wait for the initialization pass (see `Reset and
+initialization`_). Reading a write-only
 register returns zero, and a write to a read-only register is ignored and
 answered OKAY.
 
@@ -811,7 +812,7 @@ Global
    * - ``0x004``
      - ``VERSION``
      - RO
-     - ``0x00010001``.
+     - ``0x00010001``, with [31:16] the major and [15:0] the minor version.
    * - ``0x008``
      - ``CONFIG``
      - RO
@@ -835,6 +836,11 @@ Global
      - ``IRQ_ENABLE``
      - RW
      - Same bits.
+
+Version 1.1 (``0x00010001``) is the first with the bucket policy types and
+``POL_BURST``. A driver that finds major version 1 and minor version 0 must
+write only sliding-window policies. ``CONFIG`` has no bit for the bucket
+types.
 
 Ingress
 ~~~~~~~
@@ -929,28 +935,17 @@ the staged key and valid bit unchanged.
 Policies
 ~~~~~~~~
 
-A write command checks ``W``, computes its reciprocal and then takes one
-stolen slot that updates every tier. Requests accepted before the write's W
-beat is accepted use the old policy, and requests accepted after its write
-response is presented use the new policy. For requests accepted in between
-the order is free. ``W`` outside 1 ms to 3,600 s, type 3, and a bucket type with ``B`` of zero
-or above ``limit`` answer SLVERR and write nothing.
+You stage a policy's fields in the read-write registers and write its index
+to ``POL_CMD``. A write command checks ``W``, computes its reciprocal and then
+takes one stolen slot that updates every tier. Requests accepted before the
+write's W beat is accepted use the old policy, and requests accepted after its
+write response is presented use the new policy. For requests accepted in
+between the order is free. ``W`` outside 1 ms to 3,600 s, type 3, and a bucket
+type with ``B`` of zero or above ``limit`` answer SLVERR and write nothing.
 A policy read also takes a stolen slot. Policy commands, classification
 commands and control requests wait while a beat is held by the time gate
 and while its sweeper pass runs, and the held beat is accepted before any of
 them, also after a disable (see `Flow control and latency`_).
-
-While no other access to the policy window and no earlier write is
-unanswered, a write command that is not refused presents ``BVALID`` 96 or 97
-cycles after the later of its AW and W handshakes, and only the wait for its
-stolen slot can make it later: a command whose handshake comes before
-``STATUS.init_done`` rises is answered at most 97 cycles after that rise, one
-that meets a time gate hold at most 25 cycles after the held beat is
-accepted, and a classification command granted its slot in the same cycle
-adds one cycle. While no other command or control request waits, a
-classification write command that meets a time gate hold presents ``BVALID``
-at most 10 cycles after the held beat is accepted, and a counter read or
-clear at most 32 cycles after it.
 
 .. list-table::
    :header-rows: 1
@@ -978,8 +973,10 @@ clear at most 32 cycles after it.
    * - ``0x014``
      - ``POL_CMD``
      - WO
-     - [11:0] policy, [31] 1 read, 0 write. A read loads the policy into the
-       staging registers and ``POL_RECIP``, ``POL_LABEL`` and ``POL_START``.
+     - [11:0] policy, [31] 1 read, 0 write. Bits 30:12 and the byte strobes
+       are ignored, so every write starts a command. A read loads the policy
+       into the staging registers and ``POL_RECIP``, ``POL_LABEL`` and
+       ``POL_START``.
    * - ``0x018``
      - ``POL_RECIP``
      - RO
@@ -987,15 +984,71 @@ clear at most 32 cycles after it.
    * - ``0x01C``
      - ``POL_LABEL``
      - RO
-     - Label ``A`` of the policy last read, as held by tier 0.
+     - [19:0] label ``A`` of the policy last read, as held by tier 0.
    * - ``0x020``, ``0x024``
      - ``POL_START_LO``, ``POL_START_HI``
      - RO
-     - Start ``S`` of window ``A``.
+     - Start ``S`` of window ``A`` in ns, 64 bits with bits 63:32 in the high
+       word.
    * - ``0x028``
      - ``POL_BURST``
      - RW
      - [23:0] ``B``.
+
+Bits outside the fields of the read-write registers read as zero, and a
+write to them is ignored. A write changes only the bytes whose strobe is set,
+so ``POL_FLAGS`` takes the action and ``count_denied`` with strobe 0 and the
+type with strobe 1. The staging registers keep their values after every write
+command, accepted or refused, so after an SLVERR you can correct the field at
+fault and write ``POL_CMD`` again. Only a read command loads them. A staging
+write issued while a command runs waits for the command's response, so it
+never changes that command.
+
+``POL_LABEL`` and ``POL_START`` show the anchor that the sweeper keeps for
+the policy, which is the window that contains ``now`` or the window before
+it. The sweeper moves an anchor by at most one window per visit, once per
+pass of about 4,100 cycles, so after ``now`` crosses a window boundary the
+anchor keeps the old window until the next visit. Requests are not affected,
+because each one chooses between the anchor's window and the next. To get the
+window at ``now``, read ``NOW_LO`` and ``NOW_HI`` after the read command's
+response and compute ``k = floor((now - S) / W)``. The window at ``now`` is
+then ``A + k`` and starts at ``S + k x W``, unless the policy has restarted
+in between (see `Restart rule`_). At the read itself ``k`` is 0 or 1.
+
+Policy command timing
+~~~~~~~~~~~~~~~~~~~~~
+
+While no other access to the policy window and no earlier write is
+unanswered, an access to the policy window is answered after a fixed number
+of cycles, the same on an idle block and in traffic. Each time below counts
+rising edges of ``clk`` from the one that completes the later of the AW and W
+handshakes (the AR handshake for a read) to the first one at which ``BVALID``
+(or ``RVALID``) is sampled high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Cycles
+   * - Read of any register
+     - 4
+   * - Write of any register but ``POL_CMD``
+     - 5
+   * - Write command refused with SLVERR
+     - 7
+   * - Read command
+     - 15
+   * - Write command not refused
+     - 96 or 97
+
+Only the wait for a stolen slot can make a read command or an accepted write
+command later. A classification command granted its slot in the same cycle
+adds one cycle. A command that meets a time gate hold is answered at most 11
+cycles (read) or 25 cycles (accepted write) after the held beat is accepted.
+A refused write takes no slot, so neither wait applies to it. While no other command
+or control request waits, a classification write command that meets a time
+gate hold presents ``BVALID`` at most 10 cycles after the held beat is
+accepted, and a counter read or clear at most 32 cycles after it.
 
 Counters
 ~~~~~~~~
@@ -1075,8 +1128,8 @@ is low, otherwise SLVERR.
    * - ``0x008``, ``0x00C``
      - ``RING_BASE_LO``, ``RING_BASE_HI``
      - RW
-     - 48-bit base, 4 KB aligned (bits 11:0 of a non-zero value answer
-       SLVERR).
+     - 48-bit base, [47:32] in the high word, 4 KB aligned (bits 11:0 of a
+       non-zero value answer SLVERR).
    * - ``0x010``
      - ``RING_SIZE``
      - RW
@@ -1160,9 +1213,23 @@ port are abandoned, so the interconnect must be reset with the block.
        port is ready.
 
 After reset the block is disabled and an initialization pass clears every
-table, which takes about 4,100 cycles. The register port accepts accesses
-from edge 2, and table commands wait for the end of the pass.
-``STATUS.init_done`` rises when the pass ends.
+table, which takes about 4,100 cycles (about 8,200 when ``CTR_ENTRIES`` is
+262,144). ``STATUS.init_done`` rises when the pass ends. The register port
+accepts accesses from edge 2, and every access but a table command is
+answered in its usual time during the pass.
+
+You need not poll ``STATUS.init_done`` before you issue a table command. A
+command issued before the rise is accepted and waits, and a policy read
+command or an accepted policy write command is answered at most 15 or 97
+cycles after the rise. A refused policy write waits only for the policy table,
+which is cleared in 4,096 cycles, so it is answered at most 7 cycles after the
+rise, or about 4,100 cycles before it when ``CTR_ENTRIES`` is 262,144. Because
+you see the rise only by polling, the response can come before a poll of
+``STATUS`` shows it. A command issued at edge 2 stays unanswered for up to
+about 4,200 cycles (7.3 us at 575 MHz), or about 8,300 at the largest
+``CTR_ENTRIES``, which a bus timeout must allow. Until it is answered, later
+accesses to the policy window wait behind it, and so do the responses of
+later writes to any window.
 
 Errors
 ------
