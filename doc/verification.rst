@@ -731,8 +731,9 @@ fails.
        timed on an idle block and in traffic with ``AW`` and ``W`` apart,
        and a bucket command issued during initialization. Accepted writes
        are checked against the response time of the interface
-       specification (section Policies). Refused writes and read commands
-       have no specified time and are only reported.
+       specification (section Policy command timing), refused writes
+       against their 7 cycles, and read commands against their 15 cycles
+       on the idle block and as a lower bound in traffic.
      -
    * - ``bucket_records``
      - Four token-bucket and four GCRA keys on one tier call every 100 us

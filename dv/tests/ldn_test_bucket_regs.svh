@@ -6,6 +6,10 @@ class ldn_test_bucket_regs extends ldn_test_bucket_system;
   localparam logic [31:0] READ_COMMAND = 32'h8000_0000;
   localparam int LAST_POLICY = 4095;
 
+  // Answer times of refused writes and read commands
+  localparam int REFUSED_ANSWER = 7;
+  localparam int READ_ANSWER = 15;
+
   // Policy as the staging registers show it after a read command
   typedef struct {
     policy_fields_t fields;
@@ -1034,10 +1038,25 @@ class ldn_test_bucket_regs extends ldn_test_bucket_system;
           if (latency < accepted_low) accepted_low = latency;
           if (latency > accepted_high) accepted_high = latency;
         end else begin
+          env.sb.check(latency == REFUSED_ANSWER, $sformatf(
+                       "%s refused write answered after %0d cycles, expected %0d",
+                       kinds[k],
+                       latency,
+                       REFUSED_ANSWER
+                       ));
           if (latency < refused_low) refused_low = latency;
           if (latency > refused_high) refused_high = latency;
         end
+
+        // Read commands wait only for a stolen slot, so traffic may add cycles
         time_command(READ_COMMAND | 32'd8, RESP_OKAY, latency);
+        env.sb.check(phase == 0 ? latency == READ_ANSWER : latency >= READ_ANSWER, $sformatf(
+                     "read command after %s answered after %0d cycles, expected %s%0d",
+                     kinds[k],
+                     latency,
+                     phase == 0 ? "" : "at least ",
+                     READ_ANSWER
+                     ));
         if (latency < read_low) read_low = latency;
         if (latency > read_high) read_high = latency;
       end
