@@ -314,13 +314,16 @@ coverage on and leave one coverage database for each run that passes, so
    * - ``+max_cycles=N``
      - Watchdog limit in cycles.
    * - ``+requests=N``
-     - Requests of the random, throughput, ``burst_storm`` and
-       ``stats_clear_race`` tests.
+     - Requests of the random, throughput, ``burst_storm``,
+       ``stats_clear_race``, ``bucket_stress_rewrite`` and
+       ``bucket_stress_hot`` tests.
    * - ``+bucket_percent=N``
      - Share of bucket policies among the random policies of ``random``, 33
        by default. With 0 the test draws sliding windows only.
    * - ``+bucket_policies``
      - Token-bucket and GCRA policies in the throughput tests.
+   * - ``+episodes=N``
+     - Jumps of time in ``bucket_stress_time``, 60 by default.
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -688,6 +691,36 @@ fails.
        stream at up to one a cycle, each checked against the response time
        of the interface specification (section Policies).
      -
+   * - ``bucket_stress_rewrite``
+     - Eight random policies, most of them buckets, on random profiles and
+       6,000 requests with random costs, steps and late timestamps. While
+       they run, software rewrites one policy every 60 to 700 cycles: its
+       type, ``W`` (often from 1 ms to one hour or back), the limit, ``B``,
+       the fields that keep the windows, nothing, or every field. Writes
+       with ``B`` of zero or above the limit and with the reserved type
+       must answer SLVERR. At least ten writes must restart a policy. In
+       this test and the two below, the share of cycles with
+       ``m_dec_tready`` high changes every 40 to 600 cycles among 0, 10,
+       40, 70 and 100%, and each test fails when fewer decisions than
+       requests, or fewer bucket calls than a quarter of the requests,
+       were compared.
+     - BUCKET_RESTART, BUCKET_DENY
+   * - ``bucket_stress_hot``
+     - Two hot keys and six keys of one set, with a bucket policy on each
+       of the three tiers, costs up to twice ``B`` and denied calls counted
+       on the key tier. The set overflows, and software flips
+       ``count_denied``, the action and the soft mark, and now and then
+       ``B``, while 5,000 requests run.
+     - COUNT_DENIED, BUCKET_CAP, BUCKET_COST_ABOVE_BURST, TABLE_FULL,
+       KEY_HAZARD
+   * - ``bucket_stress_time``
+     - Token buckets and GCRAs of 1 ms and of one hour beside random
+       policies. Time jumps 60 times to the next or a later boundary of a
+       policy, to 1 ns before one, by a fraction of a window, by a window
+       and a fraction, or by two to six windows, and a burst of calls
+       follows each jump. ``W`` is rewritten between 1 ms and one hour now
+       and then. The run stays within eight hours of timestamps.
+     - RESTART, BOUNDARY, ROLL_STALE
    * - ``throughput_random``, ``throughput_hot``, ``one_bank``
      - Measured targets, below. With ``+bucket_policies``, token-bucket and
        GCRA policies run beside the sliding windows. Each tier of each

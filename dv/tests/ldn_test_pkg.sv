@@ -12,6 +12,7 @@ package ldn_test_pkg;
   `include "ldn_test_cover.svh"
   `include "ldn_test_corners.svh"
   `include "ldn_test_bucket.svh"
+  `include "ldn_test_bucket_stress.svh"
   `include "ldn_test_traffic.svh"
 
 endpackage

@@ -1,6 +1,6 @@
 // Random traffic and measured targets
 
-class ldn_tests extends ldn_test_bucket;
+class ldn_tests extends ldn_test_bucket_stress;
 
   localparam int THROUGHPUT_REQUESTS = 100000;
   localparam int WARM_UP_REQUESTS = 2000;
@@ -481,6 +481,9 @@ class ldn_tests extends ldn_test_bucket;
       "bucket_set_full": test_bucket_set_full();
       "bucket_bad_write": test_bucket_bad_write();
       "bucket_write_time": test_bucket_write_time();
+      "bucket_stress_rewrite": test_bucket_stress_rewrite();
+      "bucket_stress_hot": test_bucket_stress_hot();
+      "bucket_stress_time": test_bucket_stress_time();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
