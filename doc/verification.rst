@@ -708,7 +708,8 @@ fails.
    * - ``bucket_stress_hot``
      - Two hot keys and six keys of one set, with a bucket policy on each
        of the three tiers, costs up to twice ``B`` and denied calls counted
-       on the key tier. The set overflows, and software flips
+       on the key tier, where the two tenants have a token bucket and a
+       GCRA of the same fields. The set overflows, and software flips
        ``count_denied``, the action and the soft mark, and now and then
        ``B``, while 5,000 requests run.
      - COUNT_DENIED, BUCKET_CAP, BUCKET_COST_ABOVE_BURST, TABLE_FULL,
@@ -721,6 +722,13 @@ fails.
        follows each jump. ``W`` is rewritten between 1 ms and one hour now
        and then. The run stays within eight hours of timestamps.
      - RESTART, BOUNDARY, ROLL_STALE
+   * - ``bucket_stress_level_bound``
+     - A GCRA of limit 2^24 - 1 per 2,143,592,804,556 ns with ``B`` 65,535
+       and one call of cost ``B`` on an idle key 1 ns before the window
+       ends. The stored ``U`` must equal ``Du + B`` as the interface
+       specification computes it, and must not exceed ``limit + B +
+       2^-10``, the bound given in its section Bucket policies.
+     -
    * - ``throughput_random``, ``throughput_hot``, ``one_bank``
      - Measured targets, below. With ``+bucket_policies``, token-bucket and
        GCRA policies run beside the sliding windows. Each tier of each

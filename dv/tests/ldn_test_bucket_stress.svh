@@ -383,14 +383,22 @@ class ldn_test_bucket_stress extends ldn_test_bucket;
     end
     cost_max = 2 * stress_policy[1].burst + 1;
 
+    // Give the second tenant the other bucket type on the key tier, so that one tier meets both
+    begin
+      stress_fields_t fields;
+      fields = stress_policy[1];
+      fields.policy_type = fields.policy_type == POLICY_GCRA ? POLICY_TOKEN : POLICY_GCRA;
+      write_fields(5, fields);
+    end
+
     stress_tenants = '{TENANT_A, TENANT_B};
-    stress_routes = '{ROUTE_A};
+    stress_routes  = '{ROUTE_A};
     env.place_profile(
         TENANT_A, ROUTE_A, METHOD_GET, env.make_profile(
         tiers_mask(3'b111), 1, TEMPLATE_DIGEST, 2, TEMPLATE_TENANT, 3, TEMPLATE_ROUTE, 1'b0));
     env.place_profile(
         TENANT_B, ROUTE_A, METHOD_GET, env.make_profile(
-        tiers_mask(3'b111), 1, TEMPLATE_DIGEST, 4, TEMPLATE_TENANT, 3, TEMPLATE_ROUTE, 1'b0));
+        tiers_mask(3'b111), 5, TEMPLATE_DIGEST, 4, TEMPLATE_TENANT, 3, TEMPLATE_ROUTE, 1'b0));
     stress_keys = '{env.random_digest(), env.random_digest()};
     foreach (set_keys[i]) stress_keys.push_back(set_keys[i]);
     env.enable(1'b1);
@@ -411,19 +419,19 @@ class ldn_test_bucket_stress extends ldn_test_bucket;
       stress_fields_t fields;
       int policy;
       env.wait_cycles($urandom_range(1500, 300));
-      policy = $urandom_range(4, 1);
+      policy = $urandom_range(5, 1);
       fields = stress_policy[policy];
       if ($urandom_range(4) == 0) begin
         fields.burst = $urandom_range(fields.limit < 12 ? fields.limit : 12, 1);
       end else begin
-        fields.count_denied = policy == 1 ? 1'b1 : !fields.count_denied;
+        fields.count_denied = policy == 1 || policy == 5 ? 1'b1 : !fields.count_denied;
         fields.action = $urandom_range(3);
         fields.soft_mark = $urandom_range(fields.burst);
       end
       write_fields(policy, fields);
       env.note($sformatf("%0d beats left", env.req.beats.size()));
     end
-    stress_finish(requests, 4);
+    stress_finish(requests, 5);
     expect_hits(COVER_COUNT_DENIED, "denied call counted");
     expect_hits(COVER_BUCKET_CAP, "denied bucket call capped at B");
     expect_hits(COVER_BUCKET_COST_ABOVE_BURST, "cost above B");
@@ -564,5 +572,60 @@ class ldn_test_bucket_stress extends ldn_test_bucket;
     expect_hits(COVER_BOUNDARY, "call on a window boundary");
     expect_hits(COVER_ROLL_STALE, "way two or more windows old");
   endtask
+
+  // The drain that enters U is rounded up, so near the end of a long window it can pass the
+  // limit by a few 2^-10 of a call, and a full-cost call on a drained GCRA lifts U beyond
+  // limit + B + 2^-10. The test reads U back and checks it against the drain of the
+  // specification.
+  task test_bucket_stress_level_bound();
+    longint unsigned window;
+    longint unsigned drain_high;
+    longint unsigned expected;
+    logic [31:0] tag;
+    int limit;
+    int burst;
+    window = 64'd2_143_592_804_556;
+    limit  = COUNT_MAX;
+    burst  = 65535;
+    bucket_bring_up();
+    env.program_policy(1, limit, limit, window, ACTION_ALLOW, 1'b0, RESP_OKAY, POLICY_GCRA, burst);
+    place_single(TENANT_A, 1);
+    add_key(TENANT_A, window);
+    env.enable(1'b1);
+    anchor();
+
+    env.note("GCRA of 2^24 - 1 per 2,143.6 s with B 65,535, one call of cost B at W - 1 ns");
+    tag = call(digests[0], TENANT_A, ANCHOR_TS + window - 1, burst);
+    env.drain();
+    expect_decision(tag, "call at W - 1 ns", ALLOW, 0, UNCHECKED, UNCHECKED);
+    drain_high = spec_drain_high(window, limit, window - 1);
+    expected   = drain_high + 64'(burst) * 1024;
+    env.note($sformatf(
+             "Du is %0d, %0d units of 2^-10 above the limit, so U must be %0d",
+             drain_high,
+             drain_high - 64'(limit) * 1024,
+             expected
+             ));
+    expect_bucket(0, 0, 35'(expected));
+    env.sb.check(expected <= (64'(limit) + 64'(burst)) * 1024 + 1, $sformatf(
+                 "U of %0d passes limit + B + 2^-10 = %0d, the bound of the specification",
+                 expected,
+                 (64'(limit) + 64'(burst)) * 1024 + 1
+                 ));
+  endtask
+
+  // GCRA drain Du of the specification, in units of 2^-10
+  function longint unsigned spec_drain_high(input longint unsigned window, input int limit,
+                                            input longint unsigned elapsed);
+    int p;
+    logic [127:0] scaled;
+    logic [127:0] recip;
+    logic [127:0] high;
+    p = $clog2(window + 1) - 1;
+    scaled = 128'(elapsed) << (41 - p);
+    recip = ((128'd1 << (p + 32)) - 1) / 128'(window);
+    high = (scaled * recip + scaled + (128'd1 << 33) - 1) >> 33;
+    return 64'((high * 128'(limit) + (128'd1 << 30) - 1) >> 30);
+  endfunction
 
 endclass

@@ -484,6 +484,7 @@ class ldn_tests extends ldn_test_bucket_stress;
       "bucket_stress_rewrite": test_bucket_stress_rewrite();
       "bucket_stress_hot": test_bucket_stress_hot();
       "bucket_stress_time": test_bucket_stress_time();
+      "bucket_stress_level_bound": test_bucket_stress_level_bound();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
