@@ -318,13 +318,16 @@ directly.
    * - ``+max_cycles=N``
      - Watchdog limit in cycles.
    * - ``+requests=N``
-     - Requests of the random, throughput, ``burst_storm`` and
-       ``stats_clear_race`` tests.
+     - Requests of the random, throughput, ``burst_storm``,
+       ``stats_clear_race``, ``bucket_stress_rewrite`` and
+       ``bucket_stress_hot`` tests.
    * - ``+bucket_percent=N``
      - Share of bucket policies among the random policies of ``random``, 33
        by default. With 0 the test draws sliding windows only.
    * - ``+bucket_policies``
      - Token-bucket and GCRA policies in the throughput tests.
+   * - ``+episodes=N``
+     - Jumps of time in ``bucket_stress_time``, 60 by default.
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -797,6 +800,44 @@ fails.
        policy rewrites, counter reads and statistics reads and clears
        alongside, then the statistics balance and the event registers.
      - TOKEN_CALL, GCRA_CALL, BUCKET_DENY, BUCKET_MARK
+   * - ``bucket_stress_rewrite``
+     - Eight random policies, most of them buckets, on random profiles and
+       6,000 requests with random costs, steps and late timestamps. While
+       they run, software rewrites one policy every 60 to 700 cycles: its
+       type, ``W`` (often from 1 ms to one hour or back), the limit, ``B``,
+       the fields that keep the windows, nothing, or every field. Writes
+       with ``B`` of zero or above the limit and with the reserved type
+       must answer SLVERR. At least ten writes must restart a policy. In
+       this test and the two below, the share of cycles with
+       ``m_dec_tready`` high changes every 40 to 600 cycles among 0, 10,
+       40, 70 and 100%, and each test fails when fewer decisions than
+       requests, or fewer bucket calls than a quarter of the requests,
+       were compared.
+     - BUCKET_RESTART, BUCKET_DENY
+   * - ``bucket_stress_hot``
+     - Two hot keys and six keys of one set, with a bucket policy on each
+       of the three tiers, costs up to twice ``B`` and denied calls counted
+       on the key tier, where the two tenants have a token bucket and a
+       GCRA of the same fields. The set overflows, and software flips
+       ``count_denied``, the action and the soft mark, and now and then
+       ``B``, while 5,000 requests run.
+     - COUNT_DENIED, BUCKET_CAP, BUCKET_COST_ABOVE_BURST, TABLE_FULL,
+       KEY_HAZARD
+   * - ``bucket_stress_time``
+     - Token buckets and GCRAs of 1 ms and of one hour beside random
+       policies. Time jumps 60 times to the next or a later boundary of a
+       policy, to 1 ns before one, by a fraction of a window, by a window
+       and a fraction, or by two to six windows, and a burst of calls
+       follows each jump. ``W`` is rewritten between 1 ms and one hour now
+       and then. The run stays within eight hours of timestamps.
+     - RESTART, BOUNDARY, ROLL_STALE
+   * - ``bucket_stress_level_bound``
+     - A GCRA of limit 2^24 - 1 per 2,143,592,804,556 ns with ``B`` 65,535
+       and one call of cost ``B`` on an idle key 1 ns before the window
+       ends. The stored ``U`` must equal ``Du + B`` as the interface
+       specification computes it, and must not exceed ``limit + B +
+       2^-10``, the bound given in its section Bucket policies.
+     -
    * - ``throughput_random``, ``throughput_hot``, ``one_bank``
      - Measured targets, below. With ``+bucket_policies``, token-bucket and
        GCRA policies run beside the sliding windows. Each tier of each

@@ -14,6 +14,7 @@ package ldn_test_pkg;
   `include "ldn_test_bucket.svh"
   `include "ldn_test_bucket_system.svh"
   `include "ldn_test_bucket_regs.svh"
+  `include "ldn_test_bucket_stress.svh"
   `include "ldn_test_traffic.svh"
 
 endpackage

@@ -1,6 +1,6 @@
 // Random traffic and measured targets
 
-class ldn_tests extends ldn_test_bucket_regs;
+class ldn_tests extends ldn_test_bucket_stress;
 
   localparam int THROUGHPUT_REQUESTS = 100000;
   localparam int WARM_UP_REQUESTS = 2000;
@@ -494,6 +494,10 @@ class ldn_tests extends ldn_test_bucket_regs;
       "bucket_type_change": test_bucket_type_change();
       "bucket_costs": test_bucket_costs();
       "bucket_system_random": test_bucket_system_random();
+      "bucket_stress_rewrite": test_bucket_stress_rewrite();
+      "bucket_stress_hot": test_bucket_stress_hot();
+      "bucket_stress_time": test_bucket_stress_time();
+      "bucket_stress_level_bound": test_bucket_stress_level_bound();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
