@@ -470,7 +470,10 @@ tier with a way sets
    * - Denied, ``count_denied`` clear, otherwise
      - ``U`` unchanged
 
-``U`` stays at or below ``limit + B + 2^-10``, so it never saturates. With
+``U`` stays below ``limit + B + 1/64`` (at or below ``limit + B`` for a
+token bucket), because ``Du`` below the end of a window exceeds the exact
+drain by less than 1/64 of a call. It therefore fits its 35 bits and never
+saturates. With
 ``count_denied`` set, a denied call still moves the level, capped at ``B``.
 For GCRA this moves the theoretical arrival time on calls that do not
 conform, which a plain GCRA never does. A request whose tier finds a full set

@@ -160,7 +160,8 @@ bucket slot carries no previous-window chain, and that, with no slot pending
 ahead, a bucket value of the slot's own window carries the slot's label bit
 and any other value that carries it is zero. ``ldn_commit_tier_checker``
 asserts that a forwarded bucket level equals the youngest committed way in
-both fields, that a new level stays at or below ``(limit + B) x 2^10`` and
+both fields, that a new level stays below ``(limit + B) x 2^10 + 16`` (the
+1/64 of a call by which a GCRA drain rounded up may pass the limit) and
 carries the slot's label bit, that a bucket tier allows only when
 ``c <= B``, that the level follows the add, restart and keep rules of the
 interface specification, that a level of the previous window brings no event
@@ -170,8 +171,11 @@ Inside the top level each unit is reset from a register, so a unit checker
 disables its assertions by the reset as sampled at the edge
 (``$sampled(rst_n)``), not by its value after the edge, which the simulator
 reads in a disable condition. A unit checker also stays off until it has seen
-its reset low once, because the unit runs from its power-up state for the
-first edges.
+its reset low on three edges in a row. The two reset registers of the top
+level start unknown, so a unit can see a short low pulse and then run from
+its power-up state for an edge before the reset at the port reaches it. A
+checker that never saw such a reset fails the run at its end, so no run
+passes with its checks off.
 
 Assertions are on in every run, under Verilator through ``--assert``
 and in the simulator by default. A run in which an assertion fails counts as
@@ -835,8 +839,8 @@ fails.
      - A GCRA of limit 2^24 - 1 per 2,143,592,804,556 ns with ``B`` 65,535
        and one call of cost ``B`` on an idle key 1 ns before the window
        ends. The stored ``U`` must equal ``Du + B`` as the interface
-       specification computes it, and must not exceed ``limit + B +
-       2^-10``, the bound given in its section Bucket policies.
+       specification computes it, and must stay below ``limit + B + 1/64``,
+       the bound given in its section Bucket policies.
      -
    * - ``throughput_random``, ``throughput_hot``, ``one_bank``
      - Measured targets, below. With ``+bucket_policies``, token-bucket and
