@@ -160,7 +160,8 @@ bucket slot carries no previous-window chain, and that, with no slot pending
 ahead, a bucket value of the slot's own window carries the slot's label bit
 and any other value that carries it is zero. ``ldn_commit_tier_checker``
 asserts that a forwarded bucket level equals the youngest committed way in
-both fields, that a new level stays at or below ``(limit + B) x 2^10`` and
+both fields, that a new level stays below ``(limit + B) x 2^10 + 16`` (the
+1/64 of a call by which a GCRA drain rounded up may pass the limit) and
 carries the slot's label bit, that a bucket tier allows only when
 ``c <= B``, that the level follows the add, restart and keep rules of the
 interface specification, that a level of the previous window brings no event
@@ -170,8 +171,11 @@ Inside the top level each unit is reset from a register, so a unit checker
 disables its assertions by the reset as sampled at the edge
 (``$sampled(rst_n)``), not by its value after the edge, which the simulator
 reads in a disable condition. A unit checker also stays off until it has seen
-its reset low once, because the unit runs from its power-up state for the
-first edges.
+its reset low on three edges in a row. The two reset registers of the top
+level start unknown, so a unit can see a short low pulse and then run from
+its power-up state for an edge before the reset at the port reaches it. A
+checker that never saw such a reset fails the run at its end, so no run
+passes with its checks off.
 
 Assertions are on in every run, under Verilator through ``--assert``
 and in the simulator by default. A run in which an assertion fails counts as
@@ -303,6 +307,10 @@ template (``--simulator command --run-cmd ...``), which ``tools/`` supplies.
 ``dv/tests/tests.list`` in both simulators. Its Verilator runs are built with
 coverage on and leave one coverage database for each run that passes, so
 ``make coverage`` reads them and builds no testbench of its own.
+Each Verilator build of a unit test compiles with as many jobs as make was
+given (``make -j2``), or with one job without ``-j``. You can set the count
+of a single run with ``BUILD_JOBS`` when you call ``dv/scripts/run_test.sh``
+directly.
 
 .. list-table:: Plusargs
    :header-rows: 1
@@ -314,13 +322,16 @@ coverage on and leave one coverage database for each run that passes, so
    * - ``+max_cycles=N``
      - Watchdog limit in cycles.
    * - ``+requests=N``
-     - Requests of the random, throughput, ``burst_storm`` and
-       ``stats_clear_race`` tests.
+     - Requests of the random, throughput, ``burst_storm``,
+       ``stats_clear_race``, ``bucket_stress_rewrite`` and
+       ``bucket_stress_hot`` tests.
    * - ``+bucket_percent=N``
      - Share of bucket policies among the random policies of ``random``, 33
        by default. With 0 the test draws sliding windows only.
    * - ``+bucket_policies``
      - Token-bucket and GCRA policies in the throughput tests.
+   * - ``+episodes=N``
+     - Jumps of time in ``bucket_stress_time``, 60 by default.
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -340,7 +351,9 @@ aim is thirty minutes on eight cores. The job is stopped after two hours.
      - Six cores
      - Two cores
    * - ``make lint``
-     - Verilator and slang lint of the four shipped builds.
+     - Verilator and slang lint of the four shipped builds, and a check of
+       the C register header and the testbench register package against the
+       register tables of the interface specification.
      - 14 s
      - 20 s
    * - ``make test``
@@ -687,6 +700,147 @@ fails.
      - Eight bucket policy writes on an idle block and eight while requests
        stream at up to one a cycle, each checked against the response time
        of the interface specification (section Policies).
+     -
+   * - ``bucket_reg_fields``
+     - Policies after reset, every bit of each policy staging register, the
+       read-only registers, the addresses past ``POL_BURST`` and every type
+       code. ``B`` of 0, 1, the limit and the limit plus one (also 2^24) on
+       each bucket type, limit 0, ``W`` at and beyond its range, and every
+       field at its widest on policy 4,095. After each command every field
+       and ``POL_RECIP`` are read back and compared with the written values
+       and the reciprocal formula.
+     -
+   * - ``bucket_reg_refused``
+     - Nine refused writes on a token bucket, a GCRA and a sliding window,
+       each staged from a policy read and changed in one register (the limit
+       alone below ``B``, for example). Fields, label, start and the stored
+       ``U`` of two keys must stay, and calls then go on from the same
+       buckets. An accepted soft mark write keeps the buckets and a limit
+       write refills them.
+     -
+   * - ``bucket_reg_restart``
+     - The label and start of ``POL_LABEL`` and ``POL_START`` after every
+       kind of policy write, checked against the restart rule: writes that
+       keep the windows, five restarting writes that each refill a drained
+       key, a restart from the middle of a later window, six restarts in a
+       row, and a write behind a beat held by the time gate.
+     -
+   * - ``bucket_reg_labels``
+     - Six policies of all types on the three tiers of two profiles, with
+       traffic that steps, jumps four windows or more and arrives late.
+       After each round the label of every policy and ``CTR_LABEL`` of each
+       tier are compared with the restart rule, kept by the test apart from
+       the model, and one or two policies are rewritten.
+     -
+   * - ``bucket_reg_write_time``
+     - Every kind of policy write command (fields kept, limit, ``B``,
+       ``W``, each type change, the same fields, and four refused writes)
+       timed on an idle block and in traffic with ``AW`` and ``W`` apart,
+       and a bucket command issued during initialization. Accepted writes
+       are checked against the response time of the interface
+       specification (section Policy command timing), refused writes
+       against their 7 cycles, and read commands against their 15 cycles
+       on the idle block and as a lower bound in traffic.
+     -
+   * - ``bucket_records``
+     - Four token-bucket and four GCRA keys on one tier call every 100 us
+       over 2.5 windows, and every record must be the first denial of its
+       key in its window, compared field by field (24 records). A token
+       bucket and a GCRA on two tiers of one call then give records of both
+       tiers, of one tier across a boundary, and none where the event-sent
+       bit is already set. In the build without events no burst may leave
+       and the event window must answer DECERR.
+     - RECORD, BUCKET_DENY
+   * - ``bucket_statistics``
+     - 2,500 calls on three profiles, one of which has a policy on two
+       tiers, with marks and counted denials. The statistics of every policy
+       must equal the verdicts of the decisions seen, tallied per enabled
+       tier, before and after a read-and-clear and with reads in traffic.
+     - BUCKET_MARK, COUNT_DENIED
+   * - ``bucket_late_gate``
+     - Late calls on each bucket type, within a window and across a
+       boundary, with their late flags and records at ``now``. A step of
+       2.5 ms passes the time gate without a restart, and a step of 50.5 ms
+       restarts both policies at the held beat, where ``B`` calls of either
+       type conform because the drains are exact. Then 800 random calls with
+       late timestamps, gates and restarts.
+     - LATE, RESTART, BUCKET_PREV_FRAME
+   * - ``bucket_overflow``
+     - A set full of token-bucket ways under actions 0 to 3 for a token
+       bucket and a GCRA key, with the reported tier, remaining quota and
+       reset time, no record, and the table-full statistics. A full tier 0
+       then sits beside a GCRA tier with a way, whose own denial alone
+       writes a record. Last, 400 calls of the five keys on both policies
+       while the actions are rewritten, with the table-full statistics
+       tallied from the decisions.
+     - FULL_ALLOW, FULL_MARK, FULL_DENY
+   * - ``bucket_soft_mark``
+     - Token buckets of ``B`` 6 with soft marks 0, 1, 5 and 6 and GCRA of
+       ``B`` 4 with 0, 1, 3 and 4, called at the window start and 100 ns
+       later. A GCRA with soft mark 1 marks its first call 100 ns into a
+       window, because the level is then a fraction above 1. A bucket mark
+       beside a sliding tier that denies, 600 random calls, and four hot keys
+       10 ns apart across a window boundary.
+     - BUCKET_MARK
+   * - ``bucket_type_change``
+     - One policy on two tiers goes from sliding window to token bucket to
+       GCRA and back, and the other way round, each write made while 600
+       calls of another key are in flight. Every type change restarts the
+       policy with the label moved on by three, refills the drained key and
+       lets it write one record per tier again. Writes that change only
+       ``B`` of a sliding window, or nothing, or only the soft mark, action
+       and ``count_denied`` of a bucket, must not restart it. Three more
+       type changes land while 600 calls of the drained key itself are in
+       flight, and exactly the new burst or limit of them is admitted.
+     - BUCKET_RESTART
+   * - ``bucket_costs``
+     - Costs of 0, ``B`` and the limit on each bucket type with ``B`` equal
+       to and below the limit, at the window start and across a boundary,
+       with the stored ``U``, then 800 calls of edge costs.
+     - BUCKET_COST_ABOVE_BURST, BUCKET_DRAINED
+   * - ``bucket_system_random``
+     - Random bucket and sliding policies on up to three tiers of six
+       profiles, with late timestamps, gates, back-pressure on every port,
+       policy rewrites, counter reads and statistics reads and clears
+       alongside, then the statistics balance and the event registers.
+     - TOKEN_CALL, GCRA_CALL, BUCKET_DENY, BUCKET_MARK
+   * - ``bucket_stress_rewrite``
+     - Eight random policies, most of them buckets, on random profiles and
+       6,000 requests with random costs, steps and late timestamps. While
+       they run, software rewrites one policy every 60 to 700 cycles: its
+       type, ``W`` (often from 1 ms to one hour or back), the limit, ``B``,
+       the fields that keep the windows, nothing, or every field. Writes
+       with ``B`` of zero or above the limit and with the reserved type
+       must answer SLVERR. At least ten writes must restart a policy. In
+       this test and the two below, the share of cycles with
+       ``m_dec_tready`` high changes every 40 to 600 cycles among 0, 10,
+       40, 70 and 100%, and each test fails when fewer decisions than
+       requests, or fewer bucket calls than a quarter of the requests,
+       were compared.
+     - BUCKET_RESTART, BUCKET_DENY
+   * - ``bucket_stress_hot``
+     - Two hot keys and six keys of one set, with a bucket policy on each
+       of the three tiers, costs up to twice ``B`` and denied calls counted
+       on the key tier, where the two tenants have a token bucket and a
+       GCRA of the same fields. The set overflows, and software flips
+       ``count_denied``, the action and the soft mark, and now and then
+       ``B``, while 5,000 requests run.
+     - COUNT_DENIED, BUCKET_CAP, BUCKET_COST_ABOVE_BURST, TABLE_FULL,
+       KEY_HAZARD
+   * - ``bucket_stress_time``
+     - Token buckets and GCRAs of 1 ms and of one hour beside random
+       policies. Time jumps 60 times to the next or a later boundary of a
+       policy, to 1 ns before one, by a fraction of a window, by a window
+       and a fraction, or by two to six windows, and a burst of calls
+       follows each jump. ``W`` is rewritten between 1 ms and one hour now
+       and then. The run stays within eight hours of timestamps.
+     - RESTART, BOUNDARY, ROLL_STALE
+   * - ``bucket_stress_level_bound``
+     - A GCRA of limit 2^24 - 1 per 2,143,592,804,556 ns with ``B`` 65,535
+       and one call of cost ``B`` on an idle key 1 ns before the window
+       ends. The stored ``U`` must equal ``Du + B`` as the interface
+       specification computes it, and must stay below ``limit + B + 1/64``,
+       the bound given in its section Bucket policies.
      -
    * - ``throughput_random``, ``throughput_hot``, ``one_bank``
      - Measured targets, below. With ``+bucket_policies``, token-bucket and

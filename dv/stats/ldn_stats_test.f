@@ -11,6 +11,8 @@
 ../../rtl/stats/ldn_stats_bank.sv
 ../../rtl/stats/ldn_stats_tier.sv
 ../../rtl/stats/ldn_stats.sv
++incdir+../checkers
 ../checkers/ldn_stats_tier_checker.sv
 ../checkers/ldn_stats_checker.sv
+../common/ldn_tb_check_pkg.sv
 ldn_stats_tb.sv
