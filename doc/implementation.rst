@@ -400,6 +400,40 @@ there by 10.8 ps. The layout therefore does not sign off the whole design,
 and its routed netlist was not checked for equivalence. The next step is a
 hold margin on the macro data pins in the layout settings.
 
+With the bucket policies (581,609 cells, 233 macros) the detailed route
+leaves 45 violations, 44 of them on M6 over a counter bank macro of tier 1,
+and stops there because the count no longer falls. The first run on this RTL
+also stopped its final report with an extraction error while the disk was
+full. The second added ``finish_route`` after the detailed route (hook
+``tools/route_mend.tcl``), which mended one marker, and extraction refused the
+44 shorts left, so neither run gave a timing figure. The router reports that a
+further call goes on from the wires left, so the hook now makes up to three
+such calls while markers remain. The third run is the second one resumed at
+its detailed route with that hook, and the first further call closed the
+route. Every net is routed with no router violation, and setup and hold are
+met at both corners:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Setup
+     - Hold
+   * - WC
+     - 28.4 ps
+     - 21.4 ps
+   * - BC
+     - 335.5 ps
+     - 6.6 ps
+
+The worst setup path runs from the forward match of the write-back pool to
+the read data register of the tier 2 counter bank, and the worst hold path is
+the label register of the policy sweeper. The stages of the layout took 158
+minutes on four threads of the shared machine beside test and CI runs, 30 of
+them in the detailed route with its further call. The routed netlist of the
+whole design was not checked for equivalence, because the equivalence check
+takes a design this large only unit by unit.
+
 Sign-off units
 ~~~~~~~~~~~~~~
 
@@ -551,13 +585,9 @@ time of each run on a shared eight-core machine.
 Not run
 -------
 
-* The whole-design layout with bucket policies (``make pnr-full``, three
-  threads, started beside the unit layouts and a CI run) ended detailed
-  routing with 45 router violations, and its final report stopped with an
-  extraction error while the disk was full, so it gives no timing figure. The
-  last complete one, of release 1.0, misses hold at BC by 2.3 ps (see
-  *Whole-design layout*), and no netlist of the whole design has been proved
-  equal to the RTL. Only the routed netlists of the sign-off units have.
+* The routed netlist of the whole design (``make pnr-full``) has not been
+  proved equal to the RTL. Only the routed netlists of the sign-off units
+  have.
 * The logic of ``ldn_top`` itself (the reset pipeline, the port gates, the
   ORs into the initialization and hold terms) and the paths between units
   are timed only by the synthesis estimate of the whole design and by the
