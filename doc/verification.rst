@@ -853,6 +853,24 @@ fails.
        BUCKET_DRAINED and MIXED_TYPES in ``throughput_random``,
        BUCKET_PREV_FRAME in ``throughput_hot``
 
+Seed sweep of the random tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Outside CI, the random tests were run once on new seeds with the test runner
+(``dv/tests/run_tests.py`` on a copy of the test list): ``random`` on seeds
+1000 to 1130 in the four builds, some with ``+bucket_percent=100`` or ``66``
+and some with a random start state, and ``throughput_hot``,
+``throughput_random`` and ``one_bank`` with ``+bucket_policies`` on seeds
+1200 to 1207. Under Verilator 45 runs judged 794,000 decisions and 1,163,491
+bucket calls, and in the simulator 8 runs of ``random`` were made. Every
+decision and bucket call equalled the model. Three runs from a random start
+state failed in bound checkers before any traffic, because a checker could
+start on a short reset pulse from the reset registers' power-up state. The
+checkers now start only on a reset held for three edges, and two of those
+seeds stay in the test list (``random`` 1040 and 1041). One shortened
+``throughput_hot`` run of 30,000 requests failed only on its cover point of a
+previous-window forward, which that length cannot reach.
+
 Unit tests of the bucket arithmetic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

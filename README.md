@@ -137,7 +137,11 @@ level that has not quite reached zero, for at most `W / 2^31`.
 | Directed bucket tests (B1 to B7 of the design review, each type alone and mixed, edge values of `B` and `W`, count-denied, full set, refused writes, write time) | `make test` (CI) | 15 tests in 20 rows across the four builds, every row passes in both simulators |
 | Random traffic with a third of the policies buckets, in every build, every bucket call judged against an exact token bucket and GCRA | `make test` (CI) | the 7 `random` rows pass in both simulators, no call admitted that the exact form denies |
 | Unit benches of the drain values, the commit loop and the policy fields | `make test` (CI) | `ldn_interp`, `ldn_commit_bucket`, `ldn_ref_selftest` and the bucket phase of `ldn_policy` pass in both simulators |
-| Bounded proof that a bucket tier loses no update (`ldn_ctr_path_bucket`, depth 25) | `make formal` (CI) | passes, and fails on two planted faults applied to copies |
+| Bucket tiers in records, statistics, the time gate, full sets, soft marks, type changes and edge costs | `make test` (CI) | 8 tests in 21 rows across the four builds, every row passes in both simulators |
+| Policy registers of bucket policies: every field, type code and refused write, restart labels, answer times | `make test` (CI) | 5 tests in 13 rows, every row passes in both simulators |
+| Register header and testbench map against the register tables of `doc/interface.rst` | `make lint` (CI) | passes, and fails on planted differences |
+| Random stress: policies rewritten in traffic, hot keys with high costs, time jumps, back-pressure, the level bound | `make test` (CI) | 4 tests in 19 rows, every row passes in both simulators |
+| Bounded proof that a bucket tier loses no update (`ldn_ctr_path_bucket`, depth 25) | `make formal` (CI) | passes in five tasks, and fails on two planted faults applied to copies |
 | Five mutant rows drawn on the new lines (M031 to M035) | `make mutants` (CI) | four killed, M034 survives as an equivalent mutant and is waived with its reason |
 | Bucket cover points (each type in each tier, drained, previous-window forward, count-denied cap, mixed types) | `make coverage` (CI) | all 16 hit |
 | Over-admission against an exact token bucket and GCRA, Poisson, on-off and ramp traffic | `make accuracy` | token bucket never above the exact form, GCRA at most 3 calls in 537,871 (0.0013%), level at most 0.0098 of a call above exact |
@@ -152,9 +156,10 @@ recorded 278 passing results (the unit tests and 91 top-level runs, each in
 both simulators), and coverage is
 99.6% of lines and 99.5% of branches with 121 of 122 cover points hit and
 the other one waived. The Murphi models were not run again for this
-addition. The whole-design layout (`make pnr-full`) was run once on it and
-did not finish: detailed routing ended with 45 router violations, and the
-final report stopped with an extraction error while the disk was full.
+addition. The whole-design layout (`make pnr-full`) first stopped with 45
+router violations. With further router calls after the detailed route it
+routes every net with no violation and meets setup and hold at WC and BC
+(see *Measured results*).
 
 ## Measured results
 
@@ -178,14 +183,14 @@ given for comparison.
 | Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 69.5 ps (WC, `ldn_policy`), worst hold 8.3 ps (BC, `ldn_policy`); the four units that the bucket policies changed were laid out again | `make pnr` |
 | Routed netlists equal to the RTL | every sign-off unit | all nine proved equivalent | `make pnr` |
 | Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` |
-| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | not met. With bucket policies the detailed route ended with 45 router violations and the final report stopped (disk full), so no timing figure. On release 1.0: every net routed with no router violation in 78.5 minutes, setup met at WC (29.9 ps) and BC, hold met at WC, hold at BC -2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` |
+| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | met with bucket policies: every net routed with no router violation, worst setup 28.4 ps (WC), worst hold 6.6 ps (BC); the routed netlist is not checked for equivalence. Release 1.0 missed hold at BC by 2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` (resumed at its detailed route once the further router calls were added) |
 | Line and branch coverage of `rtl/` | 90% | 99.6% of lines, 99.5% of branches | `make coverage` |
 | Cover points of the test plan | every point hit or waived with its reason | 121 of 122 hit, the other one waived with its reason | `make coverage` |
 
 The design signs off unit by unit, as the requirements allow past 40,000
-cells, because its layout takes far longer than that of a unit and has not
-met sign-off (release 1.0 missed hold by 2.3 ps at one macro pin, and the
-run with bucket policies left 45 router violations). Synthesis and layout figures are in
+cells, because only the units' routed netlists are proved equal to the RTL.
+The whole-design layout also meets timing at both corners, but its routed
+netlist was not checked for equivalence. Synthesis and layout figures are in
 `doc/implementation.rst`, coverage and cover points in `doc/verification.rst`
 and the formal proofs in `doc/formal.rst`. The known
 issues are listed in `dv/known_issues.txt`.
