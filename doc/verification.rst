@@ -1688,8 +1688,9 @@ Measured coverage
 ~~~~~~~~~~~~~~~~~
 
 These figures were measured by ``make coverage`` in a run of ``.ci/run``
-on the revision with bucket policies, on the databases of its ``make test``:
-the unit tests under Verilator, the 91 top-level Verilator runs and the four
+on the revision with the system, register and stress tests of the bucket
+policies, on the databases of its ``make test``: the unit tests under
+Verilator, the 146 top-level Verilator runs and the four
 build inventories. Every Verilator run passed. 121 of the 122 cover points
 were hit, and the one left (``c_host_exokay``) and one that was hit are
 waived (see `Cover points`_).
@@ -1713,7 +1714,7 @@ waived (see `Cover points`_).
      - 304/308 (98.7%)
      - 146/146 (100%)
    * - ``rtl/ctr``
-     - 550/550 (100%)
+     - 548/548 (100%)
      - 126/126 (100%)
    * - ``rtl/event``
      - 322/322 (100%)
@@ -1722,14 +1723,14 @@ waived (see `Cover points`_).
      - 199/201 (99.0%)
      - 50/50 (100%)
    * - ``rtl/policy``
-     - 585/588 (99.5%)
-     - 156/160 (97.5%)
+     - 587/588 (99.8%)
+     - 157/160 (98.1%)
    * - ``rtl/stats``
      - 242/242 (100%)
      - 80/80 (100%)
    * - Total
-     - 2772/2783 (99.6%)
-     - 832/836 (99.5%)
+     - 2772/2781 (99.7%)
+     - 833/836 (99.6%)
 
 ``ldn_top`` holds only instances and connections, which carry no line or
 branch points, so the report has no row for it. The simulator counts no
@@ -1737,7 +1738,7 @@ coverage, so its runs are not part of the figures. Toggle, expression and FSM
 coverage are not collected.
 
 With the databases of ``make test`` current, the target only builds the four
-inventories and merges, which took 103 s in that run of ``.ci/run``.
+inventories and merges, which took 97 s in that run of ``.ci/run``.
 
 Mutants
 -------

@@ -149,13 +149,13 @@ level that has not quite reached zero, for at most `W / 2^31`.
 | Full design at 8,192 entries, synthesis step of the whole-design layout | `make gate` (the synthesis of `make pnr-full`) | meets 575 MHz in the layout estimate, 17 ps to spare; the netlist passes `smoke` from zero and from X |
 | Sign-off layout and equivalence of the changed units | `make pnr UNIT=...` | `ldn_ingress`, `ldn_policy`, `ldn_ctr_path` and `ldn_csr` pass, each routed netlist proved equivalent, worst setup 69.5 ps (WC, `ldn_policy`), worst hold 8.3 ps (BC, `ldn_policy`) |
 
-`.ci/run` on a fresh clone with an empty home folder passed on this
-revision in 60 minutes on eight cores beside layout runs: 335 checks passed
-and none failed, with M013 and M027 reported as known issues. `make test`
-recorded 278 passing results (the unit tests and 91 top-level runs, each in
-both simulators), and coverage is
-99.6% of lines and 99.5% of branches with 121 of 122 cover points hit and
-the other one waived. The Murphi models were not run again for this
+`.ci/run` on a fresh clone with an empty home folder passed on the revision
+with the system, register and stress tests in 77 minutes on eight cores,
+beside the whole-design layout on four threads: 446 checks passed and none
+failed, with M013 and M027 reported as known issues. `make test` recorded
+388 passing results (the unit tests and 146 top-level runs, each in both
+simulators), and coverage is 99.7% of lines and 99.6% of branches with 121
+of 122 cover points hit and the other one waived. The Murphi models were not run again for this
 addition. The whole-design layout (`make pnr-full`) first stopped with 45
 router violations. With further router calls after the detailed route it
 routes every net with no violation and meets setup and hold at WC and BC
@@ -184,7 +184,7 @@ given for comparison.
 | Routed netlists equal to the RTL | every sign-off unit | all nine proved equivalent | `make pnr` |
 | Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` |
 | Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | met with bucket policies: every net routed with no router violation, worst setup 28.4 ps (WC), worst hold 6.6 ps (BC); the routed netlist is not checked for equivalence. Release 1.0 missed hold at BC by 2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` (resumed at its detailed route once the further router calls were added) |
-| Line and branch coverage of `rtl/` | 90% | 99.6% of lines, 99.5% of branches | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 99.7% of lines, 99.6% of branches | `make coverage` |
 | Cover points of the test plan | every point hit or waived with its reason | 121 of 122 hit, the other one waived with its reason | `make coverage` |
 
 The design signs off unit by unit, as the requirements allow past 40,000
