@@ -2,22 +2,11 @@
 
 module ldn_ref_selftest_tb;
   import ldn_ref_pkg::*;
+  import ldn_tb_check_pkg::*;
 
   localparam longint unsigned MS = 64'd1_000_000;
   localparam longint unsigned HOUR = 64'd3_600_000_000_000;
   localparam int STREAM_CALLS = 20000;
-
-  int unsigned passed = 0;
-  int unsigned failed = 0;
-
-  function automatic void check(input bit ok, input string message);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $error("%s", message);
-    end
-  endfunction
 
   function automatic policy_fields_t bucket_policy(input int policy_type, input longint window,
                                                    input int limit, input int burst,
