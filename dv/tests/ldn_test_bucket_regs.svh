@@ -52,16 +52,6 @@ class ldn_test_bucket_regs extends ldn_test_bucket_system;
     return {22'd0, fields.policy_type, 3'd0, fields.count_denied, 2'b00, fields.action};
   endfunction
 
-  // R = floor((2^(p+32) - 1) / W)
-  function logic [31:0] expected_recip(input logic [41:0] window);
-    int p;
-    logic [127:0] numerator;
-    p = 0;
-    for (int i = 0; i < 42; i++) if (window[i]) p = i;
-    numerator = (128'd1 << (p + 32)) - 128'd1;
-    return 32'(numerator / 128'(window));
-  endfunction
-
   function string fields_text(input policy_fields_t fields);
     return $sformatf(
         "limit %0d soft %0d W %0d action %0d count_denied %0d type %0d B %0d",
@@ -126,12 +116,12 @@ class ldn_test_bucket_regs extends ldn_test_bucket_system;
                      expected
                  )
                  ));
-    env.sb.check(view.recip == expected_recip(expected.window), $sformatf(
+    env.sb.check(view.recip == reciprocal(expected.window), $sformatf(
                  "%s: policy %0d reads reciprocal %h, test expected %h for W %0d",
                  what,
                  policy,
                  view.recip,
-                 expected_recip(
+                 reciprocal(
                      expected.window
                  ),
                  expected.window

@@ -578,7 +578,8 @@ class ldn_test_bucket_stress extends ldn_test_bucket_regs;
   // limit + B. The test reads U back and checks it against the drain and the bound.
   task test_bucket_stress_level_bound();
     longint unsigned window;
-    longint unsigned drain_high;
+    longint drain_low;
+    longint drain_high;
     longint unsigned expected;
     logic [31:0] tag;
     int limit;
@@ -597,8 +598,8 @@ class ldn_test_bucket_stress extends ldn_test_bucket_regs;
     tag = call(digests[0], TENANT_A, ANCHOR_TS + window - 1, burst);
     env.drain();
     expect_decision(tag, "call at W - 1 ns", ALLOW, 0, UNCHECKED, UNCHECKED);
-    drain_high = spec_drain_high(window, limit, window - 1);
-    expected   = drain_high + 64'(burst) * 1024;
+    bucket_drain(TYPE_GCRA, 42'(window), 24'(limit), 42'(window - 1), drain_low, drain_high);
+    expected = drain_high + 64'(burst) * 1024;
     env.note($sformatf(
              "Du is %0d, %0d units of 2^-10 above the limit, so U must be %0d",
              drain_high,
@@ -606,25 +607,10 @@ class ldn_test_bucket_stress extends ldn_test_bucket_regs;
              expected
              ));
     expect_bucket(0, 0, 35'(expected));
-    env.sb.check(expected < (64'(limit) + 64'(burst)) * 1024 + 16, $sformatf(
-                 "U of %0d reaches limit + B + 1/64 = %0d",
-                 expected,
-                 (64'(limit) + 64'(burst)) * 1024 + 16
-                 ));
+    env.sb.check(
+        expected < (64'(limit) + 64'(burst)) * 1024 + 16, $sformatf(
+        "U of %0d reaches limit + B + 1/64 = %0d", expected, (64'(limit) + 64'(burst)) * 1024 + 16
+        ));
   endtask
-
-  // GCRA drain Du of the specification, in units of 2^-10
-  function longint unsigned spec_drain_high(input longint unsigned window, input int limit,
-                                            input longint unsigned elapsed);
-    int p;
-    logic [127:0] scaled;
-    logic [127:0] recip;
-    logic [127:0] high;
-    p = $clog2(window + 1) - 1;
-    scaled = 128'(elapsed) << (41 - p);
-    recip = ((128'd1 << (p + 32)) - 1) / 128'(window);
-    high = (scaled * recip + scaled + (128'd1 << 33) - 1) >> 33;
-    return 64'((high * 128'(limit) + (128'd1 << 30) - 1) >> 30);
-  endfunction
 
 endclass
