@@ -30,13 +30,13 @@ class ldn_test_base;
     return wanted & 3'((1 << env.num_tiers) - 1);
   endfunction
 
-  // Bank and row of a key in one tier
-  function void locate(input int tier, input int template_index, input logic [127:0] digest,
-                       input logic [19:0] tenant, input logic [15:0] route,
-                       input logic [3:0] method, output logic [2:0] bank, output logic [12:0] row);
+  // Bank, row and key tag of a key in one tier
+  function void locate_key(input int tier, input int template_index, input logic [127:0] digest,
+                           input logic [19:0] tenant, input logic [15:0] route,
+                           input logic [3:0] method, output logic [2:0] bank,
+                           output logic [12:0] row, output logic [47:0] key_tag);
     request_t request;
     logic [63:0] h;
-    logic [47:0] key_tag;
     request = '0;
     request.digest = digest;
     request.tenant = tenant;
@@ -44,6 +44,14 @@ class ldn_test_base;
     request.method = method;
     h = tier_hash(model.tier_seed[tier], model.templates[template_index], request);
     model.tier_address(tier, h, bank, row, key_tag);
+  endfunction
+
+  // Bank and row of a key in one tier
+  function void locate(input int tier, input int template_index, input logic [127:0] digest,
+                       input logic [19:0] tenant, input logic [15:0] route,
+                       input logic [3:0] method, output logic [2:0] bank, output logic [12:0] row);
+    logic [47:0] key_tag;
+    locate_key(tier, template_index, digest, tenant, route, method, bank, row, key_tag);
   endfunction
 
   // Digests that share one set of a tier under the digest template

@@ -34,15 +34,11 @@ class ldn_test_bucket_system extends ldn_test_bucket;
   // Key tag of a request in one tier, from the tier hash
   function logic [47:0] key_tag_of(input int tier, input int template_index,
                                    input logic [127:0] digest, input logic [19:0] tenant);
-    request_t request;
-    logic [63:0] h;
-    request = '0;
-    request.digest = digest;
-    request.tenant = tenant;
-    request.route = ROUTE_A;
-    request.method = METHOD_GET;
-    h = tier_hash(model.tier_seed[tier], model.templates[template_index], request);
-    return h[63:16];
+    logic [ 2:0] bank;
+    logic [12:0] row;
+    logic [47:0] key_tag;
+    locate_key(tier, template_index, digest, tenant, ROUTE_A, METHOD_GET, bank, row, key_tag);
+    return key_tag;
   endfunction
 
   function record_t make_record(input logic [63:0] ts_eff, input logic [63:0] start,
