@@ -70,6 +70,7 @@ package ldn_pkg;
   localparam int unsigned BKT_W = BKT_INT_W + BKT_FRAC_W;
   localparam int unsigned BKT_CMP_W = BKT_W + 3;
   localparam int unsigned DRAIN_FRAC_W = 40;
+  localparam int unsigned DRAIN_RATE_W = BKT_INT_W + BKT_FRAC_W;
   localparam int unsigned RATE_W = 33;
   localparam int unsigned RATE_SHIFT_W = 6;
 
@@ -178,9 +179,9 @@ package ldn_pkg;
     logic [WINDOW_W-1:0] window;
   } policy_cfg_t;
 
-  // Static fields held per tier
-  // Static fields held per tier. The rate fields are zero for a sliding window.
+  // Static fields held per tier. The rate and drain fields are zero for a sliding window.
   typedef struct packed {
+    logic [DRAIN_RATE_W-1:0] drain_rate;
     logic [RATE_SHIFT_W-1:0] rate_shift;
     logic [RATE_W-1:0]       rate;
     logic [NORM_SHIFT_W-1:0] norm_shift;

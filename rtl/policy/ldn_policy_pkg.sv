@@ -57,6 +57,7 @@ package ldn_policy_pkg;
   localparam sweep_entry_t INIT_SWEEP_ENTRY = '{window: INIT_WINDOW, anchor: '0};
 
   localparam policy_t INIT_POLICY = '{
+      drain_rate: '0,
       rate_shift: '0,
       rate: '0,
       norm_shift: INIT_NORM_SHIFT,
