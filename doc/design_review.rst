@@ -331,3 +331,55 @@ Accepted without change: tokens of a token-bucket policy arrive on a tick
 shared by every key of the policy, B is at most ``limit``, any rewrite of a
 bucket policy's fields refills its buckets, and the reset time is the time
 until the bucket is full rather than a retry-after.
+
+Bucket amendment
+----------------
+
+The first release of the bucket policies had to list three limits: an idle
+GCRA key took only B - 1 calls at one instant, a call of cost 0 on a full
+bucket was denied, and a call made when ``reset_ns`` ended could meet a
+bucket that had not quite drained. The amendment that removes them was
+reviewed from the plan alone, and the rows below are its findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A2
+     - GCRA, W 3,600 s, limit 3,600, B 10, idle key, ten calls at elapsed 0
+       and an eleventh denied. One second later the drain subtracted from U
+       is 1,023 steps of 2^-10 where 1,024 are due, so the call that the
+       real GCRA allows is denied and the first allow is 2 ns later. The
+       reported reset time of 10 s is early by the same cause.
+     - high
+     - The drain of both types is the exact floor of the real drain on its
+       grid, and the same value enters U and is subtracted, so every time at
+       or after the real-valued time conforms.
+     - Top-level ``bucket_gcra_a2``, ``bucket_reset_replay`` and
+       ``bucket_burst``, and the model's replay at ``reset_ns`` after every
+       decision with a bucket tier.
+   * - A3
+     - GCRA, W 3,600 s, limit 2^24 - 1, one call at elapsed W - 2,080 ns. At
+       the next window start the level is 0.98340 where the real GCRA has
+       0.99031, below it by more than 2^-9, because the drain carried the
+       error of the window's reciprocal (up to about 2^-7 of a call).
+     - high
+     - The policy write computes a drain rate wide enough that the estimate
+       of the drain is below the exact value by less than one step, and an
+       exact compare of ``elapsed x limit x 2^10`` with the upper candidate
+       times W picks the floor. The GCRA level is then within 2^-10 of a
+       call of the real value on both sides.
+     - Top-level ``bucket_gcra_a3`` and ``bucket_token_grid``,
+       ``ldn_interp`` (the drain against exact arithmetic), and the model's
+       GCRA check on every call.
+
+With this amendment the fix of B4 (the drain rounded up where it enters U)
+and the rule of B7 (a token never before its instant, within ``W / 2^31``
+after it) give way to the exact drain. B4's case is still covered by the
+ideal GCRA check, and B7's by ``bucket_grid`` and ``bucket_token_grid``,
+which now require each token exactly at its instant.
