@@ -401,38 +401,46 @@ across the entry's two count fields: ``curr`` holds bits 23:0 and ``prev``
 bits 34:24 of the 35-bit value ``Uq = U x 2^10``, and ``prev`` bits 23:11 are
 zero. A counter read returns the two fields as stored.
 
-At time ``elapsed = e`` in a window, the bucket has drained ``D(e)`` since the
-window start, and the level is ``U - D(e)``. A call of cost ``c`` conforms
-when ``c <= B`` and ``max(0, level) + c <= B``. The level is never negative
-in use, because a call on a drained bucket restarts ``U`` at the drain.
+At time ``elapsed = e`` in a window, the bucket has drained ``D`` since the
+window start, and the level is ``U - D``. A call of cost ``c`` conforms when
+``c <= B`` and ``max(0, level) + c <= B``. The level is never negative in use,
+because a call on a drained bucket restarts ``U`` at the drain.
 
 Drain
 ~~~~~
 
-The drain comes from the product of the estimate. With ``s`` and ``R`` as in
-`The estimate`_ and ``P = (elapsed << s) x R`` (exact, below 2^73):
+The drain is ``e x limit / W`` rounded down to the grid of the type, in units
+of 2^-10 of a call:
 
 .. code-block:: text
 
-   qd = floor(P / 2^33)                      (elapsed / W, 40 fraction bits, low)
-   qu = ceil((P + (elapsed << s)) / 2^33)    (the same with R + 1, high)
+   Token bucket:  D = floor(e x limit / W) x 2^10       (whole tokens)
+   GCRA:          D = floor(e x limit x 2^10 / W)       (steps of 2^-10)
 
-   Token bucket, in units of 2^-10:
-     Dd = floor(qd x limit / 2^40) x 2^10
-     Du = floor(qu x limit / 2^40) x 2^10
-   GCRA, in units of 2^-10:
-     Dd = floor(qd x limit / 2^30)
-     Du = ceil(qu x limit / 2^30)
+The same ``D`` is subtracted from ``U`` (the conformance bound, the drained
+test and the level) and enters ``U`` (a restart and the count-denied cap).
 
-``qd`` is never above ``elapsed / W`` and ``qu`` never below it, because
-``R <= 2^(p+32) / W <= R + 1``. ``Dd`` is the drain that is subtracted from
-``U`` (the conformance bound and the drained test), and ``Du`` the drain that
-enters ``U`` (a restart and the count-denied cap). A token-bucket policy
-therefore never receives a token before its instant ``k x W / limit`` and
-may receive it up to about ``W / 2^31`` after it (1.7 us at 3,600 s). For GCRA the level is never
-below the level of a GCRA in real arithmetic with emission interval
-``W / limit`` and tolerance ``(B - 1) x W / limit``, and never more than
-``limit x W / 2^(p+32) + 2^-9 + 2^-15``, below 1/64 of a call, above it.
+A token-bucket policy is an exact token bucket of capacity ``B``. Token ``k``
+of a window is credited at the first nanosecond with ``e x limit >= k x W``,
+and every level and decision is that of the exact token bucket.
+
+A GCRA policy follows a GCRA in real arithmetic with emission interval
+``W / limit`` and tolerance ``(B - 1) x W / limit`` that takes the same
+calls. With ``TAT`` its theoretical arrival time, the real level is
+``max(0, TAT - t) x limit / W`` calls, and the level of the block differs
+from it by less than 2^-10 of a call in either direction. To see this, let
+``x = e x limit / W``, so that ``x - 2^-10 < D <= x``, and let
+``V = TAT x limit / W``, counted from the window start. The block updates
+from ``max(U, D)`` and the real GCRA from ``max(V, x)``, each adding the
+cost, capping at its drain plus ``B`` or keeping the value. When
+``max(U, D)`` is at most ``max(V, x)`` and less than 2^-10 below it, as for
+an idle key, the same holds after the update and, because ``D`` and ``x``
+keep their relation, at every later time. The level ``max(U, D) - D`` therefore differs from
+``max(V, x) - x`` by a term in (-2^-10, 0] plus a term in [0, 2^-10).
+Because the level of the block is a multiple of 2^-10, as ``B - c`` is, the
+block never denies a call that the real GCRA admits. It admits a call that
+the real GCRA denies only where the real level plus ``c`` is above ``B`` by
+less than 2^-10.
 
 Decision and update
 ~~~~~~~~~~~~~~~~~~~
@@ -446,9 +454,9 @@ drains exactly ``limit``. A bucket tier with a way allows when
 
 .. code-block:: text
 
-   c <= B  and  U + c <= B + Dd
+   c <= B  and  U + c <= B + D
 
-and the tier is drained when ``U <= Dd``. The request is allowed when every
+and the tier is drained when ``U <= D``. The request is allowed when every
 enabled tier allows, whatever the mix of types. Then each enabled bucket
 tier with a way sets
 
@@ -458,52 +466,59 @@ tier with a way sets
    * - Case
      - New ``U``
    * - Allowed, drained
-     - ``Du + c``
+     - ``D + c``
    * - Allowed, not drained
      - ``U + c``
    * - Denied, ``count_denied`` set, drained
-     - ``Du + min(c, B)``
+     - ``D + min(c, B)``
    * - Denied, ``count_denied`` set, not drained
-     - ``min(U + c, Du + B)``
+     - ``min(U + c, D + B)``
    * - Denied, ``count_denied`` clear, drained, previous frame
-     - ``Dd``
+     - ``D``
    * - Denied, ``count_denied`` clear, otherwise
      - ``U`` unchanged
 
-``U`` stays below ``limit + B + 1/64`` (at or below ``limit + B`` for a
-token bucket), because ``Du`` below the end of a window exceeds the exact
-drain by less than 1/64 of a call. It therefore fits its 35 bits and never
-saturates. With
-``count_denied`` set, a denied call still moves the level, capped at ``B``.
-For GCRA this moves the theoretical arrival time on calls that do not
-conform, which a plain GCRA never does. A request whose tier finds a full set
-takes the policy's overflow action and writes nothing, as for a sliding
-window.
+An idle key of either type admits exactly ``B`` calls of cost one at one
+instant. The first restarts ``U`` at ``D + 1``, and call ``k`` finds
+``U = D + k - 1``, which conforms while ``k <= B``. A call of cost 0 on a
+bucket filled to ``B`` conforms.
+
+``U`` stays below ``limit + B``, because ``D`` is below ``limit`` for every
+``e`` below ``W`` and no update takes ``U`` above ``D + B``. It therefore fits
+its 35 bits and never saturates. With ``count_denied`` set, a denied call
+still moves the level, capped at ``B``. For GCRA this moves the theoretical
+arrival time on calls that do not conform, which a plain GCRA never does. A
+request whose tier finds a full set takes the policy's overflow action and
+writes nothing, as for a sliding window.
 
 Reported values
 ~~~~~~~~~~~~~~~
 
-After the decision, with ``U'`` the new value and ``level = U' - Dd``:
+After the decision, with ``U'`` the new value and ``level = U' - D``:
 
 - ``remaining_t = max(0, floor(B - max(0, level)))``, the calls of cost one
   that would still conform.
 - The request is marked when it is allowed and an enabled bucket tier with a
   way has ``level > soft_mark``.
 - The tier's reset time is ``max(0, ceil(Uq x T / 2^(z + 10)) - e)``, the
-  time until the bucket is full again, with ``T`` and ``z`` from the policy
-  write below. It is never below the exact time ``U' x W / limit - e`` and
-  exceeds it by at most ``U' x W / limit / 2^30 + 1`` ns.
+  time until the bucket is full again, with ``Uq = U' x 2^10`` and ``T`` and
+  ``z`` from the policy write below.
+
+The real-valued time at which the bucket has drained ``U'`` is
+``t_f = U' x W / limit`` from the window start. ``Uq`` is a whole number (a
+multiple of 2^10 for a token bucket) and ``D`` is the floor of the real drain
+on that grid, so ``U' <= D`` holds exactly when the real drain has reached
+``U'``. The block therefore finds the tier drained at every time from ``t_f``
+on. This also holds in the next window, where ``U' - limit`` meets the drain
+from the new start, and from two windows on, where ``U = 0``. Because ``T`` is not
+below ``W x 2^z / limit``, the reset time is never below ``t_f - e``. A call
+of cost up to ``B`` at ``ts_eff`` plus the reset time of its tier therefore
+conforms when no other call of the key comes between. ``W x 2^z / limit`` is
+at least 2^30 and ``T`` exceeds it by less than 1, so ``T`` is high by a
+relative 2^-30 at most, and the final rounding adds less than 1 ns. The reset
+time thus exceeds ``t_f - e`` by at most ``U' x W / limit / 2^30 + 1`` ns.
 
 A bucket tier without a way reports ``W - elapsed`` as a sliding window does.
-
-Because ``Du`` exceeds ``Dd`` whenever ``elapsed`` is above zero, a restart
-leaves the level slightly above ``c``. Calls of cost one that reach an idle
-GCRA key at one instant are therefore admitted ``B - 1`` times, not ``B``
-times, and the last call conforms once the key has drained that excess, at
-most 1/64 of an emission interval later. The same holds for a token-bucket
-key within ``W / 2^31`` after a refill instant. The reset time is computed
-from the exact rate, so a call made exactly when it ends can still meet a
-level that has not quite reached zero, for at most ``W / 2^31``.
 The tier ranking, the verdict, the records (one per key per window of the
 policy), the statistics and the time gate are those of the sliding window.
 
