@@ -22,11 +22,9 @@ package ldn_ref_pkg;
   localparam int unsigned COARSE_HALF = 32'h200_0000;
   localparam int unsigned REPORTED_NONE = 3;
 
-  // Bucket value U in units of 2^-10, and the fraction of the drain
+  // Bucket value U in units of 2^-10
   localparam int BUCKET_FRAC_W = 10;
-  localparam int BUCKET_W = 35;
   localparam longint BUCKET_ONE = 64'd1 << BUCKET_FRAC_W;
-  localparam int DRAIN_FRAC_W = 40;
 
   typedef enum logic [1:0] {
     VERDICT_ALLOW = 2'd0,
@@ -200,6 +198,10 @@ package ldn_ref_pkg;
     COVER_BUCKET_REPORTED,
     COVER_MIXED_TYPES,
     COVER_BUCKET_RESTART,
+    COVER_BUCKET_TOKEN_INSTANT,
+    COVER_BUCKET_FILLED,
+    COVER_BUCKET_ZERO_COST_FULL,
+    COVER_BUCKET_RESET_NEXT_WINDOW,
     COVER_COUNT
   } cover_e;
 
@@ -292,29 +294,31 @@ package ldn_ref_pkg;
     pw_eighths = 40'((product + 128'hFF_FFFF) >> 24);
   endfunction
 
-  // Drain of a bucket since its window start, subtracted (low) and entering U (high)
-  function automatic void bucket_drain(input logic [1:0] policy_type, input logic [41:0] window,
-                                       input logic [23:0] limit, input logic [41:0] elapsed,
-                                       output longint drain_low, output longint drain_high);
-    int p;
-    logic [127:0] scaled;
+  // Drain of a bucket since its window start in units of 2^-10, exact floor on the type's grid
+  function automatic longint bucket_drain(input logic [1:0] policy_type, input logic [41:0] window,
+                                          input logic [23:0] limit, input logic [41:0] elapsed);
     logic [127:0] product;
-    logic [127:0] fraction_low;
-    logic [127:0] fraction_high;
-    p = floor_log2(64'(window));
-    scaled = 128'(elapsed) << (41 - p);
-    product = scaled * 128'(reciprocal(window));
-    fraction_low = product >> 33;
-    fraction_high = (product + scaled + (128'd1 << 33) - 128'd1) >> 33;
+    product = 128'(elapsed) * 128'(limit);
+    if (policy_type == TYPE_TOKEN) return longint'((product / 128'(window)) << BUCKET_FRAC_W);
+    return longint'((product << BUCKET_FRAC_W) / 128'(window));
+  endfunction
 
-    // Round to whole tokens, or keep ten fraction bits for GCRA
-    if (policy_type == TYPE_TOKEN) begin
-      drain_low  = longint'(((fraction_low * 128'(limit)) >> DRAIN_FRAC_W) << BUCKET_FRAC_W);
-      drain_high = longint'(((fraction_high * 128'(limit)) >> DRAIN_FRAC_W) << BUCKET_FRAC_W);
-    end else begin
-      drain_low  = longint'((fraction_low * 128'(limit)) >> 30);
-      drain_high = longint'((fraction_high * 128'(limit) + (128'd1 << 30) - 128'd1) >> 30);
-    end
+  // U in the request's frame, the drain, and the tier's own verdict
+  function automatic void bucket_verdict(
+      input policy_fields_t fields, input logic [41:0] elapsed, input int age,
+      input logic [34:0] stored, input logic [31:0] cost, output longint value,
+      output longint drain, output bit drained, output bit denies);
+    longint cost_scaled;
+    longint burst_scaled;
+    drain = bucket_drain(fields.policy_type, fields.window, fields.limit, elapsed);
+
+    // A way of the previous window is taken over less one whole window of drain
+    value = longint'(stored);
+    if (age == 1) value = value - longint'(fields.limit) * BUCKET_ONE;
+    cost_scaled = longint'(cost) * BUCKET_ONE;
+    burst_scaled = longint'(fields.burst) * BUCKET_ONE;
+    drained = value <= drain;
+    denies = cost > 32'(fields.burst) || value + cost_scaled > burst_scaled + drain;
   endfunction
 
   // Rate T = ceil(W x 2^z / limit) and its shift z
@@ -433,6 +437,8 @@ package ldn_ref_pkg;
     logic [31:0] cost;
     bit count_denied;
     longint level;
+    bit conforms;
+    string replay_failure;
   endclass
 
   // Requests and counter clears in the order the model took them
@@ -456,14 +462,19 @@ package ldn_ref_pkg;
     longint unsigned calls;
     longint unsigned admitted;
     longint unsigned denied_conforming;
+    longint unsigned gcra_differing;
     real excess_max[2];
+    real excess_min[2];
 
     function new();
       calls = 0;
       admitted = 0;
       denied_conforming = 0;
-      excess_max[0] = 0.0;
-      excess_max[1] = 0.0;
+      gcra_differing = 0;
+      foreach (excess_max[i]) begin
+        excess_max[i] = 0.0;
+        excess_min[i] = 0.0;
+      end
     endfunction
 
     function void reset();
@@ -483,10 +494,14 @@ package ldn_ref_pkg;
       logic [127:0] unit;
       logic [127:0] fixed_scaled;
       logic [127:0] ideal_scaled;
+      logic [127:0] demand_scaled;
+      logic [127:0] bound_scaled;
       bit conforms;
+      bit just_above;
       bit gcra;
       real excess;
       string kind;
+      string failures[$];
       string failure;
       gcra = call.policy_type == TYPE_GCRA;
       kind = "token bucket";
@@ -510,25 +525,68 @@ package ldn_ref_pkg;
           && level + 128'(call.cost) * unit <= 128'(call.burst) * unit;
       calls++;
 
-      // Compare both levels in units of 2^-10 of a call times unit
+      // Scale both levels to units of 2^-10 of a call times unit
       fixed_scaled = call.level > 0 ? 128'(call.level) * unit : 128'd0;
       ideal_scaled = level * 128'(BUCKET_ONE);
       excess = (real'(fixed_scaled) - real'(ideal_scaled)) / (real'(BUCKET_ONE) * real'(unit));
       if (excess > excess_max[gcra]) excess_max[gcra] = excess;
-      failure = "";
-      if (fixed_scaled < ideal_scaled) begin
-        failure = $sformatf("fixed-point level below the ideal level by %.6f calls", -excess);
-      end else if (gcra && fixed_scaled - ideal_scaled >= 128'(BUCKET_ONE) * unit / 64) begin
-        failure =
-            $sformatf("fixed-point level %.6f calls above the ideal level, 1/64 allowed", excess);
+      if (excess < excess_min[gcra]) excess_min[gcra] = excess;
+
+      // The exact level plus the cost, less than 2^-10 of a call above B
+      demand_scaled = ideal_scaled + 128'(call.cost) * 128'(BUCKET_ONE) * unit;
+      bound_scaled = 128'(call.burst) * 128'(BUCKET_ONE) * unit;
+      just_above = demand_scaled > bound_scaled && demand_scaled < bound_scaled + unit;
+
+      // Token bucket: the same level and the same decision
+      if (!gcra) begin
+        if (fixed_scaled != ideal_scaled) begin
+          failures.push_back($sformatf("level differs from the exact level by %.6f calls", excess));
+        end
+        if (call.conforms != conforms) begin
+          failures.push_back($sformatf(
+                             "the model's tier %0s where the exact form %0s",
+                             call.conforms ? "conforms" : "denies",
+                             conforms ? "conforms" : "denies"
+                             ));
+        end
+        if (block_admitted && !conforms) begin
+          failures.push_back("block admitted a call that the exact form denies");
+        end
       end
-      if (block_admitted && !conforms) begin
-        if (failure != "") failure = {", and ", failure};
-        failure = {"block admitted a call that the ideal form denies", failure};
+
+      // GCRA: the level within 2^-10 of a call on both sides, and admitted early only just above B
+      if (gcra) begin
+        if (fixed_scaled + unit <= ideal_scaled) begin
+          failures.push_back(
+              $sformatf("level %.6f calls below the exact level, under 2^-10 allowed", -excess));
+        end
+        if (fixed_scaled >= ideal_scaled + unit) begin
+          failures.push_back(
+              $sformatf("level %.6f calls above the exact level, under 2^-10 allowed", excess));
+        end
+        if (call.conforms != conforms) gcra_differing++;
+        if (!call.conforms && conforms) begin
+          failures.push_back("the model's tier denies where the exact form conforms");
+        end
+        if (call.conforms && !conforms && !just_above) begin
+          failures.push_back(
+              "the model's tier conforms where the exact form denies, 2^-10 of a call or more above B");
+        end
+        if (block_admitted && !conforms && !just_above) begin
+          failures.push_back(
+              "block admitted a call that the exact form denies, 2^-10 of a call or more above B");
+        end
+      end
+      if (call.replay_failure != "") failures.push_back(call.replay_failure);
+
+      failure = "";
+      foreach (failures[i]) begin
+        if (i != 0) failure = {failure, ", and "};
+        failure = {failure, failures[i]};
       end
       if (failure != "") begin
         failure = $sformatf(
-            "ideal %s, tag %h tier %0d policy %0d cost %0d burst %0d limit %0d W %0d at %0d ns from the anchor: %s (ideal level %.6f, fixed level %.6f)",
+            "ideal %s, tag %h tier %0d policy %0d cost %0d burst %0d limit %0d W %0d at %0d ns from the anchor: %s (exact level %.6f, fixed level %.6f)",
             kind,
             tag,
             call.tier,
@@ -1036,8 +1094,7 @@ package ldn_ref_pkg;
       logic [31:0] tier_pw_int[MAX_TIERS];
       logic [31:0] tier_remaining[MAX_TIERS];
       longint tier_value[MAX_TIERS];
-      longint tier_drain_low[MAX_TIERS];
-      longint tier_drain_high[MAX_TIERS];
+      longint tier_drain[MAX_TIERS];
       logic [47:0] tier_reset[MAX_TIERS];
       bit allowed;
       bit marked;
@@ -1127,8 +1184,8 @@ package ldn_ref_pkg;
           endcase
         end else if (tier_bucket[tier]) begin
           bucket_compare(fields, tier_elapsed[tier], tier_age[tier], tier_stored[tier], cost,
-                         tier_value[tier], tier_drain_low[tier], tier_drain_high[tier],
-                         tier_drained[tier], tier_own_deny[tier]);
+                         tier_value[tier], tier_drain[tier], tier_drained[tier],
+                         tier_own_deny[tier]);
           tier_denies[tier] = tier_own_deny[tier];
         end else begin
           weighted_prev(fields.window, tier_elapsed[tier], tier_prev[tier], tier_pw_int[tier],
@@ -1172,7 +1229,8 @@ package ldn_ref_pkg;
           call.burst = fields.burst;
           call.cost = cost;
           call.count_denied = fields.count_denied;
-          call.level = tier_value[tier] - tier_drain_low[tier];
+          call.level = tier_value[tier] - tier_drain[tier];
+          call.conforms = !tier_own_deny[tier];
           op.calls.push_back(call);
 
           // Update U and report from the level after the decision
@@ -1184,10 +1242,9 @@ package ldn_ref_pkg;
               tier_age[tier] == 1,
               cost,
               tier_value[tier],
-              tier_drain_low[tier],
-              tier_drain_high[tier]
+              tier_drain[tier]
           );
-          level = value - tier_drain_low[tier];
+          level = value - tier_drain[tier];
           tier_remaining[tier] = bucket_remaining(fields.burst, level);
           if (allowed && level > longint'(fields.soft_mark) * BUCKET_ONE) begin
             marked = 1'b1;
@@ -1203,6 +1260,10 @@ package ldn_ref_pkg;
               ),
               tier_elapsed[tier]
           );
+
+          // The bucket must be drained for a call of cost B after the reset time
+          call.replay_failure = bucket_replay(tier_policy[tier], tier_start[tier], tier_label[tier],
+                                              value, t, tier_reset[tier]);
           tier_curr[tier] = 32'(value[23:0]);
           tier_prev[tier] = {13'd0, 11'(value >> 24)};
         end else begin
@@ -1304,26 +1365,24 @@ package ldn_ref_pkg;
       return 128'(decision);
     endfunction
 
-    // Bucket tier with a way: U in the request's frame, the drains, and its own verdict
+    // Bucket tier with a way: U in the request's frame, the drain, and its own verdict
     function void bucket_compare(input policy_fields_t fields, input logic [41:0] elapsed,
                                  input int age, input logic [34:0] stored, input logic [31:0] cost,
-                                 output longint value, output longint drain_low,
-                                 output longint drain_high, output bit drained, output bit denies);
-      longint cost_scaled;
-      longint burst_scaled;
-      hits[fields.policy_type==TYPE_TOKEN?COVER_TOKEN_CALL : COVER_GCRA_CALL]++;
-      bucket_drain(fields.policy_type, fields.window, fields.limit, elapsed, drain_low, drain_high);
-
-      // A way of the previous window is taken over less one whole window of drain
-      value = longint'(stored);
-      if (age == 1) begin
-        value = value - longint'(fields.limit) * BUCKET_ONE;
-        hits[COVER_BUCKET_PREV_FRAME]++;
+                                 output longint value, output longint drain, output bit drained,
+                                 output bit denies);
+      bit token;
+      token = fields.policy_type == TYPE_TOKEN;
+      hits[token?COVER_TOKEN_CALL : COVER_GCRA_CALL]++;
+      bucket_verdict(fields, elapsed, age, stored, cost, value, drain, drained, denies);
+      if (age == 1) hits[COVER_BUCKET_PREV_FRAME]++;
+      if (token && elapsed != 0 && drain != bucket_drain(
+              fields.policy_type, fields.window, fields.limit, elapsed - 1
+          )) begin
+        hits[COVER_BUCKET_TOKEN_INSTANT]++;
       end
-      cost_scaled = longint'(cost) * BUCKET_ONE;
-      burst_scaled = longint'(fields.burst) * BUCKET_ONE;
-      drained = value <= drain_low;
-      denies = cost > 32'(fields.burst) || value + cost_scaled > burst_scaled + drain_low;
+      if (cost == 0 && value - drain >= longint'(fields.burst) * BUCKET_ONE) begin
+        hits[COVER_BUCKET_ZERO_COST_FULL]++;
+      end
       if (drained) hits[COVER_BUCKET_DRAINED]++;
       if (drained && age == 1) hits[COVER_BUCKET_PREV_DRAINED]++;
       if (cost > 32'(fields.burst)) hits[COVER_BUCKET_COST_ABOVE_BURST]++;
@@ -1334,32 +1393,75 @@ package ldn_ref_pkg;
     function longint bucket_update(input policy_fields_t fields, input bit allowed,
                                    input bit drained, input bit previous_frame,
                                    input logic [31:0] cost, input longint value,
-                                   input longint drain_low, input longint drain_high);
+                                   input longint drain);
       longint cost_scaled;
       longint burst_scaled;
       longint result;
       cost_scaled  = longint'(cost) * BUCKET_ONE;
       burst_scaled = longint'(fields.burst) * BUCKET_ONE;
       if (allowed && drained) begin
-        result = drain_high + cost_scaled;
+        result = drain + cost_scaled;
       end else if (allowed) begin
         result = value + cost_scaled;
       end else if (fields.count_denied && drained) begin
-        result = drain_high + (cost > 32'(fields.burst) ? burst_scaled : cost_scaled);
+        result = drain + (cost > 32'(fields.burst) ? burst_scaled : cost_scaled);
         hits[COVER_BUCKET_CAP]++;
       end else if (fields.count_denied) begin
         result = value + cost_scaled;
-        if (result > drain_high + burst_scaled) result = drain_high + burst_scaled;
+        if (result > drain + burst_scaled) result = drain + burst_scaled;
         hits[COVER_BUCKET_CAP]++;
       end else if (drained && previous_frame) begin
-        result = drain_low;
+        result = drain;
       end else begin
         result = value;
       end
+      if (allowed && result - drain == burst_scaled) hits[COVER_BUCKET_FILLED]++;
 
-      // U must fit the 35 bits of the two count fields
-      if (result < 0 || result >= (longint'(1) << BUCKET_W)) bucket_overflows++;
+      // U stays below limit + B, so it fits the 35 bits of the two count fields
+      if (result < 0 || result >= longint'(fields.limit) * BUCKET_ONE + burst_scaled) begin
+        bucket_overflows++;
+      end
       return result;
+    endfunction
+
+    // Replay a call of cost B at a later time on a copy of the way that the request left. The
+    // text is empty when the call conforms, and the model's tables are left as they are.
+    function string bucket_replay(input int policy, input logic [63:0] start,
+                                  input logic [19:0] label, input longint value,
+                                  input logic [63:0] t, input logic [47:0] reset_time);
+      policy_fields_t fields;
+      logic [63:0] later;
+      logic [19:0] later_label;
+      logic [63:0] later_start;
+      logic [19:0] difference;
+      logic [34:0] stored;
+      longint later_value;
+      longint drain;
+      bit drained;
+      bit denies;
+      int age;
+      fields = policies[policy];
+      later  = t + 64'(reset_time);
+      window_at(policy, later, later_label, later_start);
+      difference = later_label - label;
+      stored = 35'(value);
+      age = difference > 1 ? 2 : int'(difference);
+      if (is_expired(expiry_of(start, fields.window), later)) age = 2;
+      if (age >= 2) stored = '0;
+      if (age != 0) hits[COVER_BUCKET_RESET_NEXT_WINDOW]++;
+      bucket_verdict(fields, 42'(later - later_start), age, stored, {8'd0, fields.burst},
+                     later_value, drain, drained, denies);
+      if (!denies) return "";
+      return $sformatf(
+          "a call of cost B %0d at ts_eff + reset_ns (%0d + %0d ns) is denied: U %0d, %0d windows on, drain %0d at elapsed %0d",
+          fields.burst,
+          t,
+          reset_time,
+          later_value,
+          age,
+          drain,
+          later - later_start
+      );
     endfunction
 
     function logic [32:0] rate_of(input int policy);

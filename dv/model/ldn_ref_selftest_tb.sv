@@ -6,6 +6,7 @@ module ldn_ref_selftest_tb;
 
   localparam longint unsigned MS = 64'd1_000_000;
   localparam longint unsigned HOUR = 64'd3_600_000_000_000;
+  localparam int LIMIT_MAX = 16_777_215;
   localparam int STREAM_CALLS = 20000;
 
   function automatic policy_fields_t bucket_policy(input int policy_type, input longint window,
@@ -22,14 +23,45 @@ module ldn_ref_selftest_tb;
     return fields;
   endfunction
 
+  function automatic string type_name(input int policy_type);
+    if (policy_type == TYPE_GCRA) return "GCRA";
+    return "token bucket";
+  endfunction
+
+  // Drain by a second method: a truncated rate, then one step up chosen on 44-bit differences
+  function automatic longint drain_by_rate(input int policy_type, input longint window,
+                                           input int limit, input longint elapsed,
+                                           output bit one_step, output bit low_bits_agree);
+    int p;
+    int grid;
+    logic [127:0] rate;
+    logic [127:0] first;
+    logic [127:0] scaled;
+    logic [127:0] next_mark;
+    logic [43:0] difference;
+    bit above;
+    grid = policy_type == TYPE_GCRA ? BUCKET_FRAC_W : 0;
+    p = floor_log2(64'(window));
+    rate = (128'(limit) << (p + 1 + grid)) / 128'(window);
+    first = (128'(elapsed) * rate) >> (p + 1);
+
+    // Step up once when the next grid mark has been reached
+    scaled = (128'(elapsed) * 128'(limit)) << grid;
+    next_mark = (first + 128'd1) * 128'(window);
+    above = scaled >= next_mark;
+    one_step = first * 128'(window) <= scaled && scaled < (first + 128'd2) * 128'(window);
+    difference = 44'(scaled) - 44'(next_mark);
+    low_bits_agree = difference[43] == !above;
+    if (above) first = first + 128'd1;
+    if (policy_type == TYPE_TOKEN) return longint'(first << BUCKET_FRAC_W);
+    return longint'(first);
+  endfunction
+
   task automatic expect_drain(input string name, input int policy_type, input longint window,
-                              input int limit, input longint elapsed, input longint low,
-                              input longint high);
-    longint drain_low;
-    longint drain_high;
-    bucket_drain(2'(policy_type), 42'(window), 24'(limit), 42'(elapsed), drain_low, drain_high);
-    check(drain_low == low && drain_high == high, $sformatf(
-          "%s: Dd %0d Du %0d, expected %0d and %0d", name, drain_low, drain_high, low, high));
+                              input int limit, input longint elapsed, input longint expected);
+    longint drain;
+    drain = bucket_drain(2'(policy_type), 42'(window), 24'(limit), 42'(elapsed));
+    check(drain == expected, $sformatf("%s: D %0d, expected %0d", name, drain, expected));
   endtask
 
   task automatic expect_rate(input string name, input longint window, input int limit,
@@ -42,86 +74,159 @@ module ldn_ref_selftest_tb;
           ));
   endtask
 
-  // Fixed-point drains bracket the real drain e x limit / W
+  // Check one drain three ways: the floor's bracket, real arithmetic and the rate method
+  task automatic judge_drain(input int policy_type, input longint window, input int limit,
+                             input longint elapsed);
+    longint drain;
+    longint by_rate;
+    bit one_step;
+    bit low_bits_agree;
+    logic [127:0] marks;
+    logic [127:0] scaled;
+    real exact;
+    string where;
+    drain = bucket_drain(2'(policy_type), 42'(window), 24'(limit), 42'(elapsed));
+    where = $sformatf("%s W %0d limit %0d e %0d: D %0d", type_name(policy_type), window, limit,
+                      elapsed, drain);
+
+    // Whole marks of the grid passed, and the product they are compared with
+    if (policy_type == TYPE_TOKEN) begin
+      marks  = 128'(drain) >> BUCKET_FRAC_W;
+      scaled = 128'(elapsed) * 128'(limit);
+      exact  = real'(elapsed) * real'(limit) / real'(window);
+      check(drain[BUCKET_FRAC_W-1:0] == 0, {where, " is not whole tokens"});
+    end else begin
+      marks  = 128'(drain);
+      scaled = (128'(elapsed) * 128'(limit)) << BUCKET_FRAC_W;
+      exact  = real'(elapsed) * real'(limit) * real'(BUCKET_ONE) / real'(window);
+    end
+    check(drain >= 0 && marks * 128'(window) <= scaled && scaled < (marks + 1) * 128'(window), {
+          where, " is not the floor of the drain"});
+    check(real'(marks) <= exact + 1.0e-3 && real'(marks) > exact - 1.0 - 1.0e-3, $sformatf(
+          "%s against %.6f in real arithmetic", where, exact));
+    by_rate = drain_by_rate(policy_type, window, limit, elapsed, one_step, low_bits_agree);
+    check(by_rate == drain && one_step && low_bits_agree, $sformatf(
+          "%s, the rate method gives %0d (one step %0d, 44-bit sign %0d)",
+          where,
+          by_rate,
+          one_step,
+          low_bits_agree
+          ));
+  endtask
+
+  // The first nanosecond of grid mark k and the one before it
+  task automatic judge_mark(input int policy_type, input longint window, input int limit,
+                            input logic [127:0] mark);
+    logic [127:0] per_window;
+    logic [127:0] instant;
+    longint drain_before;
+    longint drain_at;
+    per_window = 128'(limit);
+    if (policy_type == TYPE_GCRA) per_window = per_window << BUCKET_FRAC_W;
+    instant = (mark * 128'(window) + per_window - 1) / per_window;
+    if (instant == 0 || instant >= 128'(window)) return;
+    drain_before = bucket_drain(2'(policy_type), 42'(window), 24'(limit), 42'(instant - 1));
+    drain_at = bucket_drain(2'(policy_type), 42'(window), 24'(limit), 42'(instant));
+    if (policy_type == TYPE_TOKEN) begin
+      drain_before = drain_before >>> BUCKET_FRAC_W;
+      drain_at = drain_at >>> BUCKET_FRAC_W;
+    end
+    check(128'(drain_at) >= mark && 128'(drain_before) < mark, $sformatf(
+          "%s W %0d limit %0d: mark %0d at e %0d, drain %0d there and %0d 1 ns before",
+          type_name(
+              policy_type
+          ),
+          window,
+          limit,
+          mark,
+          instant,
+          drain_at,
+          drain_before
+          ));
+    judge_drain(policy_type, window, limit, longint'(instant));
+    judge_drain(policy_type, window, limit, longint'(instant - 1));
+  endtask
+
+  // Exact drains at the edges of the ranges, on grid marks and at random
   task automatic sweep_drains();
-    int worst_gcra;
-    worst_gcra = 0;
+    longint windows[4];
+    int limits[4];
+    windows = '{MS, HOUR, 64'd2_199_023_255_551, 64'd3_333_333};
+    limits  = '{1, LIMIT_MAX, 1000, 3};
+    foreach (windows[w]) begin
+      foreach (limits[l]) begin
+        for (int policy_type = TYPE_TOKEN; policy_type <= TYPE_GCRA; policy_type++) begin
+          logic [127:0] last;
+          judge_drain(policy_type, windows[w], limits[l], 0);
+          judge_drain(policy_type, windows[w], limits[l], 1);
+          judge_drain(policy_type, windows[w], limits[l], windows[w] - 1);
+          judge_drain(policy_type, windows[w], limits[l], windows[w] / 2);
+          last = 128'(
+              bucket_drain(2'(policy_type), 42'(windows[w]), 24'(limits[l]), 42'(windows[w] - 1)));
+          if (policy_type == TYPE_TOKEN) last = last >> BUCKET_FRAC_W;
+          for (longint mark = 1; 128'(mark) <= last && mark <= 20; mark++) begin
+            judge_mark(policy_type, windows[w], limits[l], 128'(mark));
+            judge_mark(policy_type, windows[w], limits[l], last + 1 - 128'(mark));
+          end
+        end
+      end
+    end
     for (int i = 0; i < 20000; i++) begin
       longint window;
       longint elapsed;
       int limit;
       int policy_type;
-      longint drain_low;
-      longint drain_high;
-      logic [127:0] exact;
-      logic [127:0] token_exact;
+      logic [127:0] last;
       window = longint'($urandom_range(3600, 1)) * MS;
       if (i % 4 == 0) window = MS + longint'($urandom_range(999_999));
       if (i % 4 == 1) window = HOUR - longint'($urandom_range(1000));
-      limit = (i % 3 == 0) ? 24'hFF_FFFF : $urandom_range(24'hFF_FFFF, 1);
+      limit = (i % 3 == 0) ? LIMIT_MAX : $urandom_range(LIMIT_MAX, 1);
       if (i % 5 == 0) limit = $urandom_range(1000, 1);
       elapsed = longint'(64'({$urandom, $urandom}) % 64'(window));
       if (i % 7 == 0) elapsed = window - 1;
       policy_type = (i % 2 == 0) ? TYPE_TOKEN : TYPE_GCRA;
-      bucket_drain(2'(policy_type), 42'(window), 24'(limit), 42'(elapsed), drain_low, drain_high);
-
-      // Scale both sides by W to compare with e x limit exactly
-      exact = 128'(elapsed) * 128'(limit) * 128'(BUCKET_ONE);
-      token_exact = (128'(elapsed) * 128'(limit) / 128'(window)) * 128'(BUCKET_ONE);
-      if (policy_type == TYPE_TOKEN) begin
-        check(
-            drain_low[9:0] == 0 && drain_high[9:0] == 0 && 128'(drain_low) <= token_exact
-                  && 128'(drain_high) >= token_exact && drain_high - drain_low <= BUCKET_ONE,
-            $sformatf(
-            "token bucket W %0d limit %0d e %0d: Dd %0d Du %0d around %0d",
-            window,
-            limit,
-            elapsed,
-            drain_low,
-            drain_high,
-            token_exact
-            ));
-      end else begin
-        check(128'(drain_low) * 128'(window) <= exact && 128'(drain_high) * 128'(window) >= exact,
-              $sformatf(
-              "GCRA W %0d limit %0d e %0d: Dd %0d Du %0d do not bracket the drain",
-              window,
-              limit,
-              elapsed,
-              drain_low,
-              drain_high
-              ));
-        if (drain_high - drain_low > worst_gcra) worst_gcra = int'(drain_high - drain_low);
-      end
+      judge_drain(policy_type, window, limit, elapsed);
+      last = 128'(limit);
+      if (policy_type == TYPE_GCRA) last = last << BUCKET_FRAC_W;
+      judge_mark(policy_type, window, limit, 128'({$urandom, $urandom}) % last + 1);
     end
-    $display("drain sweep: largest GCRA Du - Dd %0d units of 2^-10", worst_gcra);
-    check(worst_gcra < 16, $sformatf("GCRA Du - Dd reached %0d units, 1/64 is 16", worst_gcra));
+    $display("drain sweep done");
   endtask
 
-  // Rate, shift and reset time against the exact U x W / limit
-  task automatic sweep_reset_times();
+  // Rate, shift, reset time and the first drained instant against the exact U x W / limit
+  task automatic sweep_reset_times(ldn_ref_model model);
     for (int i = 0; i < 20000; i++) begin
+      policy_fields_t fields;
       longint window;
       longint elapsed;
       longint value;
       int limit;
+      int burst;
+      int policy_type;
       logic [32:0] rate;
       int shift;
       logic [47:0] reset_time;
       logic [127:0] exact_scaled;
       logic [127:0] seen_scaled;
+      logic [127:0] drained_at;
+      logic [63:0] start;
+      string late_failure;
+      string early_failure;
       window = longint'($urandom_range(3600, 1)) * MS + longint'($urandom_range(999_999));
       if (window > HOUR) window = HOUR;
-      limit = (i % 3 == 0) ? 24'hFF_FFFF : $urandom_range(24'hFF_FFFF, 1);
+      limit = (i % 3 == 0) ? LIMIT_MAX : $urandom_range(LIMIT_MAX, 1);
       if (i % 5 == 0) limit = $urandom_range(100, 1);
+      burst = $urandom_range(limit, 1);
+      policy_type = (i % 2 == 0) ? TYPE_TOKEN : TYPE_GCRA;
       elapsed = longint'(64'({$urandom, $urandom}) % 64'(window));
-      value   = longint'(64'({$urandom, $urandom}) % 64'(2 * longint'(limit) * BUCKET_ONE));
+      value = longint'(64'({$urandom, $urandom}) % 64'((longint'(limit) + burst) * BUCKET_ONE));
+      if (policy_type == TYPE_TOKEN) value = value & ~(BUCKET_ONE - 1);
       bucket_rate(42'(window), 24'(limit), rate, shift);
       check(rate > 33'(1 << 30) && rate <= 33'(64'd1 << 32) && shift + 10 >= 0 && shift + 10 <= 45,
             $sformatf("W %0d limit %0d: T %0d z %0d out of range", window, limit, rate, shift));
       reset_time   = bucket_reset_time(value, rate, shift, 42'(elapsed));
 
-      // The full instant U x W / limit, scaled by limit x 2^10 to stay exact
+      // The real-valued instant U x W / limit, scaled by limit x 2^10 to stay exact
       exact_scaled = 128'(value) * 128'(window);
       seen_scaled  = (128'(reset_time) + 128'(elapsed)) * 128'(limit) * 128'(BUCKET_ONE);
       if (reset_time != 0) begin
@@ -129,7 +234,7 @@ module ldn_ref_selftest_tb;
             seen_scaled >= exact_scaled && seen_scaled - exact_scaled
                   <= exact_scaled / (128'd1 << 30) + 128'(limit) * 128'(BUCKET_ONE),
             $sformatf(
-            "W %0d limit %0d U %0d e %0d: reset time %0d off the exact instant",
+            "W %0d limit %0d U %0d e %0d: reset time %0d off the real-valued instant",
             window,
             limit,
             value,
@@ -145,6 +250,53 @@ module ldn_ref_selftest_tb;
               elapsed
               ));
       end
+
+      // A call of cost B conforms at the reset time and 1 ns before the drained instant it does not
+      fields = bucket_policy(policy_type, window, limit, burst);
+      model.policies[1] = fields;
+      model.anchor_start[1] = '0;
+      model.anchor_label[1] = '0;
+      start = 64'(window) * 5;
+      late_failure = model.bucket_replay(1, start, 20'd5, value, start + 64'(elapsed), reset_time);
+      check(late_failure == "", $sformatf(
+            "%s W %0d limit %0d B %0d U %0d e %0d: %s",
+            type_name(
+                policy_type
+            ),
+            window,
+            limit,
+            burst,
+            value,
+            elapsed,
+            late_failure
+            ));
+      drained_at = (exact_scaled + 128'(limit) * 128'(BUCKET_ONE) - 1)
+          / (128'(limit) * 128'(BUCKET_ONE));
+      if (drained_at > 128'(elapsed)) begin
+        early_failure = model.bucket_replay(1, start, 20'd5, value, start + 64'(elapsed),
+                                            48'(drained_at - 128'(elapsed) - 1));
+        check(early_failure != "", $sformatf(
+              "%s W %0d limit %0d B %0d U %0d e %0d: a call of cost B conforms 1 ns before %0d",
+              type_name(
+                  policy_type
+              ),
+              window,
+              limit,
+              burst,
+              value,
+              elapsed,
+              drained_at
+              ));
+        check(128'(reset_time) + 128'(elapsed) >= drained_at, $sformatf(
+              "W %0d limit %0d U %0d e %0d: reset time %0d before the drained instant %0d",
+              window,
+              limit,
+              value,
+              elapsed,
+              reset_time,
+              drained_at
+              ));
+      end
     end
     $display("reset time sweep done");
   endtask
@@ -153,45 +305,76 @@ module ldn_ref_selftest_tb;
   task automatic hand_cases(ldn_ref_model model);
     policy_fields_t fields;
     longint value;
-    longint drain_low;
-    longint drain_high;
+    longint drain;
     longint next;
     bit drained;
     bit denies;
 
-    // A token every microsecond arrives no earlier than its instant
-    expect_drain("token bucket W 1 ms limit 1000 e 999", TYPE_TOKEN, MS, 1000, 999, 0, 0);
-    expect_drain("token bucket W 1 ms limit 1000 e 1000", TYPE_TOKEN, MS, 1000, 1000, 0, 1024);
-    expect_drain("token bucket W 1 ms limit 1000 e 1001", TYPE_TOKEN, MS, 1000, 1001, 1024, 1024);
-    expect_drain("GCRA W 1 ms limit 1000 e 500", TYPE_GCRA, MS, 1000, 500, 511, 513);
-    expect_drain("GCRA W 1 ms limit 1000 e 1000", TYPE_GCRA, MS, 1000, 1000, 1023, 1025);
-    expect_drain("GCRA W 1 ms limit 1000 e 10007", TYPE_GCRA, MS, 1000, 10007, 10247, 10248);
-    expect_drain("token bucket W 3600 s limit 1 e 3599 s", TYPE_TOKEN, HOUR, 1,
-                 HOUR - 1_000_000_000, 0, 0);
+    // Token k arrives at the first ns with e x limit >= k x W
+    expect_drain("token bucket W 1 ms limit 1000 e 0", TYPE_TOKEN, MS, 1000, 0, 0);
+    expect_drain("token bucket W 1 ms limit 1000 e 999", TYPE_TOKEN, MS, 1000, 999, 0);
+    expect_drain("token bucket W 1 ms limit 1000 e 1000", TYPE_TOKEN, MS, 1000, 1000, 1024);
+    expect_drain("token bucket W 1 ms limit 1000 e 1001", TYPE_TOKEN, MS, 1000, 1001, 1024);
+    expect_drain("token bucket W 1 ms limit 1000 e W - 1", TYPE_TOKEN, MS, 1000, MS - 1,
+                 999 * 1024);
+    expect_drain("token bucket W 1 ms limit 3 e 333333", TYPE_TOKEN, MS, 3, 333_333, 0);
+    expect_drain("token bucket W 1 ms limit 3 e 333334", TYPE_TOKEN, MS, 3, 333_334, 1024);
+    expect_drain("token bucket W 1 ms limit 3 e 666666", TYPE_TOKEN, MS, 3, 666_666, 1024);
+    expect_drain("token bucket W 1 ms limit 3 e 666667", TYPE_TOKEN, MS, 3, 666_667, 2048);
+    expect_drain("token bucket W 1 ms limit 2^24 - 1 e 1", TYPE_TOKEN, MS, LIMIT_MAX, 1, 16 * 1024);
+    expect_drain("token bucket W 1 ms limit 2^24 - 1 e W - 1", TYPE_TOKEN, MS, LIMIT_MAX, MS - 1,
+                 64'd17_179_850_752);
+    expect_drain("token bucket W 3600 s limit 1 e W - 1", TYPE_TOKEN, HOUR, 1, HOUR - 1, 0);
+    expect_drain("token bucket W 3600 s limit 3 e 1,199,999,999,999", TYPE_TOKEN, HOUR, 3,
+                 64'd1_199_999_999_999, 0);
+    expect_drain("token bucket W 3600 s limit 3 e 1,200 s", TYPE_TOKEN, HOUR, 3,
+                 64'd1_200_000_000_000, 1024);
+    expect_drain("token bucket W 3600 s limit 2^24 - 1 e 214,576", TYPE_TOKEN, HOUR, LIMIT_MAX,
+                 214_576, 0);
+    expect_drain("token bucket W 3600 s limit 2^24 - 1 e 214,577", TYPE_TOKEN, HOUR, LIMIT_MAX,
+                 214_577, 1024);
+    expect_drain("token bucket W 3600 s limit 2^24 - 1 e W - 1", TYPE_TOKEN, HOUR, LIMIT_MAX,
+                 HOUR - 1, 64'd17_179_867_136);
+
+    // GCRA keeps ten fraction bits of the same floor
+    expect_drain("GCRA W 1 ms limit 1000 e 0", TYPE_GCRA, MS, 1000, 0, 0);
+    expect_drain("GCRA W 1 ms limit 1000 e 500", TYPE_GCRA, MS, 1000, 500, 512);
+    expect_drain("GCRA W 1 ms limit 1000 e 1000", TYPE_GCRA, MS, 1000, 1000, 1024);
+    expect_drain("GCRA W 1 ms limit 1000 e 10007", TYPE_GCRA, MS, 1000, 10007, 10247);
+    expect_drain("GCRA W 1 ms limit 1000 e W - 1", TYPE_GCRA, MS, 1000, MS - 1, 1_023_998);
+    expect_drain("GCRA W 1 ms limit 2^24 - 1 e 1", TYPE_GCRA, MS, LIMIT_MAX, 1, 17179);
+    expect_drain("GCRA W 1 ms limit 2^24 - 1 e W - 1", TYPE_GCRA, MS, LIMIT_MAX, MS - 1,
+                 64'd17_179_850_980);
+    expect_drain("GCRA W 3600 s limit 1 e 3,515,624,999", TYPE_GCRA, HOUR, 1, 64'd3_515_624_999, 0);
+    expect_drain("GCRA W 3600 s limit 1 e 3,515,625,000", TYPE_GCRA, HOUR, 1, 64'd3_515_625_000, 1);
+    expect_drain("GCRA W 3600 s limit 1 e W / 2", TYPE_GCRA, HOUR, 1, HOUR / 2, 512);
+    expect_drain("GCRA W 3600 s limit 1 e W - 1", TYPE_GCRA, HOUR, 1, HOUR - 1, 1023);
+    expect_drain("GCRA W 3600 s limit 2^24 - 1 e 1", TYPE_GCRA, HOUR, LIMIT_MAX, 1, 0);
+    expect_drain("GCRA W 3600 s limit 2^24 - 1 e W - 1", TYPE_GCRA, HOUR, LIMIT_MAX, HOUR - 1,
+                 64'd17_179_868_159);
 
     // Rates at both ends of the ranges
     expect_rate("W 1 ms limit 1000", MS, 1000, 64'd2_097_152_000, 21);
     expect_rate("W 3600 s limit 1", HOUR, 1, 64'd3_515_625_000, -10);
-    expect_rate("W 3600 s limit 2^24 - 1", HOUR, 24'hFF_FFFF, 64'd1_757_812_605, 13);
-    expect_rate("W 1 ms limit 2^24 - 1", MS, 24'hFF_FFFF, 64'd2_048_000_123, 35);
+    expect_rate("W 3600 s limit 2^24 - 1", HOUR, LIMIT_MAX, 64'd1_757_812_605, 13);
+    expect_rate("W 1 ms limit 2^24 - 1", MS, LIMIT_MAX, 64'd2_048_000_123, 35);
 
     // Limit 1 per hour and B 1: a call at 3,599 s is full again 1 s later
     fields = bucket_policy(TYPE_TOKEN, HOUR, 1, 1);
     model.policies[1] = fields;
-    model.bucket_compare(fields, 42'(HOUR - 1_000_000_000), 2, '0, 1, value, drain_low, drain_high,
-                         drained, denies);
+    model.bucket_compare(fields, 42'(HOUR - 1_000_000_000), 2, '0, 1, value, drain, drained,
+                         denies);
     check(!denies && drained, "limit 1 per hour: first call at 3,599 s denied or not drained");
-    next = model.bucket_update(fields, 1'b1, drained, 1'b0, 1, value, drain_low, drain_high);
+    next = model.bucket_update(fields, 1'b1, drained, 1'b0, 1, value, drain);
     check(next == 1024, $sformatf("limit 1 per hour: U %0d after the call, expected 1024", next));
     check(bucket_reset_time(
           next, model.rate_of(1), model.rate_shift_of(1), 42'(HOUR - 1_000_000_000)
           ) == 48'd1_000_000_000, "limit 1 per hour: reset time is not 1 s");
-    check(bucket_remaining(fields.burst, next - drain_low) == 0,
+    check(bucket_remaining(fields.burst, next - drain) == 0,
           "limit 1 per hour: remaining after the call is not 0");
 
     // The same key at 3,600 s takes the refilled token in the next window
-    model.bucket_compare(fields, 42'd0, 1, 35'(next), 1, value, drain_low, drain_high, drained,
-                         denies);
+    model.bucket_compare(fields, 42'd0, 1, 35'(next), 1, value, drain, drained, denies);
     check(!denies && drained && value == 0, $sformatf(
           "limit 1 per hour: call at 3,600 s gave U %0d drained %0d denied %0d",
           value,
@@ -199,29 +382,46 @@ module ldn_ref_selftest_tb;
           denies
           ));
 
-    // Every row of the update table, GCRA W 1 ms limit 1000 B 10 at e 500 (Dd 511, Du 513)
+    // Every row of the update table, GCRA W 1 ms limit 1000 B 10 at e 500 (D 512)
     fields = bucket_policy(TYPE_GCRA, MS, 1000, 10, 1'b1);
-    check(model.bucket_update(fields, 1'b1, 1'b1, 1'b0, 2, 0, 511, 513) == 513 + 2048,
-          "allowed and drained: U is not Du + c");
-    check(model.bucket_update(fields, 1'b1, 1'b0, 1'b0, 2, 3072, 511, 513) == 3072 + 2048,
+    check(model.bucket_update(fields, 1'b1, 1'b1, 1'b0, 2, 0, 512) == 512 + 2048,
+          "allowed and drained: U is not D + c");
+    check(model.bucket_update(fields, 1'b1, 1'b0, 1'b0, 2, 3072, 512) == 3072 + 2048,
           "allowed and not drained: U is not U + c");
-    check(model.bucket_update(fields, 1'b0, 1'b1, 1'b0, 20, 0, 511, 513) == 513 + 10240,
-          "denied, counted and drained: U is not Du + min(c, B)");
-    check(model.bucket_update(fields, 1'b0, 1'b0, 1'b0, 3, 9728, 511, 513) == 513 + 10240,
-          "denied, counted, not drained: U is not capped at Du + B");
-    check(model.bucket_update(fields, 1'b0, 1'b0, 1'b0, 1, 2048, 511, 513) == 3072,
+    check(model.bucket_update(fields, 1'b0, 1'b1, 1'b0, 20, 0, 512) == 512 + 10240,
+          "denied, counted and drained: U is not D + min(c, B)");
+    check(model.bucket_update(fields, 1'b0, 1'b1, 1'b0, 3, 100, 512) == 512 + 3072,
+          "denied, counted and drained, c below B: U is not D + c");
+    check(model.bucket_update(fields, 1'b0, 1'b0, 1'b0, 3, 9728, 512) == 512 + 10240,
+          "denied, counted, not drained: U is not capped at D + B");
+    check(model.bucket_update(fields, 1'b0, 1'b0, 1'b0, 1, 2048, 512) == 3072,
           "denied, counted, below the cap: U is not U + c");
     fields.count_denied = 1'b0;
-    check(model.bucket_update(fields, 1'b0, 1'b1, 1'b1, 20, -1000, 511, 513) == 511,
-          "denied in the previous frame, drained: U is not Dd");
-    check(model.bucket_update(fields, 1'b0, 1'b1, 1'b0, 20, 300, 511, 513) == 300,
+    check(model.bucket_update(fields, 1'b0, 1'b1, 1'b1, 20, -1000, 512) == 512,
+          "denied in the previous frame, drained: U is not D");
+    check(model.bucket_update(fields, 1'b0, 1'b1, 1'b0, 20, 300, 512) == 300,
           "denied and drained in its own frame: U changed");
-    check(model.bucket_update(fields, 1'b0, 1'b0, 1'b1, 1, 9000, 511, 513) == 9000,
+    check(model.bucket_update(fields, 1'b0, 1'b0, 1'b1, 1, 9000, 512) == 9000,
           "denied, not drained, previous frame: U changed");
 
+    // The conformance bound and the drained test at the drain itself
+    model.bucket_compare(fields, 42'd500, 0, 35'(512 + 9 * 1024), 1, value, drain, drained, denies);
+    check(drain == 512 && !denies && !drained, $sformatf(
+          "level 9 of B 10, cost 1: D %0d denied %0d drained %0d", drain, denies, drained));
+    model.bucket_compare(fields, 42'd500, 0, 35'(512 + 9 * 1024 + 1), 1, value, drain, drained,
+                         denies);
+    check(denies, "level 9 + 2^-10 of B 10, cost 1: not denied");
+    model.bucket_compare(fields, 42'd500, 0, 35'(512), 10, value, drain, drained, denies);
+    check(drained && !denies, "U equal to D: not drained or cost B denied");
+    model.bucket_compare(fields, 42'd500, 0, 35'(513), 10, value, drain, drained, denies);
+    check(!drained && denies, "U 2^-10 above D: drained or cost B allowed");
+    model.bucket_compare(fields, 42'd500, 0, 35'(512 + 10 * 1024), 0, value, drain, drained,
+                         denies);
+    check(!denies, "cost 0 on a bucket filled to B was denied");
+
     // A way of the previous window is read less one window of drain
-    model.bucket_compare(fields, 42'd500, 1, 35'(1000 * 1024 + 100), 1, value, drain_low,
-                         drain_high, drained, denies);
+    model.bucket_compare(fields, 42'd500, 1, 35'(1000 * 1024 + 100), 1, value, drain, drained,
+                         denies);
     check(value == 100 && drained && !denies, $sformatf(
           "previous frame: U %0d drained %0d denied %0d, expected 100, 1 and 0",
           value,
@@ -230,7 +430,7 @@ module ldn_ref_selftest_tb;
           ));
 
     // Cost above B is denied whatever the level
-    model.bucket_compare(fields, 42'd500, 2, '0, 11, value, drain_low, drain_high, drained, denies);
+    model.bucket_compare(fields, 42'd500, 2, '0, 11, value, drain, drained, denies);
     check(denies && drained, "cost 11 above B 10 on a drained bucket was not denied");
 
     // Whole calls left, and the full-again time of five calls at e 0
@@ -239,6 +439,15 @@ module ldn_ref_selftest_tb;
     check(bucket_remaining(24'd10, 10241) == 0, "remaining above B is not 0");
     check(bucket_reset_time(5 * 1024, 33'd2_097_152_000, 21, 42'd0) == 48'd5000,
           "five GCRA calls at 1 per microsecond are not full after 5,000 ns");
+
+    // U at or above limit + B counts as an overflow
+    fields = bucket_policy(TYPE_GCRA, MS, 1000, 10, 1'b0);
+    model.bucket_overflows = 0;
+    void'(model.bucket_update(fields, 1'b1, 1'b0, 1'b0, 1, 1009 * 1024 - 1, 512));
+    check(model.bucket_overflows == 0, "U just below limit + B counted as an overflow");
+    void'(model.bucket_update(fields, 1'b1, 1'b0, 1'b0, 1, 1009 * 1024, 512));
+    check(model.bucket_overflows == 1, "U at limit + B not counted as an overflow");
+    model.bucket_overflows = 0;
 
     // Writes that answer SLVERR
     check(!policy_fields_valid(bucket_policy(TYPE_RESERVED, MS, 10, 5)), "type 3 accepted");
@@ -250,87 +459,123 @@ module ldn_ref_selftest_tb;
     $display("hand-worked cases done");
   endtask
 
+  function automatic ldn_bucket_call ideal_call(input string key, input int policy_type,
+                                                input longint window, input int limit,
+                                                input int burst);
+    ldn_bucket_call call;
+    call = new();
+    call.key = key;
+    call.policy_type = 2'(policy_type);
+    call.window = 42'(window);
+    call.limit = 24'(limit);
+    call.burst = 24'(burst);
+    call.cost = 1;
+    call.generation = 0;
+    call.conforms = 1'b1;
+    call.replay_failure = "";
+    return call;
+  endfunction
+
+  // Judge one crafted call and expect a failure or none
+  task automatic expect_judge(ldn_bucket_ideal ideal, ldn_bucket_call call,
+                              input logic [63:0] since_anchor, input longint level,
+                              input bit conforms, input bit admitted, input bit fails,
+                              input string name);
+    string failure;
+    call.since_anchor = since_anchor;
+    call.level = level;
+    call.conforms = conforms;
+    failure = ideal.judge(call, admitted, 32'(since_anchor));
+    if (fails) begin
+      check(failure != "", {name, ": passed"});
+      $display("expected ideal failure: %s", failure);
+    end else begin
+      check(failure == "", $sformatf("%s: %s", name, failure));
+    end
+  endtask
+
   // The ideal forms reject what they must
   task automatic ideal_cases();
     ldn_bucket_ideal ideal;
-    ldn_bucket_call call;
-    string failure;
+    ldn_bucket_call  call;
     ideal = new();
-    call = new();
-    call.key = "gcra";
-    call.policy_type = TYPE_GCRA;
-    call.window = 42'(MS);
-    call.limit = 24'd1000;
-    call.burst = 24'd1;
-    call.cost = 1;
-    call.generation = 0;
 
     // GCRA with B 1 admits one call per microsecond
-    call.since_anchor = 64'd10_000;
-    call.level = 0;
-    failure = ideal.judge(call, 1'b1, 32'd1);
-    check(failure == "", $sformatf("first GCRA call rejected: %s", failure));
-    call.since_anchor = 64'd10_500;
-    call.level = 512;
-    failure = ideal.judge(call, 1'b1, 32'd2);
-    check(failure != "", "GCRA call 500 ns after the last one admitted without a failure");
-    $display("expected ideal failure: %s", failure);
+    call  = ideal_call("gcra", TYPE_GCRA, MS, 1000, 1);
+    expect_judge(ideal, call, 10_000, 0, 1'b1, 1'b1, 1'b0, "first GCRA call");
+    expect_judge(ideal, call, 10_500, 512, 1'b1, 1'b1, 1'b1,
+                 "GCRA call 500 ns after the last one conforming and admitted");
 
-    // The fixed-point level may not fall below the ideal level or exceed it by 1/64
-    call.key = "gcra level";
-    call.since_anchor = 64'd20_000;
-    call.level = 0;
-    void'(ideal.judge(call, 1'b1, 32'd3));
-    call.since_anchor = 64'd20_250;
-    call.level = 760;
-    failure = ideal.judge(call, 1'b0, 32'd4);
-    check(failure != "", "fixed level 760 below the ideal 768 passed");
-    call.key = "gcra level 2";
-    call.since_anchor = 64'd30_000;
-    call.level = 0;
-    void'(ideal.judge(call, 1'b1, 32'd6));
-    call.since_anchor = 64'd30_250;
-    call.level = 768 + 16;
-    failure = ideal.judge(call, 1'b0, 32'd7);
-    check(failure != "", "fixed level 1/64 above the ideal passed");
-    call.key = "gcra level 3";
-    call.since_anchor = 64'd40_000;
-    call.level = 0;
-    void'(ideal.judge(call, 1'b1, 32'd8));
-    call.since_anchor = 64'd40_250;
-    call.level = 768 + 15;
-    failure = ideal.judge(call, 1'b0, 32'd9);
-    check(failure == "", $sformatf("fixed level 15/1024 above the ideal failed: %s", failure));
+    // The GCRA level may stray less than 2^-10 of a call either way (exact level 768 units)
+    call = ideal_call("gcra below", TYPE_GCRA, MS, 1000, 1);
+    expect_judge(ideal, call, 20_000, 0, 1'b1, 1'b1, 1'b0, "first call");
+    expect_judge(ideal, call, 20_250, 767, 1'b0, 1'b0, 1'b1, "GCRA level 2^-10 below exact");
+    call = ideal_call("gcra above", TYPE_GCRA, MS, 1000, 1);
+    expect_judge(ideal, call, 30_000, 0, 1'b1, 1'b1, 1'b0, "first call");
+    expect_judge(ideal, call, 30_250, 769, 1'b0, 1'b0, 1'b1, "GCRA level 2^-10 above exact");
+    call = ideal_call("gcra equal", TYPE_GCRA, MS, 1000, 1);
+    expect_judge(ideal, call, 40_000, 0, 1'b1, 1'b1, 1'b0, "first call");
+    expect_judge(ideal, call, 40_250, 768, 1'b0, 1'b0, 1'b0, "GCRA level equal to exact");
 
-    // A token bucket token taken before its grid instant
-    call = new();
-    call.key = "token";
-    call.policy_type = TYPE_TOKEN;
-    call.window = 42'(MS);
-    call.limit = 24'd1000;
-    call.burst = 24'd1;
-    call.cost = 1;
-    call.generation = 0;
-    call.since_anchor = 64'd5_000;
-    call.level = 0;
-    void'(ideal.judge(call, 1'b1, 32'd10));
-    call.since_anchor = 64'd5_999;
-    call.level = 0;
-    failure = ideal.judge(call, 1'b1, 32'd11);
-    check(failure != "", "token taken 1 ns before its instant passed");
-    call.key = "token 2";
-    call.since_anchor = 64'd7_000;
-    void'(ideal.judge(call, 1'b1, 32'd12));
-    call.since_anchor = 64'd8_000;
-    call.level = 0;
-    failure = ideal.judge(call, 1'b1, 32'd13);
-    check(failure == "", $sformatf("token taken at its instant failed: %s", failure));
+    // Exact level 1023.66 units: 1023 and 1024 are within 2^-10, 1022 and 1025 are not
+    for (int level = 1022; level <= 1025; level++) begin
+      call = ideal_call($sformatf("gcra fraction %0d", level), TYPE_GCRA, 3 * MS, 1000, 2);
+      expect_judge(ideal, call, 30_000, 0, 1'b1, 1'b1, 1'b0, "first call");
+      expect_judge(ideal, call, 30_001, level, 1'b1, 1'b0, level == 1022 || level == 1025,
+                   $sformatf("GCRA level %0d against exact 1023.66", level));
+    end
+
+    // A GCRA tier never denies where the exact form conforms
+    call = ideal_call("gcra late", TYPE_GCRA, 3 * MS, 1000, 2);
+    expect_judge(ideal, call, 50_000, 0, 1'b1, 1'b1, 1'b0, "first call");
+    expect_judge(ideal, call, 50_001, 1024, 1'b0, 1'b0, 1'b1,
+                 "GCRA denied at exact level 1023.66 units, B 2, cost 1");
+
+    // It may conform where the exact level plus the cost is less than 2^-10 above B
+    call = ideal_call("gcra early", TYPE_GCRA, 3 * MS, 1000, 1);
+    expect_judge(ideal, call, 80_000, 0, 1'b1, 1'b1, 1'b0, "first call");
+    expect_judge(ideal, call, 82_999, 0, 1'b1, 1'b1, 1'b0,
+                 "GCRA admitted at exact level 0.34 units, B 1, cost 1");
+    call = ideal_call("gcra far", TYPE_GCRA, 3 * MS, 1000, 1);
+    expect_judge(ideal, call, 60_000, 0, 1'b1, 1'b1, 1'b0, "first call");
+    expect_judge(ideal, call, 61_500, 512, 1'b1, 1'b0, 1'b1,
+                 "GCRA conforming at exact level 0.5, B 1, cost 1");
+    call = ideal_call("gcra block", TYPE_GCRA, 3 * MS, 1000, 1);
+    expect_judge(ideal, call, 70_000, 0, 1'b1, 1'b1, 1'b0, "first call");
+    expect_judge(ideal, call, 71_500, 512, 1'b0, 1'b1, 1'b1,
+                 "GCRA admitted by the block at exact level 0.5, B 1, cost 1");
+
+    // Token bucket decisions and levels equal the exact ones
+    call = ideal_call("token early", TYPE_TOKEN, MS, 1000, 1);
+    expect_judge(ideal, call, 5_000, 0, 1'b1, 1'b1, 1'b0, "first token");
+    expect_judge(ideal, call, 5_999, 0, 1'b1, 1'b1, 1'b1, "token taken 1 ns before its instant");
+    call = ideal_call("token late", TYPE_TOKEN, MS, 1000, 1);
+    expect_judge(ideal, call, 7_000, 0, 1'b1, 1'b1, 1'b0, "first token");
+    expect_judge(ideal, call, 8_000, 0, 1'b0, 1'b0, 1'b1,
+                 "token denied by the model at its instant");
+    call = ideal_call("token decision", TYPE_TOKEN, MS, 1000, 1);
+    expect_judge(ideal, call, 14_000, 0, 1'b1, 1'b1, 1'b0, "first token");
+    expect_judge(ideal, call, 14_500, 1024, 1'b1, 1'b0, 1'b1,
+                 "token conforming in the model before its instant");
+    call = ideal_call("token block", TYPE_TOKEN, MS, 1000, 1);
+    expect_judge(ideal, call, 16_000, 0, 1'b1, 1'b1, 1'b0, "first token");
+    expect_judge(ideal, call, 16_500, 1024, 1'b0, 1'b1, 1'b1,
+                 "token admitted by the block before its instant");
+    call = ideal_call("token level", TYPE_TOKEN, MS, 1000, 2);
+    expect_judge(ideal, call, 9_000, 0, 1'b1, 1'b1, 1'b0, "first token");
+    expect_judge(ideal, call, 9_500, 1023, 1'b1, 1'b1, 1'b1, "token level 2^-10 below exact");
+    call = ideal_call("token", TYPE_TOKEN, MS, 1000, 1);
+    expect_judge(ideal, call, 11_000, 0, 1'b1, 1'b1, 1'b0, "first token");
+    expect_judge(ideal, call, 12_000, 0, 1'b1, 1'b1, 1'b0, "token taken at its instant");
 
     // A restart of the policy empties the ideal bucket
     call.generation = 1;
-    call.since_anchor = 64'd10;
-    failure = ideal.judge(call, 1'b1, 32'd14);
-    check(failure == "", $sformatf("call after a restart failed: %s", failure));
+    expect_judge(ideal, call, 10, 0, 1'b1, 1'b1, 1'b0, "call after a restart");
+
+    // A failed replay of the reset time is reported
+    call = ideal_call("replay", TYPE_TOKEN, MS, 1000, 1);
+    call.replay_failure = "replay denied";
+    expect_judge(ideal, call, 13_000, 0, 1'b1, 1'b1, 1'b1, "failed replay");
     $display("ideal form cases done");
   endtask
 
@@ -376,7 +621,6 @@ module ldn_ref_selftest_tb;
     longint unsigned admitted;
     longint unsigned failures;
     logic [63:0] t;
-    string kind;
     one_policy(model, bucket_policy(policy_type, window, limit, burst, count_denied));
     t = start;
     admitted = 0;
@@ -386,41 +630,77 @@ module ldn_ref_selftest_tb;
       if ($urandom_range(999) == 0 && window < 100 * MS) t = t + 64'(window);
       if (hot_call(model, t, $urandom_range(3, 1), i, failures)) admitted++;
     end
-    kind = "token bucket";
-    if (policy_type == TYPE_GCRA) kind = "GCRA";
     $display(
         "stream %s W %0d limit %0d B %0d count_denied %0d: %0d of %0d admitted, %0d ideal failures",
-        kind, window, limit, burst, count_denied, admitted, STREAM_CALLS, failures);
+        type_name(policy_type), window, limit, burst, count_denied, admitted, STREAM_CALLS,
+        failures);
     check(failures == 0 && admitted != 0 && admitted != STREAM_CALLS && model.bucket_overflows == 0,
           "stream judged by the ideal forms failed");
   endtask
 
-  // With B 1, take each token just after its instant and try again just before the next one.
-  // The first call also restarts the windows when it is four windows past the anchor, so the
-  // grid starts there. A token may come up to lateness ns after its instant.
+  // An idle key takes B calls of cost one at one instant, then a call of cost 0
+  task automatic burst_at_once(ldn_ref_model model, input int policy_type, input longint window,
+                               input int limit, input int burst, input logic [63:0] t);
+    longint unsigned failures;
+    longint unsigned filled;
+    int admitted;
+    bit last;
+    one_policy(model, bucket_policy(policy_type, window, limit, burst));
+    failures = 0;
+    admitted = 0;
+    filled   = model.hits[COVER_BUCKET_FILLED];
+    for (int i = 0; i < burst; i++) begin
+      if (hot_call(model, t, 1, i, failures)) admitted++;
+    end
+    last = hot_call(model, t, 1, burst, failures);
+    check(admitted == burst && !last && failures == 0, $sformatf(
+          "%s W %0d limit %0d B %0d at %0d: %0d of the first B calls admitted, call B + 1 %0s, %0d ideal failures",
+          type_name(
+              policy_type
+          ),
+          window,
+          limit,
+          burst,
+          t,
+          admitted,
+          last ? "admitted" : "denied",
+          failures
+          ));
+    check(model.hits[COVER_BUCKET_FILLED] == filled + 1, "bucket filled to B was not counted");
+    check(hot_call(model, t, 0, burst + 1, failures) && failures == 0,
+          "a call of cost 0 on a bucket filled to B was denied");
+    $display("burst of %0d at one instant, %s W %0d limit %0d: %0d admitted", burst, type_name(
+             policy_type), window, limit, admitted);
+  endtask
+
+  // With B 1, take token k at the first ns with e x limit >= k x W, and try again 1 ns before
+  // the next one. Tokens are counted from the anchor, which the first call may restart.
   task automatic token_grid(ldn_ref_model model, input longint window, input int limit,
-                            input logic [63:0] first, input int lateness);
+                            input logic [63:0] first, input int tokens);
     longint unsigned taken;
     longint unsigned early;
     longint unsigned failures;
-    logic [63:0] interval;
+    logic [63:0] anchor;
+    logic [127:0] mark;
     one_policy(model, bucket_policy(TYPE_TOKEN, window, limit, 1));
-    interval = 64'(window) / 64'(limit);
     failures = 0;
     void'(hot_call(model, first, 1, 0, failures));
-    taken = 0;
-    early = 0;
-    for (int i = 1; i <= STREAM_CALLS / 2; i++) begin
-      logic [63:0] slot;
-      slot = first + 64'(i) * interval;
-      if (hot_call(model, slot + 64'(lateness + $urandom_range(100)), 1, 2 * i, failures)) taken++;
-      if (hot_call(model, slot + interval - 64'($urandom_range(100, 1)), 1, 2 * i + 1, failures))
-        early++;
+    anchor = model.anchor_start[1];
+    mark   = 128'(first - anchor) * 128'(limit) / 128'(window);
+    taken  = 0;
+    early  = 0;
+    for (int i = 1; i <= tokens; i++) begin
+      logic [127:0] instant;
+      logic [127:0] next_instant;
+      instant = ((mark + i) * 128'(window) + 128'(limit) - 1) / 128'(limit);
+      next_instant = ((mark + i + 1) * 128'(window) + 128'(limit) - 1) / 128'(limit);
+      if (hot_call(model, anchor + 64'(instant), 1, 2 * i, failures)) taken++;
+      if (hot_call(model, anchor + 64'(next_instant) - 1, 1, 2 * i + 1, failures)) early++;
     end
     $display(
-        "token grid W %0d limit %0d: %0d tokens taken after their instant, %0d before, %0d ideal failures",
+        "token grid W %0d limit %0d: %0d tokens taken at their instant, %0d 1 ns before, %0d ideal failures",
         window, limit, taken, early, failures);
-    check(failures == 0 && early == 0 && taken == STREAM_CALLS / 2,
+    check(failures == 0 && early == 0 && taken == tokens,
           "token grid judged by the ideal forms failed");
   endtask
 
@@ -431,19 +711,36 @@ module ldn_ref_selftest_tb;
     hand_cases(model);
     ideal_cases();
     sweep_drains();
-    sweep_reset_times();
+    sweep_reset_times(model);
     stream(model, TYPE_GCRA, MS, 1000, 1, 1'b0, 700);
     stream(model, TYPE_GCRA, MS, 1000, 10, 1'b1, 400);
     stream(model, TYPE_GCRA, 64'd3_333_333, 777, 50, 1'b0, 3000);
     stream(model, TYPE_TOKEN, MS, 1000, 1, 1'b0, 700);
     stream(model, TYPE_TOKEN, 64'd1_500_000, 300, 20, 1'b1, 3000);
     stream(model, TYPE_TOKEN, MS, 7, 7, 1'b0, 60000);
+    stream(model, TYPE_TOKEN, HOUR, LIMIT_MAX, 1000, 1'b1, 50_000);
+    stream(model, TYPE_GCRA, HOUR, LIMIT_MAX, 1000, 1'b0, 50_000);
 
-    // Late in an hour window the reciprocal's error is largest, so an early token would show
+    // Near the end of an hour window the drain is largest
     stream(model, TYPE_TOKEN, HOUR, 3_600_000, 1, 1'b0, 500_000, HOUR - 15_000_000_000);
     stream(model, TYPE_GCRA, HOUR, 3_600_000, 2, 1'b0, 500_000, HOUR - 15_000_000_000);
-    token_grid(model, HOUR, 3_600_000, HOUR - 15_000_000_000, 1500);
-    token_grid(model, MS, 1000, 64'd7_000_000, 10);
+
+    // Bursts at one instant, on a grid mark and between marks
+    burst_at_once(model, TYPE_GCRA, MS, 1000, 10, 64'd3_000_333);
+    burst_at_once(model, TYPE_TOKEN, MS, 1000, 10, 64'd3_000_333);
+    burst_at_once(model, TYPE_GCRA, HOUR, 7, 7, HOUR - 1);
+    burst_at_once(model, TYPE_TOKEN, 64'd3_333_333, 3, 3, 64'd12_000_000);
+    burst_at_once(model, TYPE_GCRA, MS, LIMIT_MAX, 65535, 64'd3_000_001);
+
+    token_grid(model, HOUR, 3_600_000, HOUR - 15_000_000_000, STREAM_CALLS / 2);
+    token_grid(model, MS, 1000, 64'd7_000_000, STREAM_CALLS / 2);
+    token_grid(model, MS, 3, 64'd7_000_000, 3000);
+    token_grid(model, HOUR, 7, 64'd1_000, 300);
+    token_grid(model, 64'd3_333_333, 777, 64'd12_345_678, STREAM_CALLS / 2);
+    $display(
+        "ideal forms: %0d calls, GCRA level %.6f to %.6f calls from exact, %0d GCRA calls conforming less than 2^-10 above B",
+        model.ideal.calls, model.ideal.excess_min[1], model.ideal.excess_max[1],
+        model.ideal.gcra_differing);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "ldn_ref_selftest failed");
     $finish;

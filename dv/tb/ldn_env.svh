@@ -704,7 +704,7 @@ class ldn_env;
           model.ideal.denied_conforming, model.ideal.excess_max[0], model.ideal.excess_max[1]);
     end
     sb.check(model.bucket_overflows == 0, $sformatf(
-             "%0d bucket values outside the 35 bits of the count fields", model.bucket_overflows));
+             "%0d bucket values below zero or at or above limit + B", model.bucket_overflows));
     sb.check(sb.expected.size() == 0, $sformatf("%0d decisions never seen", sb.expected.size()));
     for (int point = 0; point < COVER_COUNT; point++) begin
       if (model.hits[point] != 0) begin

@@ -578,8 +578,7 @@ class ldn_test_bucket_stress extends ldn_test_bucket_regs;
   // limit + B. The test reads U back and checks it against the drain and the bound.
   task test_bucket_stress_level_bound();
     longint unsigned window;
-    longint drain_low;
-    longint drain_high;
+    longint drain;
     longint unsigned expected;
     logic [31:0] tag;
     int limit;
@@ -598,12 +597,12 @@ class ldn_test_bucket_stress extends ldn_test_bucket_regs;
     tag = call(digests[0], TENANT_A, ANCHOR_TS + window - 1, burst);
     env.drain();
     expect_decision(tag, "call at W - 1 ns", ALLOW, 0, UNCHECKED, UNCHECKED);
-    bucket_drain(TYPE_GCRA, 42'(window), 24'(limit), 42'(window - 1), drain_low, drain_high);
-    expected = drain_high + 64'(burst) * 1024;
+    drain = bucket_drain(TYPE_GCRA, 42'(window), 24'(limit), 42'(window - 1));
+    expected = drain + 64'(burst) * 1024;
     env.note($sformatf(
-             "Du is %0d, %0d units of 2^-10 above the limit, so U must be %0d",
-             drain_high,
-             drain_high - 64'(limit) * 1024,
+             "D is %0d, %0d units of 2^-10 above the limit, so U must be %0d",
+             drain,
+             drain - 64'(limit) * 1024,
              expected
              ));
     expect_bucket(0, 0, 35'(expected));
