@@ -7,12 +7,11 @@ import sys
 
 import numpy as np
 
-from sliding_accuracy import on_off, poisson, ramp, reciprocal
+from sliding_accuracy import on_off, poisson, ramp
 
 FRACTION = 10
 LIMIT_MAX = (1 << 24) - 1
 COST_MAX = (1 << 16) - 1
-STORED_MAX = 1 << 35
 WINDOW_MIN = 1_000_000
 WINDOW_MAX = 3_600_000_000_000
 TYPES = ("token", "gcra")
@@ -42,15 +41,11 @@ def anchored(times, window):
     return labels, elapsed, restarts
 
 
-def drains(kind, shift, recip, limit, elapsed):
-    """Dd and Du in units of 2^-10."""
-    scaled = elapsed << shift
-    product = scaled * recip
-    low = product >> 33
-    high = -(-(product + scaled) >> 33)
+def drain(kind, window, limit, elapsed):
+    """D in units of 2^-10, the exact floor on the type's grid."""
     if kind == "token":
-        return (low * limit >> 40) << FRACTION, (high * limit >> 40) << FRACTION
-    return low * limit >> 30, -(-(high * limit) >> 30)
+        return (elapsed * limit // window) << FRACTION
+    return (elapsed * limit << FRACTION) // window
 
 
 class ExactToken:
@@ -71,6 +66,9 @@ class ExactToken:
 
     def conforms(self, t, cost):
         return cost <= self.burst and cost <= self.tokens
+
+    def just_above(self, t, cost):
+        return False
 
     def take(self, t, cost):
         self.tokens -= cost
@@ -94,6 +92,12 @@ class ExactGcra:
     def conforms(self, t, cost):
         lead = max(0, self.arrival - t * self.limit)
         return cost <= self.burst and lead + cost * self.window <= self.burst * self.window
+
+    def just_above(self, t, cost):
+        """The level plus the cost above B by less than 2^-10 of a call."""
+        lead = max(0, self.arrival - t * self.limit)
+        excess = lead + (cost - self.burst) * self.window
+        return 0 < excess and excess << FRACTION < self.window
 
     def take(self, t, cost):
         self.arrival = max(self.arrival, t * self.limit) + cost * self.window
@@ -121,6 +125,8 @@ def exact_run(kind, calls, window, limit, burst):
 class Tally:
     def __init__(self):
         self.early = 0
+        self.late = 0
+        self.apart = 0
         self.outside = 0
         self.lowest = 0.0
         self.highest = 0.0
@@ -135,10 +141,24 @@ class Tally:
         self.lowest = min(self.lowest, difference / scale)
         self.highest = max(self.highest, difference / scale)
 
-        # Only GCRA has an upper bound, because a token may arrive a few ns late
-        if difference < 0 or (kind == "gcra" and 64 * difference > scale):
+        # A token-bucket level is exact, and a GCRA level within 2^-10 of a call either way
+        if (kind == "token" and difference != 0) or abs(difference) >= denominator:
             self.outside += 1
             self.note(f"level {difference / scale:+.6f} calls from exact {where}")
+
+    def decision(self, kind, allowed, exact, t, cost, where):
+        """A GCRA call may be admitted early only just above B, and nothing else may differ."""
+        conforms = exact.conforms(t, cost)
+        if allowed == conforms:
+            return
+        if allowed:
+            self.early += 1
+        else:
+            self.late += 1
+        if not (allowed and exact.just_above(t, cost)):
+            self.apart += 1
+            self.note(f"{where} {'admitted' if allowed else 'denied'}, exact form "
+                      f"{'denies' if allowed else 'conforms'}")
 
     def note(self, text):
         if self.first is None:
@@ -147,14 +167,12 @@ class Tally:
 
 def fixed_run(kind, calls, window, limit, burst, tally):
     """Admission by the fixed-point rule, the exact form following its decisions."""
-    p, recip = reciprocal(window)
-    shift = 41 - p
     exact = EXACT[kind](window, limit, burst)
     admitted = []
     stored = 0
     stored_label = None
     for index, (t, label, elapsed, cost) in enumerate(calls):
-        dd, du = drains(kind, shift, recip, limit, elapsed)
+        d = drain(kind, window, limit, elapsed)
 
         # Roll the entry into the request's window
         distance = 2 if stored_label is None else label - stored_label
@@ -170,29 +188,27 @@ def fixed_run(kind, calls, window, limit, burst, tally):
 
         # Decide
         scaled_cost = cost << FRACTION
-        allowed = cost <= burst and value + scaled_cost <= (burst << FRACTION) + dd
-        drained = value <= dd
+        allowed = cost <= burst and value + scaled_cost <= (burst << FRACTION) + d
+        drained = value <= d
 
         # Compare with the exact form on the same history
         exact.advance(t, label, elapsed)
-        tally.level(kind, max(0, value - dd), exact.level(t), f"before call {index}")
-        if allowed and not exact.conforms(t, cost):
-            tally.early += 1
-            tally.note(f"call {index} at {t} ns admitted, exact form denies")
+        tally.level(kind, max(0, value - d), exact.level(t), f"before call {index}")
+        tally.decision(kind, allowed, exact, t, cost, f"call {index} at {t} ns")
 
         # Update
         if allowed:
-            stored = du + scaled_cost if drained else value + scaled_cost
+            stored = d + scaled_cost if drained else value + scaled_cost
             exact.take(t, cost)
         elif drained and previous:
-            stored = dd
+            stored = d
         else:
             stored = value
         stored_label = label
-        if not 0 <= stored < STORED_MAX:
+        if not 0 <= stored < (limit + burst) << FRACTION:
             tally.outside += 1
-            tally.note(f"U of {stored} out of range after call {index}")
-        tally.level(kind, max(0, stored - dd), exact.level(t), f"after call {index}")
+            tally.note(f"U of {stored} at or above limit + B after call {index}")
+        tally.level(kind, max(0, stored - d), exact.level(t), f"after call {index}")
         admitted.append(allowed)
     return admitted
 
@@ -291,6 +307,8 @@ def main():
                 total["under"] += max(0, exact - fixed)
                 row_tally = total["tally"]
                 row_tally.early += tally.early
+                row_tally.late += tally.late
+                row_tally.apart += tally.apart
                 row_tally.outside += tally.outside
                 row_tally.lowest = min(row_tally.lowest, tally.lowest)
                 row_tally.highest = max(row_tally.highest, tally.highest)
@@ -307,15 +325,20 @@ def main():
     # Print the table
     print()
     print(f"{'traffic':8} {'type':6} {'calls':>8} {'exact':>8} {'fixed':>8} {'over':>6} {'over %':>8} "
-          f"{'under':>6} {'under %':>8} {'early':>6} {'level':>6} {'level min':>10} {'level max':>10}")
+          f"{'under':>6} {'under %':>8} {'early':>6} {'late':>6} {'apart':>6} {'level':>6} "
+          f"{'level min':>10} {'level max':>10}")
     for name, kind, total in rows:
         tally = total["tally"]
         print(f"{name:8} {kind:6} {total['calls']:>8} {total['exact']:>8} {total['fixed']:>8} "
               f"{total['over']:>6} {percent(total['over'], total['exact']):>8} "
               f"{total['under']:>6} {percent(total['under'], total['exact']):>8} "
-              f"{tally.early:>6} {tally.outside:>6} {tally.lowest:>10.6f} {tally.highest:>10.6f}")
-    print("early counts calls admitted that the exact form denies on the same history, level counts "
-          "levels below exact or, for GCRA, more than 1/64 above it; both must be 0")
+              f"{tally.early:>6} {tally.late:>6} {tally.apart:>6} {tally.outside:>6} "
+              f"{tally.lowest:>10.6f} {tally.highest:>10.6f}")
+    print("early and late count calls admitted where the exact form denies and denied where it "
+          "conforms, on the same history. apart counts all of these except GCRA calls admitted "
+          "where the exact level plus the cost is above B by less than 2^-10 of a call. level "
+          "counts token-bucket levels off the exact level and GCRA levels 2^-10 of a call or more "
+          "from it. apart and level must be 0.")
 
     # List the first failures, one per run
     for line in failed[:20]:
