@@ -239,32 +239,41 @@ Bucket policies
 
 For a token-bucket or GCRA tier the model keeps ``U`` in the way's two count
 fields and applies the fixed-point rules of the interface specification
-(section "Bucket policies"): the drains ``Dd`` and ``Du`` from the policy's
-reciprocal, the previous-window frame, the conformance test, the update
+(section "Bucket policies"): the exact drain ``D`` in 128-bit integer
+arithmetic, the previous-window frame, the conformance test, the update
 table, and the remaining quota, mark and reset time of the reported values.
-A run fails when a bucket value leaves the 35 bits of the count fields.
+A run fails when a bucket value is negative or reaches ``limit + B``.
 
 Beside these rules the model runs an ideal form of every bucket key. The
-ideal token bucket gives one whole token at every instant ``k x W / limit``
-from the policy's anchor. The ideal GCRA keeps its theoretical arrival time
-in exact rational arithmetic (held as ``TAT x limit`` in integers), with
-emission interval ``W / limit`` and tolerance ``(B - 1) x W / limit``. The
-scoreboard judges every bucket tier of every decision, in decision order,
-and the run fails when any of these occurs:
+ideal token bucket gives token ``k`` at the first nanosecond with
+``t x limit >= k x W``, counting ``t`` from the policy's anchor. The ideal
+GCRA keeps its theoretical arrival time in exact rational arithmetic (held
+as ``TAT x limit`` in integers), with emission interval ``W / limit`` and
+tolerance ``(B - 1) x W / limit``. The scoreboard judges every bucket tier of
+every decision, in decision order, and the run fails when any of these
+occurs:
 
-- The block admits a call that the ideal form denies.
-- The fixed-point level before the call is below the ideal level.
-- A GCRA level is 1/64 of a call or more above the ideal level.
+- A token-bucket level or tier decision differs from the ideal one, or the
+  block admits a call that the ideal token bucket denies.
+- A GCRA level is 2^-10 of a call or more from the ideal level, on either
+  side.
+- A GCRA tier denies a call that the ideal GCRA admits, or the tier or the
+  block admits a call whose ideal level plus cost is 2^-10 of a call or more
+  above ``B``.
+- A call of cost ``B`` at the request's effective time plus the tier's reset
+  time does not conform. The model decides this call on a copy of the way
+  that the request left, with no call between, and its tables stay as they
+  were.
 
-The fixed-point level that is judged is the model's own level, not a value
-read from the block. The decision comparison already ties the block to the
-model, so the ideal forms check the rules themselves. The ideal forms move
-by the block's verdict, with denied calls of a ``count_denied`` policy
-capped at ``B``, so they follow the same history as the block. A counter
-clear returns the ideal level of its key to zero, and a restart of the
-policy returns every ideal level of the policy to zero. Every test reports the bucket calls
-judged, the calls admitted, the calls denied where the ideal form conforms,
-and the largest excess over the ideal level for each type.
+The fixed-point level and tier decision that are judged are the model's own,
+not values read from the block. The decision comparison already ties the block
+to the model, so the ideal forms check the rules themselves. The ideal forms
+move by the block's verdict, with denied calls of a ``count_denied`` policy
+capped at ``B``, so they follow the same history as the block. A counter clear
+returns the ideal level of its key to zero, and a restart of the policy
+returns every ideal level of the policy to zero. Every test reports the bucket
+calls judged, the calls admitted, the calls denied where the ideal form
+conforms, and the largest excess over the ideal level for each type.
 
 Tolerances
 ~~~~~~~~~~
@@ -899,12 +908,17 @@ the top level. Each runs in both simulators on the seeds given.
        Verification).
    * - ``ldn_ref_selftest``
      - 1 and 2
-     - The bucket functions of the reference model: cases worked by hand,
-       20,000 drains that must bracket ``elapsed x limit / W``, 20,000 rates
-       and reset times against the exact refill time, the ideal forms made
-       to fail on purpose, streams of 20,000 calls of one hot key on each
-       type judged by the ideal forms, and token grids at 1 ms and one hour
-       on which no token may be taken before its instant.
+     - The bucket functions of the reference model: drains and update table
+       rows worked by hand, 20,000 random drains and the grid marks at the
+       ends of the ranges (``W`` of 1 ms, 3,333,333 ns, 2^41 - 1 ns and
+       3,600 s, ``limit`` of 1 to 2^24 - 1), each checked as an exact floor,
+       in real arithmetic and by a second integer method, 20,000 rates and
+       reset times against the real-valued time with a call of cost ``B``
+       replayed at the reset time and 1 ns before the drained instant, the
+       ideal forms made to fail on purpose, streams of 20,000 calls of one
+       hot key on each type judged by the ideal forms, bursts of ``B`` calls
+       at one instant, and token grids on which every token is taken at its
+       first nanosecond and none 1 ns before.
 
 The ``bucket`` phase of ``ldn_policy`` checks the type and ``B`` fields, the
 refused writes, the rate ``T`` and its shift, and the restart rule (document
@@ -1441,13 +1455,14 @@ Accuracy of the bucket policies
 -------------------------------
 
 ``dv/accuracy/bucket_accuracy.py`` runs the fixed-point token bucket and GCRA
-of one key with the integer arithmetic of the interface specification
-(section "Bucket policies"), including the roll of the entry into a new
-window and the restart rule, and compares each with an exact form. The exact
-token bucket gives one token at every instant ``k x W / limit`` from the
-policy's window start. The exact GCRA keeps its theoretical arrival time in
-rational arithmetic (held as ``TAT x limit`` in integers), with emission
-interval ``W / limit`` and tolerance ``(B - 1) x W / limit``.
+of one key with the integer arithmetic of the interface specification (section
+"Bucket policies"), including the roll of the entry into a new window and the
+restart rule, and compares each with an exact form. The exact token bucket
+gives token ``k`` at the first nanosecond with ``t x limit >= k x W``,
+counting ``t`` from the policy's window start. The exact GCRA keeps its
+theoretical arrival time in rational arithmetic (held as ``TAT x limit`` in
+integers), with emission interval ``W / limit`` and tolerance
+``(B - 1) x W / limit``.
 
 Each exact form runs twice. Run alone on the traffic, it gives the admitted
 count that over-admission and under-admission are measured against. Run
@@ -1455,13 +1470,12 @@ again on the decisions of the fixed-point rule, it is compared with that
 rule before and after every call, and the script fails when any of these
 occurs:
 
-- The fixed-point rule admits a call that the exact form denies with the
-  same admitted history.
-- A token-bucket level is below the exact level, which means that a token
-  was given early.
-- A GCRA level is below the exact level or more than 1/64 of a call above
-  it.
-- ``Uq`` leaves its 35 bits.
+- A token-bucket decision or level differs from the exact one.
+- A GCRA level is 2^-10 of a call or more from the exact level, on either
+  side.
+- The fixed-point GCRA denies a call that the exact form admits, or admits
+  one whose exact level plus cost is 2^-10 of a call or more above ``B``.
+- ``U`` is negative or reaches ``limit + B``.
 
 Over-admission is the sum over all runs of the calls that the fixed-point
 rule admitted beyond the exact count of the same run, and under-admission
@@ -1500,7 +1514,7 @@ Results
 ~~~~~~~
 
 These figures were printed by ``make accuracy`` (seed 1). Every check
-passed: no call was admitted early, and no level was out of bounds.
+passed.
 
 .. list-table::
    :header-rows: 1
@@ -1511,66 +1525,73 @@ passed: no call was admitted early, and no level was out of bounds.
      - Exact admitted
      - Over-admission
      - Under-admission
-     - Largest level above exact
+     - Admitted early, same history
+     - Level from exact (calls)
    * - Poisson
      - Token bucket
      - 1,309,675
      - 925,466
      - 0
-     - 7 (0.0008%)
-     - 1 token
+     - 0
+     - 0
+     - 0
    * - Poisson
      - GCRA
      - 1,309,675
      - 913,324
-     - 2 (0.0002%)
-     - 35 (0.0038%)
-     - 0.0088 calls
+     - 11 (0.0012%)
+     - 1 (0.0001%)
+     - 177
+     - -0.000973 to 0.000975
    * - On-off
      - Token bucket
      - 537,871
      - 234,840
      - 0
      - 0
-     - 1 token
+     - 0
+     - 0
    * - On-off
      - GCRA
      - 537,871
      - 233,487
      - 3 (0.0013%)
-     - 7 (0.0030%)
-     - 0.0097 calls
+     - 1 (0.0004%)
+     - 60
+     - -0.000975 to 0.000977
    * - Ramp
      - Token bucket
      - 1,091,098
      - 706,647
      - 0
-     - 10 (0.0014%)
-     - 1 token
+     - 0
+     - 0
+     - 0
    * - Ramp
      - GCRA
      - 1,091,098
      - 699,048
-     - 1 (0.0001%)
-     - 30 (0.0043%)
-     - 0.0098 calls
+     - 11 (0.0016%)
+     - 2 (0.0003%)
+     - 177
+     - -0.000976 to 0.000976
 
-The token bucket never admitted more than its exact form. It admitted fewer
-where a call came a few nanoseconds after a token's instant and before the
-fixed-point rule gives that token, and such a late token is also the level
-difference of one token. The GCRA level was never below the exact level,
-and its excess stayed within the bound of the interface specification
-(section "Drain"), which is 0.0098 of a call at its largest. That excess
-causes the GCRA under-admission. GCRA over-admission was seen only in runs
-with mixed costs, after the two forms had already made different decisions,
-so it reflects a different history and not a call admitted early.
+The token bucket admitted exactly what its exact form admitted, and its level
+never differed. The GCRA level stayed within 2^-10 of a call (0.000977) of
+the exact level on both sides. On the same history the GCRA never denied a
+call that the exact form admitted, and admitted 414 calls that it denied,
+each with the exact level plus cost less than 2^-10 of a call above ``B``.
+The over-admission and under-admission of the GCRA follow from these calls,
+after which the two forms have different histories.
 
-Each check was seen to fail once, on a copy of the script that was not
-kept. With the GCRA ``Du`` rounded down, 198 of the 216 GCRA runs failed,
-with levels up to 0.00098 of a call below the exact level and 373 calls
-admitted early. With one extra token in the token-bucket ``Dd``, 214 of the
-216 token-bucket runs failed, with calls admitted early and levels below
-the exact level.
+Each check was seen to fail on a copy of the script that was not kept. With
+the token-bucket drain rounded up, 135 runs failed, with tokens given early,
+levels one token off and ``U`` reaching ``limit + B``. With the GCRA drain
+2^-10 low, 67 runs failed, with levels up to 0.0020 of a call off on both
+sides and 33 calls denied that the exact form admitted. With the GCRA bound
+raised by 2^-10, 103 runs failed on calls admitted more than 2^-10 above
+``B``. With a restart that adds ``limit`` to ``U``, all 432 runs failed on
+``U`` at or above ``limit + B``.
 
 Interpretations
 ---------------
