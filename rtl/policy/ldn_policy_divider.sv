@@ -3,16 +3,18 @@
 module ldn_policy_divider
   import ldn_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    start,
-    input  logic [    WINDOW_W-1:0] window,
-    input  logic [     COUNT_W-1:0] limit,
-    output logic                    done,
-    output logic [     RECIP_W-1:0] recip,
-    output logic [NORM_SHIFT_W-1:0] norm_shift,
-    output logic [      RATE_W-1:0] rate,
-    output logic [RATE_SHIFT_W-1:0] rate_shift
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      start,
+    input  logic   [    WINDOW_W-1:0] window,
+    input  logic   [     COUNT_W-1:0] limit,
+    input  ptype_e                    ptype,
+    output logic                      done,
+    output logic   [     RECIP_W-1:0] recip,
+    output logic   [NORM_SHIFT_W-1:0] norm_shift,
+    output logic   [      RATE_W-1:0] rate,
+    output logic   [RATE_SHIFT_W-1:0] rate_shift,
+    output logic   [DRAIN_RATE_W-1:0] drain_rate
 );
 
   localparam int unsigned STEP_COUNT_W = $clog2(RECIP_W);
@@ -28,6 +30,15 @@ module ldn_policy_divider
   localparam int unsigned RATE_PAD_W = RATE_TAIL_W - (WINDOW_W - RATE_HEAD_W);
   localparam int unsigned RATE_STEP_W = $clog2(RATE_Q_W);
   localparam logic [RATE_SHIFT_W-1:0] RATE_SHIFT_BASE = RATE_SHIFT_W'(COUNT_W - 1);
+
+  // Drain rate quotient of limit x 2^(42 + G) and the normalized W
+  localparam int unsigned DRAIN_TOKEN_SHIFT = WINDOW_W - DRAIN_RATE_W;
+  localparam int unsigned DRAIN_GCRA_SHIFT = DRAIN_TOKEN_SHIFT + BKT_FRAC_W;
+  localparam int unsigned DRAIN_TRIAL_W = WINDOW_W + 1;
+  localparam int unsigned DRAIN_LOW_W = WINDOW_W / 2;
+  localparam int unsigned DRAIN_HIGH_W = DRAIN_TRIAL_W - DRAIN_LOW_W;
+  localparam int unsigned DRAIN_STEP_W = $clog2(DRAIN_RATE_W);
+  localparam logic [DRAIN_STEP_W-1:0] DRAIN_LAST_STEP = DRAIN_STEP_W'(DRAIN_RATE_W - 1);
 
   typedef enum logic [1:0] {
     DIV_IDLE,
@@ -65,6 +76,27 @@ module ldn_policy_divider
   logic        [  RATE_STEP_W-1:0] rate_steps_left;
   logic        [        COUNT_W:0] rate_partial;
   logic        [        COUNT_W:0] rate_trial;
+
+  // Drain division state
+  typedef enum logic [1:0] {
+    DRAIN_IDLE,
+    DRAIN_NORMALIZE,
+    DRAIN_PREPARE,
+    DRAIN_RUN
+  } drain_state_e;
+
+  drain_state_e                     drain_state;
+  logic         [     WINDOW_W-1:0] drain_divisor;
+  logic         [     WINDOW_W-1:0] drain_remainder;
+  logic         [  DRAIN_LOW_W-1:0] drain_low;
+  logic                             drain_borrow;
+  logic         [ DRAIN_STEP_W-1:0] drain_steps_left;
+  logic         [DRAIN_TRIAL_W-1:0] drain_shifted;
+  logic         [   DRAIN_HIGH_W:0] drain_high;
+  logic                             drain_fits;
+  logic         [    DRAIN_LOW_W:0] drain_first_low;
+  logic         [    DRAIN_LOW_W:0] drain_keep_low;
+  logic         [    DRAIN_LOW_W:0] drain_take_low;
 
   // Count leading zeros of the 42-bit window
   function automatic logic [NORM_SHIFT_W-1:0] leading_zeros(input logic [WINDOW_W-1:0] value);
@@ -240,6 +272,85 @@ module ldn_policy_divider
         end
 
         default: rate_state <= RATE_IDLE;
+      endcase
+    end
+  end
+
+  // Double the remainder, since every dividend bit below the first remainder is zero
+  assign drain_shifted = {drain_remainder, 1'b0};
+
+  // Finish the trial subtraction with the borrow of its low half from the cycle before
+  assign drain_high = {1'b0, drain_shifted[DRAIN_TRIAL_W-1:DRAIN_LOW_W]}
+      - {2'b00, drain_divisor[WINDOW_W-1:DRAIN_LOW_W]} - (DRAIN_HIGH_W + 1)'(drain_borrow);
+  assign drain_fits = !drain_high[DRAIN_HIGH_W];
+
+  // Subtract the low half of the first step
+  assign drain_first_low = {1'b0, drain_shifted[DRAIN_LOW_W-1:0]}
+      - {1'b0, drain_divisor[DRAIN_LOW_W-1:0]};
+
+  // The low half of the next step is formed for both outcomes of this one and picked by the
+  // quotient bit. A step then takes one cycle, while no subtraction spans all 43 bits.
+  assign drain_keep_low = {1'b0, drain_shifted[DRAIN_LOW_W-2:0], 1'b0}
+      - {1'b0, drain_divisor[DRAIN_LOW_W-1:0]};
+  assign drain_take_low = {1'b0, drain_low[DRAIN_LOW_W-2:0], 1'b0}
+      - {1'b0, drain_divisor[DRAIN_LOW_W-1:0]};
+
+  // The drain rate holds its result 39 cycles after the start, 27 cycles before the
+  // reciprocal is done, so it needs no handshake of its own.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_state <= DRAIN_IDLE;
+      drain_divisor <= '0;
+      drain_remainder <= '0;
+      drain_low <= '0;
+      drain_borrow <= 1'b0;
+      drain_steps_left <= '0;
+      drain_rate <= '0;
+    end else begin
+      case (drain_state)
+        // Start from the dividend limit x 2^(42 + G) without its 35 low bits, all zero
+        DRAIN_IDLE: begin
+          if (state == DIV_IDLE && start) begin
+            if (ptype == PTYPE_GCRA) begin
+              drain_remainder <= WINDOW_W'(limit) << DRAIN_GCRA_SHIFT;
+            end else begin
+              drain_remainder <= WINDOW_W'(limit) << DRAIN_TOKEN_SHIFT;
+            end
+            drain_state <= DRAIN_NORMALIZE;
+          end
+        end
+
+        // Take the normalized W once the reciprocal setup has counted its zeros
+        DRAIN_NORMALIZE: begin
+          if (state != DIV_SETUP) begin
+            drain_divisor <= window_norm;
+            drain_state   <= DRAIN_PREPARE;
+          end
+        end
+
+        DRAIN_PREPARE: begin
+          {drain_borrow, drain_low} <= drain_first_low;
+          drain_steps_left <= DRAIN_LAST_STEP;
+          drain_state <= DRAIN_RUN;
+        end
+
+        // Take one quotient bit
+        DRAIN_RUN: begin
+          if (drain_fits) begin
+            drain_remainder <= WINDOW_W'({drain_high[DRAIN_HIGH_W-1:0], drain_low});
+            {drain_borrow, drain_low} <= drain_take_low;
+          end else begin
+            drain_remainder <= drain_shifted[WINDOW_W-1:0];
+            {drain_borrow, drain_low} <= drain_keep_low;
+          end
+          drain_rate <= {drain_rate[DRAIN_RATE_W-2:0], drain_fits};
+          drain_steps_left <= drain_steps_left - 1'b1;
+          if (drain_steps_left == '0) begin
+            drain_state <= DRAIN_IDLE;
+          end
+        end
+
+        default: drain_state <= DRAIN_IDLE;
       endcase
     end
   end
