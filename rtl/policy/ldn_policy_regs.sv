@@ -92,6 +92,7 @@ module ldn_policy_regs
   logic            [NORM_SHIFT_W-1:0] new_shift;
   logic            [      RATE_W-1:0] new_rate;
   logic            [RATE_SHIFT_W-1:0] new_rate_shift;
+  logic            [DRAIN_RATE_W-1:0] new_drain_rate;
   sweep_row_t                         old_row;
   sweep_entry_t                       old_entry;
   restart_fields_t                    old_fields;
@@ -120,6 +121,7 @@ module ldn_policy_regs
   logic            [NORM_SHIFT_W-1:0] divide_shift;
   logic            [      RATE_W-1:0] divide_rate;
   logic            [RATE_SHIFT_W-1:0] divide_rate_shift;
+  logic            [DRAIN_RATE_W-1:0] divide_drain_rate;
   logic                               window_in_range;
   logic                               type_valid;
   logic                               burst_valid;
@@ -131,11 +133,13 @@ module ldn_policy_regs
       .start     (divide_start),
       .window    (window_q),
       .limit     (limit_q),
+      .ptype     (ptype_q),
       .done      (divide_done),
       .recip     (divide_recip),
       .norm_shift(divide_shift),
       .rate      (divide_rate),
-      .rate_shift(divide_rate_shift)
+      .rate_shift(divide_rate_shift),
+      .drain_rate(divide_drain_rate)
   );
 
   assign accept = regs.req_valid && regs.req_ready;
@@ -374,6 +378,7 @@ module ldn_policy_regs
       new_shift <= divide_shift;
       new_rate <= bucket ? divide_rate : '0;
       new_rate_shift <= bucket ? divide_rate_shift : '0;
+      new_drain_rate <= bucket ? divide_drain_rate : '0;
     end
 
     if (state == CMD_ROW_CAPTURE) begin
@@ -413,6 +418,7 @@ module ldn_policy_regs
   assign static_we = (state == CMD_APPLY) && !cmd_read && (apply_count == APPLY_WRITE);
   assign static_addr = cmd_policy;
   assign static_wdata = '{
+          drain_rate: new_drain_rate,
           rate_shift: new_rate_shift,
           rate: new_rate,
           norm_shift: new_shift,
