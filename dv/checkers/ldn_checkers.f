@@ -5,6 +5,7 @@ ldn_credit_checker.sv
 ldn_ingress_checker.sv
 ldn_classify_checker.sv
 ldn_policy_checker.sv
+ldn_policy_divider_checker.sv
 ldn_ctr_bank_checker.sv
 ldn_ctr_wb_pool_checker.sv
 ldn_hazard_checker.sv

@@ -16,5 +16,6 @@
 ../../rtl/policy/ldn_policy.sv
 +incdir+../checkers
 ../checkers/ldn_policy_checker.sv
+../checkers/ldn_policy_divider_checker.sv
 ldn_policy_model_pkg.sv
 ldn_policy_tb.sv
