@@ -83,6 +83,27 @@ package ldn_policy_model_pkg;
     end
   endfunction
 
+  // Drain rate floor(limit x 2^(p + 1 + G) / W) as defined, with 128-bit integers
+  function automatic logic [DRAIN_RATE_W-1:0] drain_rate(
+      input longint unsigned window, input longint unsigned limit, input ptype_e ptype);
+    int unsigned fraction_bits;
+    logic [127:0] quotient;
+    fraction_bits = (ptype == PTYPE_GCRA) ? BKT_FRAC_W : 0;
+    quotient = (128'(limit) << (floor_log2(window) + 1 + fraction_bits)) / 128'(window);
+    if (quotient >= (128'd1 << DRAIN_RATE_W)) begin
+      $error("model: drain rate %0d out of range for W %0d limit %0d", quotient, window, limit);
+    end
+    return DRAIN_RATE_W'(quotient);
+  endfunction
+
+  // Same value from real arithmetic, to cross-check the integer reference
+  function automatic real drain_rate_real(input longint unsigned window,
+                                          input longint unsigned limit, input ptype_e ptype);
+    int unsigned fraction_bits;
+    fraction_bits = (ptype == PTYPE_GCRA) ? BKT_FRAC_W : 0;
+    return real'(limit) * (2.0 ** (floor_log2(window) + 1 + fraction_bits)) / real'(window);
+  endfunction
+
   // A write of these fields is accepted
   function automatic bit write_valid(input longint unsigned window, input longint unsigned limit,
                                      input ptype_e ptype, input longint unsigned burst);
@@ -180,8 +201,10 @@ package ldn_policy_model_pkg;
       pol.cfg.burst = COUNT_W'(policies[idx].burst);
       pol.rate = '0;
       pol.rate_shift = '0;
+      pol.drain_rate = '0;
       if (is_bucket(policies[idx].ptype)) begin
         bucket_rate(policies[idx].window, policies[idx].limit, pol.rate, pol.rate_shift);
+        pol.drain_rate = drain_rate(policies[idx].window, policies[idx].limit, policies[idx].ptype);
       end
       return pol;
     endfunction

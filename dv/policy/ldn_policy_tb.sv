@@ -74,6 +74,10 @@ module ldn_policy_tb;
     longint unsigned burst;
     bit              restart;
   } restart_case_t;
+  typedef struct {
+    longint unsigned window;
+    bit              power_of_two;
+  } drain_case_t;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -225,6 +229,12 @@ module ldn_policy_tb;
           where,
           lookup.result_pol[t].rate_shift,
           exp.pol.rate_shift
+          ));
+    check(lookup.result_pol[t].drain_rate == exp.pol.drain_rate, $sformatf(
+          "%s: drain rate %0d, expected %0d",
+          where,
+          lookup.result_pol[t].drain_rate,
+          exp.pol.drain_rate
           ));
     if (is_bucket(exp.pol.cfg.ptype)) begin
       bucket_lookups++;
@@ -721,6 +731,11 @@ module ldn_policy_tb;
     int unsigned lookups_before;
     real exact;
     int z;
+    drain_case_t drains[$] = '{'{MS, 0}, '{HOUR, 0}, '{MS + 1, 0}, '{HOUR - 1, 0}};
+    ptype_e drain_types[2] = '{PTYPE_TOKEN, PTYPE_GCRA};
+    logic [DRAIN_RATE_W-1:0] drain;
+    int unsigned drain_writes;
+    longint unsigned scale;
 
     // Refused writes leave the policy as it was
     idx = 400;
@@ -792,6 +807,57 @@ module ldn_policy_tb;
     end
     check(bucket_lookups >= lookups_before + NUM_TIERS * rates.size(), $sformatf(
           "only %0d bucket lookups for %0d rates", bucket_lookups - lookups_before, rates.size()));
+
+    // Drain rate corners of both bucket types, then the same policy as a sliding window
+    for (int k = 20; k <= 41; k += 3) begin
+      drains.push_back(drain_case_t'{64'd1 << k, 1});
+      drains.push_back(drain_case_t'{(64'd1 << k) - 1, 0});
+    end
+    drains.push_back(drain_case_t'{(64'd1 << 41) + 1, 0});
+    repeat (6) drains.push_back(drain_case_t'{random_long(MS, HOUR), 0});
+    lookups_before = bucket_lookups;
+    drain_writes   = 0;
+    foreach (drains[i]) begin
+      longint unsigned limits[3];
+      limits = '{1, 64'hFF_FFFF, random_long(2, 64'hFF_FFFE)};
+      idx = 800 + i;
+      foreach (limits[j]) begin
+        foreach (drain_types[m]) begin
+          drain = drain_rate(drains[i].window, limits[j], drain_types[m]);
+          scale = (drain_types[m] == PTYPE_GCRA) ? 64'd2048 : 64'd2;
+          exact = drain_rate_real(drains[i].window, limits[j], drain_types[m]);
+          check(real'(drain) > exact - 1.0001 && real'(drain) <= exact + 1.0e-4, $sformatf(
+                "reference drain rate %0d for W %0d limit %0d type %0d, real %f",
+                drain,
+                drains[i].window,
+                limits[j],
+                drain_types[m],
+                exact
+                ));
+          check(!drains[i].power_of_two || 64'(drain) == limits[j] * scale, $sformatf(
+                "W %0d limit %0d type %0d: drain rate %0d, expected %0d",
+                drains[i].window,
+                limits[j],
+                drain_types[m],
+                drain,
+                limits[j] * scale
+                ));
+          policy_write(idx, limits[j], 0, drains[i].window, 0, 0, drain_types[m], limits[j]);
+          lookup_policy(idx);
+          drain_writes++;
+        end
+      end
+      policy_write(idx, limits[2], 0, drains[i].window, 0, 0, PTYPE_SLIDING, 0);
+      lookup_policy(idx);
+      if (i % 10 == 9) begin
+        $display("bucket: %0d of %0d drain windows written, last drain rate %0d", i + 1,
+                 drains.size(), drain);
+      end
+    end
+    check(
+        bucket_lookups >= lookups_before + NUM_TIERS * drain_writes, $sformatf(
+        "only %0d bucket lookups for %0d drain rates", bucket_lookups - lookups_before, drain_writes
+        ));
 
     // Restart rule, one field at a time in a quiet moment
     idx = 600;
