@@ -7,8 +7,8 @@ label and start of the window that holds the slot's time, the elapsed time in
 that window and the expiry of a counter way written in it. A sweeper walks the
 anchors once every 4,096 cycles, and a time gate pass moves them across a jump
 in time. Policy commands from the register window compute the reciprocal of
-``W``, and for a bucket policy the rate ``W / limit``, with sequential dividers
-and take effect in one stolen slot.
+``W``, and for a bucket policy the rate ``W / limit`` and the drain rate
+``limit / W``, with sequential dividers and take effect in one stolen slot.
 
 The unit is built from these modules.
 
@@ -29,7 +29,8 @@ The unit is built from these modules.
    * - ``ldn_policy_regs``
      - Register window, command sequence, stolen slot.
    * - ``ldn_policy_divider``
-     - Restoring dividers for the reciprocal and the bucket rate.
+     - Restoring dividers for the reciprocal, the bucket rate and the drain
+       rate.
    * - ``ldn_policy_split_adder``
      - Adder that registers the low half and its carry in one stage and adds
        the high half in the next, used for the five sums of stages 8 and 9.
@@ -70,9 +71,9 @@ Tables
 
 Every table sits behind the single-port RAM wrapper. Anchors and sweeper
 entries hold two policies per row (even index in the low half), so one row
-write covers two policies. With the bucket fields a static table takes ten
-2048 x 39 macros (two deep, five wide) instead of eight, and the restart
-fields table takes four.
+write covers two policies. With the bucket and drain fields a static table
+takes twelve 2048 x 39 macros (two deep, six wide) instead of eight, and the
+restart fields table takes four.
 
 .. list-table::
    :header-rows: 1
@@ -82,11 +83,11 @@ fields table takes four.
      - Instances
      - Contents
    * - Static fields
-     - 4,096 x 195
+     - 4,096 x 230
      - one per tier
      - ``policy_t``: limit, soft mark, ``W``, action, ``count_denied``,
-       type, ``B``, reciprocal ``R``, shift ``s``, rate ``T`` and
-       ``rate_shift``.
+       type, ``B``, reciprocal ``R``, shift ``s``, rate ``T``,
+       ``rate_shift`` and ``drain_rate``.
    * - Anchors
      - 2,048 x 168
      - two copies per tier
@@ -236,8 +237,9 @@ initialization pass.
 #. The staged fields are checked. ``W`` outside 1 ms to 3,600 s, type 3, and
    a bucket type with ``B`` of zero or above ``limit`` give an error
    response, and nothing is written.
-#. The divider computes ``R`` and ``s`` in 65 cycles, and ``T`` and
-   ``rate_shift`` alongside (see `Rate`_).
+#. The divider computes ``R`` and ``s`` in 65 cycles, and ``T``,
+   ``rate_shift`` and ``drain_rate`` alongside (see `Rate`_ and
+   `Drain rate`_).
 #. Once ``gate_busy`` is low, the sweeper is paused and drained and the
    policy's sweeper row and restart fields are read. The old ``S + W`` is
    formed and the restart rule below is evaluated.
@@ -258,8 +260,8 @@ compares against the fields last written, a refused write changes nothing
 that a later write is compared with.
 
 The divider still takes 65 cycles and the rest of the command is unchanged,
-so the bucket fields leave the write's response time as the Loden-RL
-interface specification gives it in "Policies".
+so the bucket and drain fields leave the write's response time as the Loden-RL
+interface specification gives it in "Policies", for every policy type.
 
 The ingress grants no slot while a beat waits at the time gate, and the gate
 pass needs the sweeper. A write that sees ``gate_busy`` before its grant
@@ -315,15 +317,44 @@ before the reciprocal is done. The command stores ``T`` and ``rate_shift``
 for a bucket type and zero for a sliding window. A limit of zero, which only
 a sliding window may have, gives a meaningless quotient that is never stored.
 
+Drain rate
+----------
+
+A bucket policy also needs the drain rate of the counter path,
+``drain_rate = floor(limit x 2^(p+1+G) / W)``, where ``G`` is 10 for GCRA
+and 0 for a token bucket. Because ``limit`` is below 2^24 and ``W`` is at
+least ``2^p``, the result is below 2^35 and fills the 35-bit field. With the
+normalized ``W'`` of the reciprocal, ``drain_rate`` equals
+``floor(limit x 2^(42+G) / W')``. The dividend without its 35 low bits is
+``limit x 2^(7+G)``, which is below 2^41 and therefore below ``W'``, so it
+forms the first remainder. The 35 zero bits below it give the 35 quotient
+bits, and the remainder stays below ``W'``.
+
+A step subtracts ``W'`` from twice the remainder, which takes 43 bits. To
+keep that carry chain out of one cycle without spending two cycles a step,
+the subtraction is split at bit 21. The low half and its borrow are
+registered in the cycle before the step, and the step finishes the 22-bit
+high half and takes the quotient bit. In the same cycle the low half of the
+next step is subtracted twice, once for each outcome of the current step, and
+the quotient bit picks one. A step therefore takes one cycle, and the longest
+path runs from the registered borrow through the 22-bit subtraction to the
+select of the 42-bit remainder.
+
+The drain division starts with the reciprocal, loads ``W'`` once ``s`` is
+registered, forms the first low half in one setup cycle and holds its result
+39 cycles after the start, 27 cycles before the reciprocal is done, for both
+bucket types. The command stores ``drain_rate`` for a bucket type and zero
+for a sliding window.
+
 Initialization
 --------------
 
 After reset the unit writes every static entry, both anchor copies and the
 sweeper table in parallel, one row a cycle, for 4,096 cycles. Every policy gets
 limit 0, soft mark 0, ``W`` of 1,000,000 (``R`` = 2,251,799,813, ``s`` = 22),
-action allow, ``count_denied`` 0, type sliding window, ``B`` 0, rate and
-``rate_shift`` 0, ``A = 0`` and ``S = 0``. The restart fields table gets the
-same type, limit and ``B``. The first pass starts in the next cycle. ``t_done`` and ``gate_busy`` are zero from reset.
+action allow, ``count_denied`` 0, type sliding window, ``B`` 0, rate,
+``rate_shift`` and ``drain_rate`` 0, ``A = 0`` and ``S = 0``. The restart
+fields table gets the same type, limit and ``B``. The first pass starts in the next cycle. ``t_done`` and ``gate_busy`` are zero from reset.
 
 Verification
 ------------
@@ -332,9 +363,10 @@ The unit testbench ``ldn_policy_tb`` plays the ingress and software. It
 checks every result of every slot, and every register read, against a model
 written from the interface specification. The model keeps each policy's
 ``A``, ``S`` and ``W`` and applies the restart rule and the write rule to the
-request stream. It computes ``R`` and ``T`` with 128-bit integers from their
-definitions and cross-checks both with real arithmetic. The test runs these
-phases in order, and you can run one alone with ``+TEST=NAME``.
+request stream. It computes ``R``, ``T`` and ``drain_rate`` with 128-bit
+integers from their definitions and cross-checks them with real arithmetic.
+The test runs these phases in order, and you can run one alone with
+``+TEST=NAME``.
 
 .. list-table::
    :header-rows: 1
@@ -361,9 +393,13 @@ phases in order, and you can run one alone with ``+TEST=NAME``.
        the policy unchanged, and edges such as ``B = limit`` are accepted.
        ``T`` and ``rate_shift`` for limit 1 and 2^24 - 1 at 1 ms and
        3,600 s, powers of two, five cases with ``T`` = 2^32 and random
-       values, by lookup. Fourteen single-field writes against the restart
-       rule with the exact label and start read back, then 40 bucket
-       rewrites under full-rate lookups and control slots.
+       values, by lookup. ``drain_rate`` of both bucket types for limit 1,
+       2^24 - 1 and a random limit, at 1 ms, 3,600 s and their neighbours,
+       ``W`` = 2^k and 2^k - 1 (k = 20, 23, ..., 41), 2^41 + 1 and random
+       ``W``, each followed by the same policy as a sliding window, which
+       must give 0. Fourteen single-field writes against the restart rule
+       with the exact label and start read back, then 40 bucket rewrites
+       under full-rate lookups and control slots.
    * - ``boundary``
      - Timestamps one below, on and one above three boundaries of six
        policies, with late timestamps in between.
@@ -409,8 +445,15 @@ run.
      - No lookup during initialization, a gate pass or the stolen slot's
        lookup stage.
 
-The test passes in the simulator and under Verilator on seeds 1 to 3. Run
-alone at the slow corner with its RAM macros, as ``make pnr UNIT=ldn_policy``
+The bound checker ``ldn_policy_divider_checker`` asserts that the rate and
+drain divisions are idle whenever the reciprocal is done, so the command takes
+every result at that time. It also asserts that the drain division divides by
+a normalized ``W'`` and that its partial remainder stays below ``W'``.
+
+The test passes in the simulator and under Verilator on seeds 1 to 3. The
+synthesis and layout figures below were taken before the drain rate was
+added, which brings the drain division and two more macros per static table
+(77 in the unit). Run alone at the slow corner with its RAM macros, as ``make pnr UNIT=ldn_policy``
 synthesizes it, the unit gives 33,535 cells and 71 macros and meets the
 1,739 ps clock by its own layout estimate with 2 ps to spare. The layout of
 the unit alone (``make pnr UNIT=ldn_policy``) routes with no open net and no
