@@ -1774,9 +1774,20 @@ out or stays undecided fails the row. A proof can read the submodules that do
 not hold the mutant line as black boxes, and it then holds whatever they
 contain.
 
+A proof file can also edit the mutant's line in the copy before the gate is
+read. This is done where the mutant reads a bit past the end of a vector.
+Verilator reads such a bit as zero. The simulator reads it as X, and an ``if``
+on X takes its else branch, so both simulators skip the guarded code exactly as
+for zero. An equivalence proof, like synthesis, is free to give the bit any
+value, so the edit replaces the read with ``(index < size) ? bit : 1'b0``. The proof then shows
+the mutant equivalent with the out-of-range read resolved as the simulators
+resolve it, and says nothing about a netlist that resolves it otherwise.
+
 Of the 30 rows, the ``make mutants`` run of ``.ci/run`` reported 28 passed
-and M013 and M027 as survivors, both listed in ``dv/known_issues.txt``: 25
-killed, M003 and M030 proved equivalent and M005 waived.
+and M013 and M027 as survivors, both then listed in ``dv/known_issues.txt``:
+25 killed, M003 and M030 proved equivalent and M005 waived. The proofs of
+M013 and M027 were added after that run, and ``dv/mutants/run.sh M013 M027``
+then passed both rows as proved equivalent (eqy took 110 s and 78 s).
 
 .. list-table:: Rows that survive their test
    :header-rows: 1
@@ -1796,23 +1807,30 @@ killed, M003 and M030 proved equivalent and M005 waived.
    * - M013
      - The bank selection loop of ``ldn_stats_tier`` runs one bank past the
        last
-     - Fails, listed in ``dv/known_issues.txt``. Since the selection reads a
-       pre-decoded select per count, the extra pass reads one bit past the
-       end of ``store_select``, which the simulators read as zero or X
+     - Proved equivalent with the out-of-range bit of ``store_select`` read
+       as zero, as Verilator reads it (the simulator's X skips the pass in the
+       same way), at eight pool entries with the banks as black boxes, in one
+       partition
    * - M027
      - The reporting loop of ``ldn_commit`` starts two tiers past the last
-     - Fails, listed in ``dv/known_issues.txt``
+     - Proved equivalent with the two out-of-range bits of ``reported`` read
+       as zero, as Verilator reads them (the simulator's X skips the passes in
+       the same way), with the tiers as black boxes, in one partition
    * - M030
      - The pick loop of ``ldn_ctr_wb_pool`` runs one entry past the last
      - Proved equivalent at eight pool entries
 
-M027 reads two bits past the end of ``reported``. The simulators read them as
-zero or X, and both skip the loop pass, so no test can tell the mutant apart.
-For eqy, which leaves an out-of-range bit free as synthesis may, the mutant is
-not equivalent. With the tiers as black boxes it finds a counterexample in
-which ``reported_tier`` and ``reset_ns`` differ, while the same setup proves
-an unchanged copy equivalent. A proof that can only fail would add to the CI
-time, so none is kept for M027.
+M013 and M027 are the rows whose proof files edit the copy. The selection of
+``ldn_stats_tier`` reads a pre-decoded select per count, so the extra pass of
+M013 reads one bit past the end of ``store_select``. M027 reads two bits past
+the end of ``reported``. No test can tell either mutant apart, because both
+simulators skip those passes. Without the edit, the M027 proof finds a
+counterexample in which ``reported_tier`` and ``reset_ns`` differ, because eqy
+gives the two bits any value. The M013 proof at eight entries passed without
+the edit as well, so there the edit states the assumption rather than deciding
+the result. The M013 proof takes the pool at eight entries, where
+the mutant line runs the same way because none of its loops depends on the pool
+size. At the full 48 entries it also passed, in 306 s.
 
 Bucket rows
 ~~~~~~~~~~~
