@@ -413,6 +413,7 @@ module ldn_policy_regs
   assign static_we = (state == CMD_APPLY) && !cmd_read && (apply_count == APPLY_WRITE);
   assign static_addr = cmd_policy;
   assign static_wdata = '{
+          drain_rate: '0,
           rate_shift: new_rate_shift,
           rate: new_rate,
           norm_shift: new_shift,
