@@ -30,17 +30,14 @@ module ldn_interp
   localparam int unsigned LEFT_W = COUNT_W + 3;
   localparam int unsigned TERM_W = COST_W + FRAC_W + 2;
   localparam int unsigned COST_STAGES = 2 * PEND + 1;
-  localparam int unsigned DRAIN_SHIFT = FULL_W - DRAIN_FRAC_W;
-  localparam int unsigned DRAIN_TOP_W = DRAIN_FRAC_W - 2 * HALF;
-  localparam int unsigned DRAIN_ROW_W = HALF + COUNT_W;
-  localparam int unsigned DRAIN_PROD_W = DRAIN_FRAC_W + COUNT_W;
   localparam int unsigned LIMIT_BYTES = COUNT_W / BYTE;
-  localparam int unsigned STEP_W = WINDOW_W - DRAIN_SHIFT + 1;
-  localparam int unsigned STEP_SUM_W = WINDOW_W + 1;
-  localparam int unsigned STEP_PROD_W = STEP_W + COUNT_W + 1;
-  localparam int unsigned GCRA_SHIFT = DRAIN_FRAC_W - BKT_FRAC_W;
+  localparam int unsigned RATE_BYTES = DRAIN_RATE_W / BYTE;
+  localparam int unsigned RATE_ROW_W = HALF + RATE_BYTES * BYTE;
+  localparam int unsigned RATE_FULL_W = WINDOW_W + DRAIN_RATE_W;
+  localparam int unsigned CHECK_W = WINDOW_W + 2;
   localparam int unsigned BKT_INT_CMP_W = BKT_CMP_W - BKT_FRAC_W;
-  localparam int unsigned SCALED_STAGES = 3;
+  localparam int unsigned WINDOW_STAGES = 4;
+  localparam int unsigned CAND_STAGES = 3;
   localparam int unsigned BUCKET_STAGES = 6;
 
   typedef logic signed [ACC_W-1:0] acc_t;
@@ -48,7 +45,7 @@ module ldn_interp
   typedef logic [PREV_SUM_W-1:0] prev_sum_t;
   typedef logic signed [WEIGHT_W-1:0] weight_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
-  typedef logic [DRAIN_PROD_W-1:0] drain_prod_t;
+  typedef logic [CHECK_W-1:0] check_t;
   typedef logic signed [BKT_INT_CMP_W-1:0] bkt_int_t;
   typedef logic signed [BKT_CMP_W-1:0] bkt_cmp_t;
 
@@ -57,7 +54,7 @@ module ldn_interp
   // Products of elapsed and the reciprocal
   logic        [      WINDOW_W-1:0]             scaled_q;
   logic        [       RECIP_W-1:0]             recip_q;
-  logic        [        PROD_W-1:0]             prod_q             [            3] [          4];
+  logic        [        PROD_W-1:0]             prod_q             [            3] [           4];
   logic        [        2*HALF-1:0]             part00;
   logic        [        2*HALF-1:0]             part01;
   logic        [        2*HALF-1:0]             part10;
@@ -86,7 +83,7 @@ module ldn_interp
   wide_t                                        base_prod_q        [   BASE_BYTES];
   logic        [COUNT_W+FRAC_W-1:0]             max_frac_q;
   logic        [          PEND-1:1][COST_W-1:0] ahead_cost_q;
-  wide_t                                        cost_prod_q        [       1:PEND] [ COST_BYTES];
+  wide_t                                        cost_prod_q        [       1:PEND] [  COST_BYTES];
 
   // Sums as increments of the slots ahead become known
   term_t       [            PEND:1]             term;
@@ -113,19 +110,42 @@ module ldn_interp
   logic        [       COUNT_W-1:0]             prev_a_q;
   logic        [       COUNT_W-1:0]             prev_b_q;
 
-  // Drain of a bucket, from the product kept to 40 fraction bits
-  logic        [      WINDOW_W-1:0]             scaled_dly_q       [SCALED_STAGES];
-  logic        [  DRAIN_FRAC_W-1:0]             qd_q;
-  logic        [   DRAIN_SHIFT-1:0]             qd_rest_q;
-  logic        [    STEP_SUM_W-1:0]             step_sum;
-  logic        [        STEP_W-1:0]             step_q;
-  logic        [        PROD_W-1:0]             drain_prod_q       [            3] [LIMIT_BYTES];
-  logic        [   DRAIN_ROW_W-1:0]             drain_row_q        [            3];
-  logic        [   STEP_PROD_W-1:0]             step_prod_q;
-  drain_prod_t                                  drain_low;
-  drain_prod_t                                  drain_high;
-  logic        [         BKT_W-1:0]             drain_down_q;
-  logic        [         BKT_W-1:0]             drain_up_q;
+  // Drain candidate Dc from the products of elapsed and the drain rate
+  logic        [  DRAIN_RATE_W-1:0]             rate_q;
+  logic        [          HALF-1:0]             scaled_part        [            3];
+  logic        [          BYTE-1:0]             rate_part          [ RATE_BYTES+1];
+  logic        [        PROD_W-1:0]             rate_prod_q        [            3] [RATE_BYTES+1];
+  logic        [    RATE_ROW_W-1:0]             rate_row           [            4];
+  logic        [    RATE_ROW_W-1:0]             rate_row_q         [            4];
+  logic        [  DRAIN_RATE_W-1:0]             cand;
+  logic        [      WINDOW_W-1:0]             cand_low;
+  logic        [  DRAIN_RATE_W-1:0]             cand_q             [  CAND_STAGES];
+
+  // Elapsed x limit x 2^G less W, modulo 2^44
+  logic        [      WINDOW_W-1:0]             elapsed_q;
+  logic        [      WINDOW_W-1:0]             window_dly_q       [WINDOW_STAGES];
+  logic        [          HALF-1:0]             elapsed_part       [            3];
+  logic        [        PROD_W-1:0]             exact_prod_q       [            2] [ LIMIT_BYTES];
+  logic        [        PROD_W-1:0]             exact_top_q        [            2];
+  check_t                                       exact_row          [            3];
+  check_t                                       exact_row_q        [            3];
+  check_t                                       exact_q;
+  check_t                                       target_q           [            2];
+
+  // Dc x W modulo 2^44, and the pick between Dc and Dc + 1
+  logic        [          HALF-1:0]             window_part        [            3];
+  logic        [          BYTE-1:0]             cand_part          [ RATE_BYTES+1];
+  logic        [        PROD_W-1:0]             check_prod_q       [            2] [  RATE_BYTES];
+  logic        [        PROD_W-1:0]             check_top_q        [            3];
+  check_t                                       check_row          [            3];
+  check_t                                       check_row_q        [            3];
+  check_t                                       difference;
+  logic        [         BKT_W-1:0]             drain_base_q;
+  logic                                         drain_pick_q;
+  logic                                         drain_whole_q;
+  logic        [    BKT_FRAC_W-1:0]             drain_frac;
+  logic        [     BKT_INT_W-1:0]             drain_int;
+  logic                                         drain_carry;
 
   // Bucket constants carried to the last stage
   logic        [       COUNT_W-1:0]             limit_dly_q        [BUCKET_STAGES];
@@ -141,7 +161,6 @@ module ldn_interp
   // Bucket outputs
   bkt_cmp_t    [               1:0]             bkt_bound_q;
   bkt_cmp_t    [               1:0]             bkt_drain_q;
-  bkt_cmp_t    [               1:0]             bkt_cap_q;
   logic        [         BKT_W-1:0]             bkt_restart_q;
   logic        [         BKT_W-1:0]             bkt_full_q;
   logic        [         BKT_W-1:0]             bkt_floor_q;
@@ -302,13 +321,13 @@ module ldn_interp
   assign ip.prev_a = prev_a_q;
   assign ip.prev_b = prev_b_q;
 
-  // Keep the product to 40 fraction bits for the drain, with its low rest
+  // Take the drain rate and the operands of the exact check
   always_ff @(posedge clk) begin
-    qd_q <= {frac, frac_low[Q_SHIFT-1:DRAIN_SHIFT]};
-    qd_rest_q <= frac_low[DRAIN_SHIFT-1:0];
-    scaled_dly_q[0] <= scaled_q;
-    for (int i = 1; i < SCALED_STAGES; i++) begin
-      scaled_dly_q[i] <= scaled_dly_q[i-1];
+    rate_q <= fe.tier[TIER].pol.drain_rate;
+    elapsed_q <= fe.tier[TIER].elapsed;
+    window_dly_q[0] <= fe.tier[TIER].pol.cfg.window;
+    for (int i = 1; i < WINDOW_STAGES; i++) begin
+      window_dly_q[i] <= window_dly_q[i-1];
     end
   end
 
@@ -326,47 +345,142 @@ module ldn_interp
     end
   end
 
-  // Round the step from qd to qu up. It is qu - qd, below 2^10.
-  assign step_sum = STEP_SUM_W'(qd_rest_q) + STEP_SUM_W'(scaled_dly_q[SCALED_STAGES-1]) +
-      STEP_SUM_W'({DRAIN_SHIFT{1'b1}});
-
-  // Split qd x limit into 16 x 8 partial products
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < LIMIT_BYTES; j++) begin
-      for (int i = 0; i < 2; i++) begin
-        drain_prod_q[i][j] <= PROD_W'(qd_q[i*HALF+:HALF]) * PROD_W'(limit_dly_q[3][j*BYTE+:BYTE]);
-      end
-      drain_prod_q[2][j] <= PROD_W'(qd_q[2*HALF+:DRAIN_TOP_W]) *
-          PROD_W'(limit_dly_q[3][j*BYTE+:BYTE]);
+  // Split (elapsed << s) x rate into 16 x 8 partial products, the top three bits of the
+  // rate as a fifth byte
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      scaled_part[i] = scaled_q[i*HALF+:HALF];
     end
-    step_q <= step_sum[STEP_SUM_W-1:DRAIN_SHIFT];
+    scaled_part[2] = HALF'(scaled_q[WINDOW_W-1:2*HALF]);
+    for (int j = 0; j < RATE_BYTES; j++) begin
+      rate_part[j] = rate_q[j*BYTE+:BYTE];
+    end
+    rate_part[RATE_BYTES] = BYTE'(rate_q[DRAIN_RATE_W-1:RATE_BYTES*BYTE]);
   end
 
-  // Join the bytes of each row, and multiply the step with the GCRA round-up in
   always_ff @(posedge clk) begin
     for (int i = 0; i < 3; i++) begin
-      drain_row_q[i] <= DRAIN_ROW_W'(drain_prod_q[i][0]) +
-          (DRAIN_ROW_W'(drain_prod_q[i][1]) << BYTE) + (DRAIN_ROW_W'(drain_prod_q[i][2]) << HALF);
+      for (int j = 0; j <= RATE_BYTES; j++) begin
+        rate_prod_q[i][j] <= PROD_W'(scaled_part[i]) * PROD_W'(rate_part[j]);
+      end
     end
-    step_prod_q <= STEP_PROD_W'(step_q) * STEP_PROD_W'(limit_dly_q[4]) +
-        (gcra_dly_q[4] ? STEP_PROD_W'({GCRA_SHIFT{1'b1}}) : '0);
   end
 
-  // Sum the rows into qd x limit and qu x limit
-  assign drain_low = drain_prod_t'(drain_row_q[0]) + (drain_prod_t'(drain_row_q[1]) << HALF) +
-      (drain_prod_t'(drain_row_q[2]) << (2 * HALF));
-  assign drain_high = drain_prod_t'(drain_row_q[0]) + (drain_prod_t'(drain_row_q[1]) << HALF) +
-      (drain_prod_t'(drain_row_q[2]) << (2 * HALF)) + drain_prod_t'(step_prod_q);
-
-  // Round Dd and Du per type. A token bucket drains whole calls only.
-  always_ff @(posedge clk) begin
-    if (gcra_dly_q[5]) begin
-      drain_down_q <= BKT_W'(drain_low[DRAIN_PROD_W-1:GCRA_SHIFT]);
-      drain_up_q   <= BKT_W'(drain_high[DRAIN_PROD_W-1:GCRA_SHIFT]);
-    end else begin
-      drain_down_q <= {BKT_INT_W'(drain_low[DRAIN_PROD_W-1:DRAIN_FRAC_W]), BKT_FRAC_W'(0)};
-      drain_up_q   <= {BKT_INT_W'(drain_high[DRAIN_PROD_W-1:DRAIN_FRAC_W]), BKT_FRAC_W'(0)};
+  // Add the byte products of each row, and those of the top bits as a fourth row
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      rate_row[i] = '0;
+      for (int j = 0; j < RATE_BYTES; j++) begin
+        rate_row[i] += RATE_ROW_W'(rate_prod_q[i][j]) << (j * BYTE);
+      end
     end
+    rate_row[3] = '0;
+    for (int i = 0; i < 3; i++) begin
+      rate_row[3] += RATE_ROW_W'(rate_prod_q[i][RATE_BYTES]) << (i * HALF);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rate_row_q <= rate_row;
+  end
+
+  // Sum the rows and keep the bits above 2^42 as Dc
+  assign {cand, cand_low} = RATE_FULL_W'(rate_row_q[0]) + (RATE_FULL_W'(rate_row_q[1]) << HALF) +
+      (RATE_FULL_W'(rate_row_q[2]) << (2 * HALF)) + (RATE_FULL_W'(rate_row_q[3]) << (2 * HALF));
+
+  always_ff @(posedge clk) begin
+    cand_q[0] <= cand;
+    for (int i = 1; i < CAND_STAGES; i++) begin
+      cand_q[i] <= cand_q[i-1];
+    end
+  end
+
+  // Split elapsed x limit into 16 x 8 partial products, leaving out those above 2^44
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      elapsed_part[i] = elapsed_q[i*HALF+:HALF];
+    end
+    elapsed_part[2] = HALF'(elapsed_q[WINDOW_W-1:2*HALF]);
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 2; i++) begin
+      for (int j = 0; j < LIMIT_BYTES; j++) begin
+        exact_prod_q[i][j] <= PROD_W'(elapsed_part[i]) * PROD_W'(limit_dly_q[0][j*BYTE+:BYTE]);
+      end
+    end
+    for (int j = 0; j < 2; j++) begin
+      exact_top_q[j] <= PROD_W'(elapsed_part[2]) * PROD_W'(limit_dly_q[0][j*BYTE+:BYTE]);
+    end
+  end
+
+  // Add the rows, then take W off the product placed on the grid of the type
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      exact_row[i] = '0;
+      for (int j = 0; j < LIMIT_BYTES; j++) begin
+        exact_row[i] += check_t'(exact_prod_q[i][j]) << (j * BYTE);
+      end
+    end
+    exact_row[2] = check_t'(exact_top_q[0]) + (check_t'(exact_top_q[1]) << BYTE);
+  end
+
+  always_ff @(posedge clk) begin
+    exact_row_q <= exact_row;
+    exact_q <= exact_row_q[0] + (exact_row_q[1] << HALF) + (exact_row_q[2] << (2 * HALF));
+    target_q[0] <= (gcra_dly_q[3] ? exact_q << BKT_FRAC_W : exact_q) - check_t'(window_dly_q[3]);
+    target_q[1] <= target_q[0];
+  end
+
+  // Split Dc x W into 16 x 8 partial products, leaving out those above 2^44
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      window_part[i] = window_dly_q[WINDOW_STAGES-1][i*HALF+:HALF];
+    end
+    window_part[2] = HALF'(window_dly_q[WINDOW_STAGES-1][WINDOW_W-1:2*HALF]);
+    for (int j = 0; j < RATE_BYTES; j++) begin
+      cand_part[j] = cand_q[0][j*BYTE+:BYTE];
+    end
+    cand_part[RATE_BYTES] = BYTE'(cand_q[0][DRAIN_RATE_W-1:RATE_BYTES*BYTE]);
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 2; i++) begin
+      for (int j = 0; j < RATE_BYTES; j++) begin
+        check_prod_q[i][j] <= PROD_W'(window_part[i]) * PROD_W'(cand_part[j]);
+      end
+    end
+    check_top_q[0] <= PROD_W'(window_part[0]) * PROD_W'(cand_part[RATE_BYTES]);
+    check_top_q[1] <= PROD_W'(window_part[2]) * PROD_W'(cand_part[0]);
+    check_top_q[2] <= PROD_W'(window_part[2]) * PROD_W'(cand_part[1]);
+  end
+
+  // Add the rows of Dc x W
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      check_row[i] = '0;
+      for (int j = 0; j < RATE_BYTES; j++) begin
+        check_row[i] += check_t'(check_prod_q[i][j]) << (j * BYTE);
+      end
+    end
+    check_row[2] = check_t'(check_top_q[0]) + check_t'(check_top_q[1]) +
+        (check_t'(check_top_q[2]) << BYTE);
+  end
+
+  always_ff @(posedge clk) begin
+    check_row_q <= check_row;
+  end
+
+  // Pick Dc + 1 when e x limit x 2^G - (Dc + 1) x W is not negative. That difference lies
+  // in [-W, W), so its sign is bit 43 of the sum modulo 2^44.
+  assign difference = target_q[1] - check_row_q[0] - (check_row_q[1] << HALF) -
+      (check_row_q[2] << (2 * HALF));
+
+  always_ff @(posedge clk) begin
+    drain_base_q <= gcra_dly_q[BUCKET_STAGES-1] ? cand_q[CAND_STAGES-1] :
+        cand_q[CAND_STAGES-1] << BKT_FRAC_W;
+    drain_pick_q <= !difference[CHECK_W-1];
+    drain_whole_q <= !gcra_dly_q[BUCKET_STAGES-1];
   end
 
   // Form burst less cost and the previous-window offset, placed by label bit
@@ -386,29 +500,30 @@ module ldn_interp
     cost_fits_q <= COUNT_W'(cost_q[5]) <= burst_dly_q[5];
   end
 
-  // Add the drain to the integer constants. The low 10 bits pass straight through.
+  // Add the pick to Dc, at bit 0 for GCRA and at bit 10 for a token bucket, whose Dc has
+  // no fraction bits. The integer part takes it as a carry.
+  assign drain_frac  = drain_base_q[BKT_FRAC_W-1:0] + BKT_FRAC_W'(drain_pick_q && !drain_whole_q);
+  assign drain_carry = drain_pick_q && (drain_whole_q || &drain_base_q[BKT_FRAC_W-1:0]);
+  assign drain_int   = drain_base_q[BKT_W-1:BKT_FRAC_W];
+
+  // Add the drain to the integer constants
   always_ff @(posedge clk) begin
     for (int b = 0; b < 2; b++) begin
-      bkt_bound_q[b] <= {
-        bkt_int_t'(drain_down_q[BKT_W-1:BKT_FRAC_W]) + slack_q[b], drain_down_q[BKT_FRAC_W-1:0]
-      };
+      bkt_bound_q[b] <= {bkt_int_t'(drain_int) + slack_q[b] + bkt_int_t'(drain_carry), drain_frac};
       bkt_drain_q[b] <= {
-        bkt_int_t'(drain_down_q[BKT_W-1:BKT_FRAC_W]) + bkt_int_t'(offset_q[b]),
-        drain_down_q[BKT_FRAC_W-1:0]
-      };
-      bkt_cap_q[b] <= {
-        bkt_int_t'(drain_up_q[BKT_W-1:BKT_FRAC_W]) + slack_q[b], drain_up_q[BKT_FRAC_W-1:0]
+        bkt_int_t'(drain_int) + bkt_int_t'(offset_q[b]) + bkt_int_t'(drain_carry), drain_frac
       };
     end
-    bkt_restart_q <= drain_up_q + {BKT_INT_W'(restart_cost_q), BKT_FRAC_W'(0)};
-    bkt_full_q <= drain_up_q + {BKT_INT_W'(burst_q), BKT_FRAC_W'(0)};
-    bkt_floor_q <= drain_down_q;
+    bkt_restart_q <= {drain_int + BKT_INT_W'(restart_cost_q) + BKT_INT_W'(drain_carry), drain_frac};
+    bkt_full_q <= {drain_int + BKT_INT_W'(burst_q) + BKT_INT_W'(drain_carry), drain_frac};
+    bkt_floor_q <= {drain_int + BKT_INT_W'(drain_carry), drain_frac};
     bkt_cost_fits_q <= cost_fits_q;
   end
 
+  // The cap and the bound are the same value with one drain
   assign ip.bkt_bound = bkt_bound_q;
   assign ip.bkt_drain = bkt_drain_q;
-  assign ip.bkt_cap = bkt_cap_q;
+  assign ip.bkt_cap = bkt_bound_q;
   assign ip.bkt_restart = bkt_restart_q;
   assign ip.bkt_full = bkt_full_q;
   assign ip.bkt_floor = bkt_floor_q;
@@ -419,9 +534,9 @@ module ldn_interp
     pend_q[0],
     pend_q[3],
     max_frac_q[FRAC_W-1:0],
-    step_sum[DRAIN_SHIFT-1:0],
-    drain_low[GCRA_SHIFT-1:0],
-    drain_high[GCRA_SHIFT-1:0]
+    frac_low,
+    cand_low,
+    difference[CHECK_W-2:0]
   };
 
 endmodule

@@ -69,7 +69,6 @@ package ldn_pkg;
   localparam int unsigned BKT_INT_W = COUNT_W + 1;
   localparam int unsigned BKT_W = BKT_INT_W + BKT_FRAC_W;
   localparam int unsigned BKT_CMP_W = BKT_W + 3;
-  localparam int unsigned DRAIN_FRAC_W = 40;
   localparam int unsigned DRAIN_RATE_W = BKT_INT_W + BKT_FRAC_W;
   localparam int unsigned RATE_W = 33;
   localparam int unsigned RATE_SHIFT_W = 6;
