@@ -39,6 +39,8 @@ module ldn_interp_tb;
   logic clk = 1'b0;
   logic rst_n;
   int unsigned draws = 0;
+  int unsigned rounded_up = 0;
+  int unsigned bucket_draws = 0;
   expect_t pending[$];
 
   ldn_fe_if fe ();
@@ -115,16 +117,55 @@ module ldn_interp_tb;
     endcase
   endfunction
 
-  // Elapsed on the edges, on a token instant, just before one, or anywhere
-  function automatic longint unsigned pick_elapsed(input longint unsigned window,
-                                                   input longint unsigned limit);
+  // Drain grid of the type: 2^10 steps a call for GCRA, whole calls otherwise
+  function automatic int grid_shift(input ptype_e ptype);
+    return ptype == PTYPE_GCRA ? BKT_FRAC_W : 0;
+  endfunction
+
+  function automatic longint unsigned gcd(input longint unsigned a, input longint unsigned b);
+    longint unsigned rest;
+    while (b != 0) begin
+      rest = a % b;
+      a = b;
+      b = rest;
+    end
+    return a;
+  endfunction
+
+  // Spacing of the elapsed times at which elapsed x limit x 2^G is a multiple of W
+  function automatic longint unsigned grid_step(input longint unsigned window,
+                                                input longint unsigned limit, input ptype_e ptype);
+    return window / gcd(window, limit << grid_shift(ptype));
+  endfunction
+
+  // Grid point: the first, the last below W, or one in between; just before it when early
+  function automatic longint unsigned grid_point(input longint unsigned window,
+                                                 input longint unsigned limit, input ptype_e ptype,
+                                                 input int which, input bit early);
+    longint unsigned step;
+    longint unsigned last;
+    longint unsigned point;
+    step = grid_step(window, limit, ptype);
+    last = (window - 1) / step;
+    if (last == 0) return early ? window - 1 : 0;
+    case (which)
+      0: point = step;
+      1: point = last * step;
+      default: point = ({$urandom, $urandom} % last + 1) * step;
+    endcase
+    return early ? point - 1 : point;
+  endfunction
+
+  // Elapsed on the edges, on a token instant, just before one, on the exact grid, or anywhere
+  function automatic longint unsigned pick_elapsed(
+      input longint unsigned window, input longint unsigned limit, input ptype_e ptype);
     wide_t instant;
     longint unsigned tokens;
     tokens  = $urandom_range(32'(limit - 1), 0);
     instant = (wide_t'(tokens) * wide_t'(window) + wide_t'(limit) - 1) / wide_t'(limit);
     if (instant >= wide_t'(window)) instant = wide_t'(window - 1);
     case ($urandom_range(
-        7
+        9
     ))
       0: return 0;
       1: return 1;
@@ -132,6 +173,8 @@ module ldn_interp_tb;
       3: return window / 2;
       4: return 64'(instant);
       5: return instant == 0 ? 0 : 64'(instant) - 1;
+      6: return grid_point(window, limit, ptype, $urandom_range(2), 1'b0);
+      7: return grid_point(window, limit, ptype, $urandom_range(2), 1'b1);
       default: return {$urandom, $urandom} % window;
     endcase
   endfunction
@@ -165,12 +208,6 @@ module ldn_interp_tb;
   // Draw a slot of a bucket policy, or now and then of another type
   function automatic draw_t random_draw();
     draw_t draw;
-    draw.window = pick_window();
-    draw.limit = pick_limit();
-    draw.elapsed = pick_elapsed(draw.window, draw.limit);
-    draw.burst = pick_burst(draw.limit);
-    draw.cost = pick_cost(draw.burst);
-    draw.label = EPOCH_W'($urandom);
     case ($urandom_range(
         9
     ))
@@ -179,50 +216,71 @@ module ldn_interp_tb;
       2, 3, 4, 5: draw.ptype = PTYPE_TOKEN;
       default: draw.ptype = PTYPE_GCRA;
     endcase
+    draw.window = pick_window();
+    draw.limit = pick_limit();
+    draw.elapsed = pick_elapsed(draw.window, draw.limit, draw.ptype);
+    draw.burst = pick_burst(draw.limit);
+    draw.cost = pick_cost(draw.burst);
+    draw.label = EPOCH_W'($urandom);
     if (draw.ptype inside {PTYPE_SLIDING, PTYPE_RSVD}) begin
       draw.burst = {$urandom} % (LIMIT_MAX + 1);
     end
     return draw;
   endfunction
 
-  // Compute the outputs from the drain formulas in wide arithmetic
+  // Drain rate of the policy, floor(limit x 2^(p + 1 + G) / W)
+  function automatic wide_t drain_rate(input draw_t draw);
+    int p;
+    p = floor_log2(draw.window);
+    return (wide_t'(draw.limit) << (p + 1 + grid_shift(draw.ptype))) / wide_t'(draw.window);
+  endfunction
+
+  // Exact drain in units of 2^-10: floor(e x limit / W) whole calls for a token bucket and
+  // every other type, floor(e x limit x 2^10 / W) for GCRA
+  function automatic wide_t exact_drain(input draw_t draw);
+    wide_t calls;
+    if (draw.ptype == PTYPE_GCRA) begin
+      return (wide_t'(draw.elapsed) * wide_t'(draw.limit) << BKT_FRAC_W) / wide_t'(draw.window);
+    end
+    calls = wide_t'(draw.elapsed) * wide_t'(draw.limit) / wide_t'(draw.window);
+    return calls << BKT_FRAC_W;
+  endfunction
+
+  // Count the slots whose drain is one step above floor(e x rate / 2^(p + 1)), and check
+  // that it is never further away
+  function automatic void count_round_up(input draw_t draw, input wide_t drain);
+    wide_t estimate;
+    wide_t exact;
+    int p;
+    p = floor_log2(draw.window);
+    estimate = wide_t'(draw.elapsed) * drain_rate(draw) >> (p + 1);
+    exact = drain >> (BKT_FRAC_W - grid_shift(draw.ptype));
+    check(exact == estimate || exact == estimate + 1, $sformatf(
+          "exact drain %0d steps, %0d from the rate (%s)", exact, estimate, describe(draw)));
+    bucket_draws++;
+    if (exact != estimate) rounded_up++;
+  endfunction
+
+  // Compute the outputs from the exact drain in wide arithmetic
   function automatic expect_t reference(input draw_t draw);
     expect_t         result;
-    int              p;
-    wide_t           recip;
-    wide_t           scaled;
-    wide_t           product;
-    wide_t           qd;
-    wide_t           qu;
-    signed_wide_t    drain_down;
-    signed_wide_t    drain_up;
+    signed_wide_t    drain;
     signed_wide_t    slack;
     signed_wide_t    offset;
     longint unsigned restart_cost;
-    p = floor_log2(draw.window);
-    recip = ((wide_t'(1) << (p + 32)) - 1) / wide_t'(draw.window);
-    scaled = wide_t'(draw.elapsed) << (41 - p);
-    product = scaled * recip;
-    qd = product >> 33;
-    qu = (product + scaled + (wide_t'(1) << 33) - 1) >> 33;
-    if (draw.ptype == PTYPE_GCRA) begin
-      drain_down = signed_wide_t'((qd * wide_t'(draw.limit)) >> 30);
-      drain_up   = signed_wide_t'((qu * wide_t'(draw.limit) + (wide_t'(1) << 30) - 1) >> 30);
-    end else begin
-      drain_down = signed_wide_t'(((qd * wide_t'(draw.limit)) >> 40) << 10);
-      drain_up   = signed_wide_t'(((qu * wide_t'(draw.limit)) >> 40) << 10);
-    end
+    drain = signed_wide_t'(exact_drain(draw));
+    if (draw.ptype inside {PTYPE_TOKEN, PTYPE_GCRA}) count_round_up(draw, wide_t'(drain));
     slack = (signed_wide_t'(draw.burst) - signed_wide_t'(draw.cost)) <<< 10;
     for (int b = 0; b < 2; b++) begin
       offset = (b == int'(draw.label[0])) ? '0 : signed_wide_t'(draw.limit) <<< 10;
-      result.bound[b] = slack + drain_down + offset;
-      result.drain[b] = drain_down + offset;
-      result.cap[b] = drain_up + slack + offset;
+      result.bound[b] = slack + drain + offset;
+      result.drain[b] = drain + offset;
+      result.cap[b] = drain + slack + offset;
     end
     restart_cost = draw.cost < draw.burst ? draw.cost : draw.burst;
-    result.restart = wide_t'(drain_up) + (wide_t'(restart_cost) << 10);
-    result.full = wide_t'(drain_up) + (wide_t'(draw.burst) << 10);
-    result.floor = wide_t'(drain_down);
+    result.restart = wide_t'(drain) + (wide_t'(restart_cost) << 10);
+    result.full = wide_t'(drain) + (wide_t'(draw.burst) << 10);
+    result.floor = wide_t'(drain);
     result.cost_fits = draw.cost <= draw.burst;
     result.draw = draw;
     return result;
@@ -278,7 +336,8 @@ module ldn_interp_tb;
           "bkt_cost_fits %0b (%s)", ip.bkt_cost_fits, describe(expected.draw)));
   endfunction
 
-  // Fill a tier with the draw, and the other tiers with noise
+  // Fill a tier with the draw, and the other tiers with noise. Every type but GCRA gets the
+  // drain rate of a token bucket, so that the values of the other types can be compared too.
   function automatic tier_req_t tier_of(input draw_t draw);
     tier_req_t               tier;
     logic      [RECIP_W-1:0] recip;
@@ -293,6 +352,7 @@ module ldn_interp_tb;
     tier.pol.cfg.ptype = draw.ptype;
     tier.pol.recip = recip;
     tier.pol.norm_shift = NORM_SHIFT_W'(41 - p);
+    tier.pol.drain_rate = DRAIN_RATE_W'(drain_rate(draw));
     tier.label = draw.label;
     tier.elapsed = WINDOW_W'(draw.elapsed);
     return tier;
@@ -327,20 +387,36 @@ module ldn_interp_tb;
 
   // Sweep the corners of W, limit, elapsed, burst and cost
   task automatic run_corners();
-    longint unsigned windows[4] = '{MILLISECOND, HOUR, 64'd1 << 41, (64'd1 << 41) - 1};
-    longint unsigned limits[3] = '{1, LIMIT_MAX, 64'd1 << 12};
+    longint unsigned windows[6] = '{
+        MILLISECOND,
+        HOUR,
+        (64'd1 << 20) - 1,
+        64'd1 << 20,
+        (64'd1 << 41) - 1,
+        64'd1 << 41
+    };
+    longint unsigned limits[5] = '{1, 2, 64'd1 << 12, 64'd1_000_003, LIMIT_MAX};
     draw_t draw;
     foreach (windows[w]) begin
       foreach (limits[l]) begin
-        for (int e = 0; e < 4; e++) begin
+        for (int e = 0; e < 8; e++) begin
           for (int kind = 0; kind < 2; kind++) begin
             for (int my = 0; my < 2; my++) begin
               draw.window = windows[w];
-              draw.limit = limits[l];
-              draw.elapsed = e == 0 ? 0 : e == 1 ? 1 : e == 2 ? windows[w] - 1 : windows[w] / 3;
+              draw.limit  = limits[l];
+              draw.ptype  = kind == 0 ? PTYPE_TOKEN : PTYPE_GCRA;
+              case (e)
+                0: draw.elapsed = 0;
+                1: draw.elapsed = 1;
+                2: draw.elapsed = windows[w] - 1;
+                3: draw.elapsed = windows[w] / 3;
+                4: draw.elapsed = grid_point(windows[w], limits[l], draw.ptype, 0, 1'b0);
+                5: draw.elapsed = grid_point(windows[w], limits[l], draw.ptype, 0, 1'b1);
+                6: draw.elapsed = grid_point(windows[w], limits[l], draw.ptype, 1, 1'b0);
+                default: draw.elapsed = grid_point(windows[w], limits[l], draw.ptype, 1, 1'b1);
+              endcase
               draw.burst = my == 0 ? 1 : limits[l];
-              draw.cost = my == 0 ? 1 : (64'd1 << COST_W) - 1;
-              draw.ptype = kind == 0 ? PTYPE_TOKEN : PTYPE_GCRA;
+              draw.cost  = my == 0 ? 1 : (64'd1 << COST_W) - 1;
               draw.label = EPOCH_W'(my);
               drive(draw);
               step();
@@ -383,7 +459,8 @@ module ldn_interp_tb;
       check_outputs(pending.pop_front());
     end
 
-    $display("%0d slots checked", draws);
+    $display("%0d slots checked, %0d of %0d bucket drains one step above the rate's", draws,
+             rounded_up, bucket_draws);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
