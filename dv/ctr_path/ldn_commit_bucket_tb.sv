@@ -22,7 +22,8 @@ module ldn_commit_bucket_tb;
   typedef logic signed [BKT_CMP_W-1:0] cmp_t;
 
   // One slot: when it enters, the hazard and interpolation values it meets (own label bit
-  // and drains Dd and Du), and what it must produce
+  // and drain D, which is floor(elapsed x LIMIT / WINDOW) whole calls), and what it must
+  // produce
   typedef struct {
     longint               at;
     string                name;
@@ -38,8 +39,7 @@ module ldn_commit_bucket_tb;
     logic                 forward;
     logic                 event_base;
     logic                 mine;
-    longint               dd;
-    longint               du;
+    longint               drain;
     verdict_e             verdict;
     longint               level_new;
     logic                 event_new;
@@ -178,20 +178,19 @@ module ldn_commit_bucket_tb;
       c = at_ip[cycle];
       ip[0].bkt_cost_fits = (COUNT_W'(c.cost) <= BURST);
 
-      // Fill the compare values of a request from burst B, cost c, drains Dd and Du, and own
-      // label bit
+      // Fill the compare values of a request from burst B, cost c, drain D and own label bit
       if (c.op == OP_REQUEST) begin
         spare = (longint'(BURST) - longint'(c.cost)) * CALL;
         for (int b = 0; b < 2; b++) begin
           other = (b == c.mine) ? 0 : longint'(LIMIT) * CALL;
-          ip[0].bkt_bound[b] = calls(spare + c.dd + other);
-          ip[0].bkt_drain[b] = calls(c.dd + other);
-          ip[0].bkt_cap[b] = calls(c.du + spare + other);
+          ip[0].bkt_bound[b] = calls(spare + c.drain + other);
+          ip[0].bkt_drain[b] = calls(c.drain + other);
+          ip[0].bkt_cap[b] = calls(c.drain + spare + other);
         end
         restart_calls = (c.cost <= BURST) ? longint'(c.cost) : longint'(BURST);
-        ip[0].bkt_restart = BKT_W'(c.du + restart_calls * CALL);
-        ip[0].bkt_full = BKT_W'(c.du + longint'(BURST) * CALL);
-        ip[0].bkt_floor = BKT_W'(c.dd);
+        ip[0].bkt_restart = BKT_W'(c.drain + restart_calls * CALL);
+        ip[0].bkt_full = BKT_W'(c.drain + longint'(BURST) * CALL);
+        ip[0].bkt_floor = BKT_W'(c.drain);
       end
     end
   end
@@ -270,15 +269,15 @@ module ldn_commit_bucket_tb;
       '{at: 10, name: "allowed", op: OP_REQUEST, label: 20'd8, cost: 16'd1, count_denied: 1'b0,
         soft_mark: 24'd3, elapsed: 42'd20_000, row: 13'd1,
         level: 5 * CALL, source: 1'b0, forward: 1'b0, event_base: 1'b0,
-        mine: 1'b0, dd: 2 * CALL, du: 2 * CALL,
+        mine: 1'b0, drain: 2 * CALL,
         verdict: VERDICT_MARK, level_new: 6 * CALL, event_new: 1'b0, record: 1'b0,
         remaining: 24'd6, reset_ns: 60_000 - 20_000},
 
-      // Allowed on a drained bucket: restart at Du + c
+      // Allowed on a drained bucket: restart at D + c
       '{at: 30, name: "drained", op: OP_REQUEST, label: 20'd8, cost: 16'd1, count_denied: 1'b0,
         soft_mark: 24'd10, elapsed: 42'd20_000, row: 13'd2,
         level: 1 * CALL, source: 1'b0, forward: 1'b0, event_base: 1'b0,
-        mine: 1'b0, dd: 2 * CALL, du: 2 * CALL,
+        mine: 1'b0, drain: 2 * CALL,
         verdict: VERDICT_ALLOW, level_new: 3 * CALL, event_new: 1'b0, record: 1'b0,
         remaining: 24'd9, reset_ns: 30_000 - 20_000},
 
@@ -286,15 +285,15 @@ module ldn_commit_bucket_tb;
       '{at: 50, name: "denied cap", op: OP_REQUEST, label: 20'd8, cost: 16'd1, count_denied: 1'b1,
         soft_mark: 24'd10, elapsed: 42'd20_000, row: 13'd3,
         level: 11 * CALL + 512, source: 1'b0, forward: 1'b0, event_base: 1'b0,
-        mine: 1'b0, dd: 2 * CALL, du: 2 * CALL,
+        mine: 1'b0, drain: 2 * CALL,
         verdict: VERDICT_DENY, level_new: 12 * CALL, event_new: 1'b1, record: 1'b1,
         remaining: 24'd0, reset_ns: 120_000 - 20_000},
 
-      // Cost above the burst with count_denied on a drained bucket: restart at Du + B
+      // Cost above the burst with count_denied on a drained bucket: restart at D + B
       '{at: 70, name: "cost above burst", op: OP_REQUEST, label: 20'd8, cost: 16'd20,
         count_denied: 1'b1, soft_mark: 24'd10, elapsed: 42'd20_000, row: 13'd4,
         level: 1 * CALL, source: 1'b0, forward: 1'b0, event_base: 1'b0,
-        mine: 1'b0, dd: 2 * CALL, du: 2 * CALL,
+        mine: 1'b0, drain: 2 * CALL,
         verdict: VERDICT_DENY, level_new: 12 * CALL, event_new: 1'b1, record: 1'b1,
         remaining: 24'd0, reset_ns: 120_000 - 20_000},
 
@@ -302,16 +301,16 @@ module ldn_commit_bucket_tb;
       '{at: 90, name: "denied kept", op: OP_REQUEST, label: 20'd8, cost: 16'd1, count_denied: 1'b0,
         soft_mark: 24'd10, elapsed: 42'd20_000, row: 13'd5,
         level: 11 * CALL + 513, source: 1'b0, forward: 1'b0, event_base: 1'b1,
-        mine: 1'b0, dd: 2 * CALL, du: 2 * CALL,
+        mine: 1'b0, drain: 2 * CALL,
         verdict: VERDICT_DENY, level_new: 11 * CALL + 513, event_new: 1'b1, record: 1'b0,
         remaining: 24'd0, reset_ns: 115_010 - 20_000},
 
-      // Previous window from the row, drained and denied: level to Dd, the old event bit
+      // Previous window from the row, drained and denied: level to D, the old event bit
       // is dropped so a record goes out, and the refill time is already past
       '{at: 110, name: "previous floor", op: OP_REQUEST, label: 20'd9, cost: 16'd20,
-        count_denied: 1'b0, soft_mark: 24'd10, elapsed: 42'd30_000, row: 13'd6,
+        count_denied: 1'b0, soft_mark: 24'd10, elapsed: 42'd29_000, row: 13'd6,
         level: 50 * CALL, source: 1'b0, forward: 1'b0, event_base: 1'b1,
-        mine: 1'b1, dd: 2 * CALL, du: 2 * CALL,
+        mine: 1'b1, drain: 2 * CALL,
         verdict: VERDICT_DENY, level_new: 2 * CALL, event_new: 1'b1, record: 1'b1,
         remaining: 24'd10, reset_ns: 0},
 
@@ -320,13 +319,13 @@ module ldn_commit_bucket_tb;
       '{at: 130, name: "window end", op: OP_REQUEST, label: 20'd4, cost: 16'd1, count_denied: 1'b0,
         soft_mark: 24'd10, elapsed: 42'd950_000, row: 13'd7,
         level: 100 * CALL, source: 1'b0, forward: 1'b0, event_base: 1'b1,
-        mine: 1'b0, dd: 95 * CALL, du: 95 * CALL,
+        mine: 1'b0, drain: 95 * CALL,
         verdict: VERDICT_ALLOW, level_new: 101 * CALL, event_new: 1'b1, record: 1'b0,
         remaining: 24'd4, reset_ns: 1_010_000 - 950_000},
       '{at: 131, name: "previous forward", op: OP_REQUEST, label: 20'd5, cost: 16'd1,
         count_denied: 1'b0, soft_mark: 24'd10, elapsed: 42'd5_000, row: 13'd7,
         level: 0, source: 1'b1, forward: 1'b1, event_base: 1'b0,
-        mine: 1'b1, dd: 0, du: 0,
+        mine: 1'b1, drain: 0,
         verdict: VERDICT_ALLOW, level_new: 2 * CALL, event_new: 1'b0, record: 1'b0,
         remaining: 24'd8, reset_ns: 20_000 - 5_000},
 
@@ -334,7 +333,7 @@ module ldn_commit_bucket_tb;
       '{at: 150, name: "counter read", op: OP_CTR_READ, label: 20'd8, cost: 16'd1,
         count_denied: 1'b0, soft_mark: 24'd10, elapsed: 42'd20_000, row: 13'd8,
         level: (longint'(11'h4ab) << COUNT_W) | 24'h123456, source: 1'b0, forward: 1'b0,
-        event_base: 1'b0, mine: 1'b0, dd: 0, du: 0,
+        event_base: 1'b0, mine: 1'b0, drain: 0,
         verdict: VERDICT_ALLOW, level_new: 0, event_new: 1'b0, record: 1'b0,
         remaining: 24'd0, reset_ns: 0}
     };
