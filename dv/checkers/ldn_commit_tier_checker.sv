@@ -197,13 +197,11 @@ module ldn_commit_tier_checker
   assign offset = prev_frame ? (BKT_W'(limit) << BKT_FRAC_W) : '0;
   assign cost_level = BKT_W'(cost) << BKT_FRAC_W;
 
-  localparam logic [BKT_W-1:0] BKT_LEVEL_EXCESS = BKT_W'(1) << (BKT_FRAC_W - 6);
-
-  // A GCRA drain rounded up may pass the limit by less than 1/64 of a call
+  // Keep the level below limit + B. The drain stays below the limit inside a window, and
+  // no update goes above the drain plus B.
   a_bucket_level_bound :
   assert property (@(posedge clk) disable iff (checks_off)
-      counted |-> value_new[BKT_W-1:0] <
-          ((BKT_W'(limit) + BKT_W'(burst)) << BKT_FRAC_W) + BKT_LEVEL_EXCESS);
+      counted |-> value_new[BKT_W-1:0] < ((BKT_W'(limit) + BKT_W'(burst)) << BKT_FRAC_W));
   a_bucket_label :
   assert property (@(posedge clk) disable iff (checks_off) counted |-> value_new[BKT_W] == label[0]);
   a_bucket_allow_within_burst :
