@@ -12,14 +12,15 @@ module ldn_ctr_path_bucket_formal
     input logic clk,
     input logic rst_n,
 
-    // Kind, key, cost, label step and drains of each slot of one tier
+    // Kind, key, cost, label step and drain of each slot of one tier, and where the
+    // interpolation splits the drain into its candidate and pick
     input logic                  fe_valid,
     input op_e                   op,
     input logic [ KEY_SEL_W-1:0] key,
     input logic [COST_SEL_W-1:0] cost,
     input logic [    STEP_W-1:0] label_step,
-    input logic [     BKT_W-1:0] drain_down,
-    input logic [     BKT_W-1:0] drain_up,
+    input logic [     BKT_W-1:0] drain,
+    input logic                  drain_pick,
 
     // Way the scrubber checks next
     input logic                 scrub_row,
@@ -55,8 +56,8 @@ module ldn_ctr_path_bucket_formal
     logic [KEY_SEL_W-1:0]  key;
     logic [COST_SEL_W-1:0] cost;
     logic [EPOCH_W-1:0]    label;
-    logic [BKT_W-1:0]      drain_down;
-    logic [BKT_W-1:0]      drain_up;
+    logic [BKT_W-1:0]      drain;
+    logic                  drain_pick;
   } slot_info_t;
 
   ldn_fe_if #(.NUM_TIERS(NUM_TIERS)) fe ();
@@ -165,12 +166,15 @@ module ldn_ctr_path_bucket_formal
     end
   end
 
-  // Keep the drains of a slot small and ordered. A token bucket drains whole calls.
+  // Keep the drain of a slot below the limit, as inside a window. A token bucket drains
+  // whole calls. A drain of zero has no candidate below it to pick up from.
   always_comb begin
-    assume (drain_down <= drain_up);
-    assume (drain_up < (BKT_W'(limit) + BKT_W'(1)) << BKT_FRAC_W);
+    assume (drain < BKT_W'(limit) << BKT_FRAC_W);
     if (ptype == PTYPE_TOKEN) begin
-      assume (drain_down[BKT_FRAC_W-1:0] == '0 && drain_up[BKT_FRAC_W-1:0] == '0);
+      assume (drain[BKT_FRAC_W-1:0] == '0);
+    end
+    if (drain == '0) begin
+      assume (!drain_pick);
     end
   end
 
@@ -201,8 +205,8 @@ module ldn_ctr_path_bucket_formal
   assign slot_in.key = key;
   assign slot_in.cost = cost;
   assign slot_in.label = fe.tier[0].label;
-  assign slot_in.drain_down = drain_down;
-  assign slot_in.drain_up = drain_up;
+  assign slot_in.drain = drain;
+  assign slot_in.drain_pick = drain_pick;
 
   always_ff @(posedge clk) begin
     info_q <= {info_q[DECISION_DELAY-2:0], slot_in};
@@ -214,16 +218,27 @@ module ldn_ctr_path_bucket_formal
   assign at_drain = info_q[DRAIN_DELAY-1];
   assign at_decision = info_q[DECISION_DELAY-1];
 
-  // Force the drain registers of the interpolation to the drains chosen for the slot, in
-  // place of its products of elapsed time, rate and limit
+  // Force the candidate and pick registers of the interpolation to the drain chosen for
+  // the slot, in place of its products of elapsed time, drain rate and W. The pick adds one
+  // step of the type's grid.
+  logic [BKT_W-1:0] pick_step;
+
+  assign pick_step = (ptype == PTYPE_GCRA) ? BKT_W'(1) : BKT_W'(1) << BKT_FRAC_W;
+
   always_comb begin
-    assume (u_dut.g_tier[0].u_interp.drain_down_q == at_drain.drain_down);
-    assume (u_dut.g_tier[0].u_interp.drain_up_q == at_drain.drain_up);
+    assume (u_dut.g_tier[0].u_interp.drain_pick_q == at_drain.drain_pick);
+    if (at_drain.drain_pick) begin
+      assume (u_dut.g_tier[0].u_interp.drain_base_q == at_drain.drain - pick_step);
+    end else begin
+      assume (u_dut.g_tier[0].u_interp.drain_base_q == at_drain.drain);
+    end
   end
 
-  // Let other tiers deny a request that this tier allows
+  // Let other tiers deny a request that this tier allows. With one tier, allow and tier_ok
+  // are one net, which the cut frees as a whole, so the tier's own compare is used here.
   always_comb begin
-    assume (!u_dut.u_commit.allow || u_dut.u_commit.tier_ok[0]);
+    assume (!u_dut.u_commit.allow || !u_dut.u_commit.g_tier[0].u_tier.counted ||
+            u_dut.u_commit.g_tier[0].u_tier.fits);
   end
 
   // Follow the level of the tracked key from the decisions, by the rules of the bucket
@@ -278,13 +293,12 @@ module ldn_ctr_path_bucket_formal
   end
 
   // Decide and step the level
-  assign floor = level_t'(at_decision.drain_down);
+  assign floor = level_t'(at_decision.drain);
   assign drained = level <= floor;
   assign conforms = at_decision.cost <= burst && level + cost_level <= burst_level + floor;
-  assign restart = level_t'(at_decision.drain_up) +
-      (at_decision.cost <= burst ? cost_level : burst_level);
+  assign restart = floor + (at_decision.cost <= burst ? cost_level : burst_level);
   assign raised = level + cost_level;
-  assign capped = level_t'(at_decision.drain_up) + burst_level;
+  assign capped = floor + burst_level;
 
   always_comb begin
     if (admitted) begin
@@ -330,6 +344,11 @@ module ldn_ctr_path_bucket_formal
   assert property (@(posedge clk) !started || !decided ||
       forwarded_q[WRITE_STAGES-1] == {at_decision.label[0], expected});
 
+  // The level stays below limit + B
+  a_level_bound :
+  assert property (@(posedge clk) !started || !decided ||
+      expected < (BKT_W'(limit) + BKT_W'(burst)) << BKT_FRAC_W);
+
   // The tier denies exactly the calls that do not conform
   a_conforms :
   assert property (@(posedge clk) !started || !decided ||
@@ -346,7 +365,8 @@ module ldn_ctr_path_bucket_formal
   assert property (@(posedge clk) !started || !rst_n || !dec.valid ||
       written_q[WRITE_STAGES-1] == !dec.beat.flags.table_full);
 
-  // Reach requests back to back, a pair across a window step, each branch of the update
+  // Reach requests back to back, a pair across a window step, each branch of the update,
+  // and a GCRA pick that carries into the whole calls of the drain
   logic behind_tracked;
 
   assign behind_tracked = valid_q[DECISION_DELAY-2] && info_q[DECISION_DELAY-2].request &&
@@ -368,5 +388,8 @@ module ldn_ctr_path_bucket_formal
   cover property (@(posedge clk) started && decided && conforms && !admitted);
   c_read :
   cover property (@(posedge clk) started && read_back && tracked_level[BKT_FRAC_W-1:0] != '0);
+  c_pick_carry :
+  cover property (@(posedge clk) started && decided && ptype == PTYPE_GCRA &&
+      at_decision.drain_pick && at_decision.drain[BKT_FRAC_W-1:0] == '0);
 
 endmodule
