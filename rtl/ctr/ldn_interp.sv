@@ -37,7 +37,6 @@ module ldn_interp
   localparam int unsigned CHECK_W = WINDOW_W + 2;
   localparam int unsigned BKT_INT_CMP_W = BKT_CMP_W - BKT_FRAC_W;
   localparam int unsigned WINDOW_STAGES = 4;
-  localparam int unsigned CAND_STAGES = 3;
   localparam int unsigned BUCKET_STAGES = 6;
 
   typedef logic signed [ACC_W-1:0] acc_t;
@@ -119,7 +118,9 @@ module ldn_interp
   logic        [    RATE_ROW_W-1:0]             rate_row_q         [            4];
   logic        [  DRAIN_RATE_W-1:0]             cand;
   logic        [      WINDOW_W-1:0]             cand_low;
-  logic        [  DRAIN_RATE_W-1:0]             cand_q             [  CAND_STAGES];
+  logic        [  DRAIN_RATE_W-1:0]             cand_q;
+  logic        [  DRAIN_RATE_W-1:0]             cand_dly_q;
+  logic        [  DRAIN_RATE_W-1:0]             drain_cand_q;
 
   // Elapsed x limit x 2^G less W, modulo 2^44
   logic        [      WINDOW_W-1:0]             elapsed_q;
@@ -129,6 +130,7 @@ module ldn_interp
   logic        [        PROD_W-1:0]             exact_top_q        [            2];
   check_t                                       exact_row          [            3];
   check_t                                       exact_row_q        [            3];
+  check_t                                       exact;
   check_t                                       exact_q;
   check_t                                       target_q           [            2];
 
@@ -141,11 +143,12 @@ module ldn_interp
   check_t                                       check_row_q        [            3];
   check_t                                       difference;
   logic        [         BKT_W-1:0]             drain_base_q;
-  logic                                         drain_pick_q;
-  logic                                         drain_whole_q;
+  logic                                         drain_pick;
+  logic                                         drain_round;
+  logic                                         drain_step_q;
+  logic                                         drain_carry_q;
   logic        [    BKT_FRAC_W-1:0]             drain_frac;
   logic        [     BKT_INT_W-1:0]             drain_int;
-  logic                                         drain_carry;
 
   // Bucket constants carried to the last stage
   logic        [       COUNT_W-1:0]             limit_dly_q        [BUCKET_STAGES];
@@ -389,10 +392,9 @@ module ldn_interp
       (RATE_FULL_W'(rate_row_q[2]) << (2 * HALF)) + (RATE_FULL_W'(rate_row_q[3]) << (2 * HALF));
 
   always_ff @(posedge clk) begin
-    cand_q[0] <= cand;
-    for (int i = 1; i < CAND_STAGES; i++) begin
-      cand_q[i] <= cand_q[i-1];
-    end
+    cand_q <= cand;
+    cand_dly_q <= cand_q;
+    drain_cand_q <= cand_dly_q;
   end
 
   // Split elapsed x limit into 16 x 8 partial products, leaving out those above 2^44
@@ -414,7 +416,7 @@ module ldn_interp
     end
   end
 
-  // Add the rows, then take W off the product placed on the grid of the type
+  // Add the rows, place the product on the grid of the type and take W off it
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       exact_row[i] = '0;
@@ -425,10 +427,12 @@ module ldn_interp
     exact_row[2] = check_t'(exact_top_q[0]) + (check_t'(exact_top_q[1]) << BYTE);
   end
 
+  assign exact = exact_row_q[0] + (exact_row_q[1] << HALF) + (exact_row_q[2] << (2 * HALF));
+
   always_ff @(posedge clk) begin
     exact_row_q <= exact_row;
-    exact_q <= exact_row_q[0] + (exact_row_q[1] << HALF) + (exact_row_q[2] << (2 * HALF));
-    target_q[0] <= (gcra_dly_q[3] ? exact_q << BKT_FRAC_W : exact_q) - check_t'(window_dly_q[3]);
+    exact_q <= gcra_dly_q[2] ? exact << BKT_FRAC_W : exact;
+    target_q[0] <= exact_q - check_t'(window_dly_q[3]);
     target_q[1] <= target_q[0];
   end
 
@@ -439,9 +443,9 @@ module ldn_interp
     end
     window_part[2] = HALF'(window_dly_q[WINDOW_STAGES-1][WINDOW_W-1:2*HALF]);
     for (int j = 0; j < RATE_BYTES; j++) begin
-      cand_part[j] = cand_q[0][j*BYTE+:BYTE];
+      cand_part[j] = cand_q[j*BYTE+:BYTE];
     end
-    cand_part[RATE_BYTES] = BYTE'(cand_q[0][DRAIN_RATE_W-1:RATE_BYTES*BYTE]);
+    cand_part[RATE_BYTES] = BYTE'(cand_q[DRAIN_RATE_W-1:RATE_BYTES*BYTE]);
   end
 
   always_ff @(posedge clk) begin
@@ -476,11 +480,17 @@ module ldn_interp
   assign difference = target_q[1] - check_row_q[0] - (check_row_q[1] << HALF) -
       (check_row_q[2] << (2 * HALF));
 
+  assign drain_pick = !difference[CHECK_W-1];
+
+  // Place Dc on the grid of the type, and split the pick into a step of the fraction bits
+  // (GCRA) and a carry into the whole calls. The adds of the next stage then take the carry
+  // straight from its register.
+  assign drain_round = !gcra_dly_q[BUCKET_STAGES-1] || &drain_cand_q[BKT_FRAC_W-1:0];
+
   always_ff @(posedge clk) begin
-    drain_base_q <= gcra_dly_q[BUCKET_STAGES-1] ? cand_q[CAND_STAGES-1] :
-        cand_q[CAND_STAGES-1] << BKT_FRAC_W;
-    drain_pick_q <= !difference[CHECK_W-1];
-    drain_whole_q <= !gcra_dly_q[BUCKET_STAGES-1];
+    drain_base_q  <= gcra_dly_q[BUCKET_STAGES-1] ? drain_cand_q : drain_cand_q << BKT_FRAC_W;
+    drain_step_q  <= drain_pick && gcra_dly_q[BUCKET_STAGES-1];
+    drain_carry_q <= drain_pick && drain_round;
   end
 
   // Form burst less cost and the previous-window offset, placed by label bit
@@ -500,23 +510,25 @@ module ldn_interp
     cost_fits_q <= COUNT_W'(cost_q[5]) <= burst_dly_q[5];
   end
 
-  // Add the pick to Dc, at bit 0 for GCRA and at bit 10 for a token bucket, whose Dc has
-  // no fraction bits. The integer part takes it as a carry.
-  assign drain_frac  = drain_base_q[BKT_FRAC_W-1:0] + BKT_FRAC_W'(drain_pick_q && !drain_whole_q);
-  assign drain_carry = drain_pick_q && (drain_whole_q || &drain_base_q[BKT_FRAC_W-1:0]);
-  assign drain_int   = drain_base_q[BKT_W-1:BKT_FRAC_W];
+  // Add the pick to Dc, at bit 0 for GCRA and at bit 10 for a token bucket
+  assign drain_frac = drain_base_q[BKT_FRAC_W-1:0] + BKT_FRAC_W'(drain_step_q);
+  assign drain_int  = drain_base_q[BKT_W-1:BKT_FRAC_W];
 
   // Add the drain to the integer constants
   always_ff @(posedge clk) begin
     for (int b = 0; b < 2; b++) begin
-      bkt_bound_q[b] <= {bkt_int_t'(drain_int) + slack_q[b] + bkt_int_t'(drain_carry), drain_frac};
+      bkt_bound_q[b] <= {
+        bkt_int_t'(drain_int) + slack_q[b] + bkt_int_t'(drain_carry_q), drain_frac
+      };
       bkt_drain_q[b] <= {
-        bkt_int_t'(drain_int) + bkt_int_t'(offset_q[b]) + bkt_int_t'(drain_carry), drain_frac
+        bkt_int_t'(drain_int) + bkt_int_t'(offset_q[b]) + bkt_int_t'(drain_carry_q), drain_frac
       };
     end
-    bkt_restart_q <= {drain_int + BKT_INT_W'(restart_cost_q) + BKT_INT_W'(drain_carry), drain_frac};
-    bkt_full_q <= {drain_int + BKT_INT_W'(burst_q) + BKT_INT_W'(drain_carry), drain_frac};
-    bkt_floor_q <= {drain_int + BKT_INT_W'(drain_carry), drain_frac};
+    bkt_restart_q <= {
+      drain_int + BKT_INT_W'(restart_cost_q) + BKT_INT_W'(drain_carry_q), drain_frac
+    };
+    bkt_full_q <= {drain_int + BKT_INT_W'(burst_q) + BKT_INT_W'(drain_carry_q), drain_frac};
+    bkt_floor_q <= {drain_int + BKT_INT_W'(drain_carry_q), drain_frac};
     bkt_cost_fits_q <= cost_fits_q;
   end
 
