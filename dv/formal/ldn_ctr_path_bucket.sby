@@ -39,7 +39,7 @@ read_slang -F dv/formal/ldn_ctr_path_bucket_formal.f --top ldn_ctr_path_bucket_f
 prep -top ldn_ctr_path_bucket_formal
 # Leave the headroom candidates free and the drain to the harness
 cutpoint w:u_dut.ip?0?.head_a w:u_dut.ip?0?.head_b w:u_dut.ip?0?.prev_a w:u_dut.ip?0?.prev_b
-cutpoint w:u_dut.g_tier?0?.u_interp.drain_base_q w:u_dut.g_tier?0?.u_interp.drain_pick_q
+cutpoint w:u_dut.g_tier?0?.u_interp.drain_cand_q w:u_dut.g_tier?0?.u_interp.difference
 cutpoint w:u_dut.u_commit.allow
 opt_clean
 

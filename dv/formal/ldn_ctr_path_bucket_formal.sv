@@ -39,7 +39,8 @@ module ldn_ctr_path_bucket_formal
 
   localparam int unsigned NUM_TIERS = 1;
   localparam int unsigned TABLE_ROWS = 2;
-  localparam int unsigned DRAIN_DELAY = STAGE_COMMIT - 1 - STAGE_TIER;
+  localparam int unsigned DRAIN_DELAY = STAGE_COMMIT - 2 - STAGE_TIER;
+  localparam int unsigned SIGN_BIT = WINDOW_W + 1;
   localparam int unsigned COMMIT_DELAY = STAGE_COMMIT - STAGE_TIER;
   localparam int unsigned WRITE_DELAY = STAGE_COMMIT + 1 - STAGE_TIER;
   localparam int unsigned DECISION_DELAY = STAGE_DECISION - STAGE_TIER;
@@ -218,20 +219,16 @@ module ldn_ctr_path_bucket_formal
   assign at_drain = info_q[DRAIN_DELAY-1];
   assign at_decision = info_q[DECISION_DELAY-1];
 
-  // Force the candidate and pick registers of the interpolation to the drain chosen for
-  // the slot, in place of its products of elapsed time, drain rate and W. The pick adds one
-  // step of the type's grid.
-  logic [BKT_W-1:0] pick_step;
+  // Force the candidate Dc and the sign of the check in the interpolation to the drain
+  // chosen for the slot, in place of its products of elapsed time, drain rate and W. Dc
+  // counts steps of the type's grid and the pick adds one step.
+  logic [BKT_W-1:0] drain_steps;
 
-  assign pick_step = (ptype == PTYPE_GCRA) ? BKT_W'(1) : BKT_W'(1) << BKT_FRAC_W;
+  assign drain_steps = (ptype == PTYPE_GCRA) ? at_drain.drain : at_drain.drain >> BKT_FRAC_W;
 
   always_comb begin
-    assume (u_dut.g_tier[0].u_interp.drain_pick_q == at_drain.drain_pick);
-    if (at_drain.drain_pick) begin
-      assume (u_dut.g_tier[0].u_interp.drain_base_q == at_drain.drain - pick_step);
-    end else begin
-      assume (u_dut.g_tier[0].u_interp.drain_base_q == at_drain.drain);
-    end
+    assume (u_dut.g_tier[0].u_interp.drain_cand_q == drain_steps - BKT_W'(at_drain.drain_pick));
+    assume (u_dut.g_tier[0].u_interp.difference[SIGN_BIT] == !at_drain.drain_pick);
   end
 
   // Let other tiers deny a request that this tier allows. With one tier, allow and tier_ok
