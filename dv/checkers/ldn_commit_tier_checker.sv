@@ -197,8 +197,8 @@ module ldn_commit_tier_checker
   assign offset = prev_frame ? (BKT_W'(limit) << BKT_FRAC_W) : '0;
   assign cost_level = BKT_W'(cost) << BKT_FRAC_W;
 
-  // Keep the level below limit + B. The drain stays below the limit inside a window, and
-  // no update goes above the drain plus B.
+  // Keep the level below limit + B. The drain stays below the limit inside a window, and an
+  // update keeps or lowers the level or sets it to at most the drain plus B.
   a_bucket_level_bound :
   assert property (@(posedge clk) disable iff (checks_off)
       counted |-> value_new[BKT_W-1:0] < ((BKT_W'(limit) + BKT_W'(burst)) << BKT_FRAC_W));
