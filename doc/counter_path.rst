@@ -31,7 +31,7 @@ Modules and ports
    * - ``ldn_hazard``
      - Row read, overlay of slots in flight, way choice, count expressions.
    * - ``ldn_interp``
-     - Weight, products, pending terms, headroom candidates.
+     - Weight, products, pending terms, headroom candidates, bucket drain.
    * - ``ldn_commit_tier``
      - One tier's commit loop, way write, remaining quota and flags.
    * - ``ldn_commit``
@@ -93,33 +93,35 @@ Stage map
      -
    * - 13
      -
-     - Twelve 16 x 8 partial products of ``(elapsed << s) * R``
+     - Twelve 16 x 8 partial products of ``(elapsed << s) * R``; drain
+       products
      - Limit and elapsed taken off
    * - 14
      -
-     - Byte pairs joined, sums of equal weight
+     - Byte pairs joined, sums of equal weight; drain rows
      -
    * - 15
      - Row back: per-way match, label and expiry flags; compares with the
        six slots ahead
-     - Fraction ``q``
+     - Fraction ``q``; drain candidate ``Dc``
      -
    * - 16
      - Way choice over the overlaid row, count expressions
-     - Products ``-c_k * w`` by bytes of ``c_k``, four slots ahead
+     - Products ``-c_k * w`` by bytes of ``c_k``, four slots ahead;
+       products of ``Dc * W``
      -
    * - 17
      - ``ldn_hz_if`` valid, base taken from the slot five ahead
      - Products ``-base * w`` by bytes of ``base``, terms ``-c_k * w``, slot
-       four ahead applied
+       four ahead applied; rows of ``Dc * W``
      -
    * - 18
      -
-     - Sum, slot three ahead folded
+     - Sum, slot three ahead folded; pick of ``Dc`` or ``Dc + 1``
      -
    * - 19
      -
-     - Four candidates, slot two ahead folded
+     - Four candidates, slot two ahead folded; bucket values
      - Committed count of a slot two to four ahead selected
    * - 20
      -
@@ -212,7 +214,7 @@ After the commit, with ``curr'`` the new count:
      - ``W - elapsed`` of the reported tier
 
 A bucket tier with a way uses its new level ``Uq'`` (``U'`` in units of
-2^-10) and ``Dd`` instead:
+2^-10) and ``D`` instead:
 
 .. list-table::
    :header-rows: 1
@@ -220,10 +222,10 @@ A bucket tier with a way uses its new level ``Uq'`` (``U'`` in units of
    * - Result
      - Computed as
    * - Mark
-     - ``Uq' > Dd + soft_mark * 2^10``
+     - ``Uq' > D + soft_mark * 2^10``
    * - Remaining quota
-     - ``B`` when ``Uq' <= Dd``, and otherwise
-       ``max(0, floor((B * 2^10 + Dd - Uq') / 2^10))``
+     - ``B`` when ``Uq' <= D``, and otherwise
+       ``max(0, floor((B * 2^10 + D - Uq') / 2^10))``
    * - Reset time
      - ``max(0, floor((Uq' * T + 2^(z + 10) - 1) / 2^(z + 10)) - elapsed)``
 
@@ -275,47 +277,78 @@ request.
 Bucket drain
 ~~~~~~~~~~~~
 
-For a tier of a bucket policy, the unit also forms the drains ``Dd`` and
-``Du`` of the interface specification (section "Bucket policies", "Drain")
-and from them the compare and update values that the commit uses. The same
-product ``P = (elapsed << s) * R`` is kept to 40 fraction bits, so
-``qd = floor(P / 2^33)``. No second product is formed for ``qu``. The unit
-computes the step
+For a tier of a bucket policy, the unit also forms the drain ``D`` of the
+interface specification (section "Bucket policies") and from it the compare
+and update values that the commit uses. ``D`` is in units of 2^-10 of a call
+and exact. With ``e = elapsed``:
 
 .. code-block:: text
 
-   qu - qd = ceil(((P mod 2^33) + (elapsed << s)) / 2^33)
+   token bucket   D = floor(e * limit / W) * 2^10
+   GCRA           D = floor(e * limit * 2^10 / W)
 
-which is below 2^10, and adds ``(qu - qd) * limit`` to ``qd * limit``. The
-GCRA round-up constant ``2^30 - 1`` is added into that step product, so
-``Du`` needs no increment of its own. ``qu`` can exceed 2^40 by a few hundred
-near the end of a long window, which is why ``Du`` can be slightly above
-``limit * 2^10``. The sum with the round-up still stays below 2^64.
+Let ``G`` be 0 for a token bucket and 10 for GCRA, so that ``D / 2^(10 - G)``
+counts steps of the type's grid. The policy write holds the drain rate
+``lambda = floor(limit * 2^(p + 1 + G) / W)`` in the static field
+``drain_rate`` (35 bits). The unit multiplies it with the same ``elapsed <<
+s`` as the estimate, in a product of its own, so the path of ``q`` is not
+changed. The product gives a candidate that is exact or one step low, and a
+second product decides which:
+
+.. code-block:: text
+
+   Dc = floor(((elapsed << s) * lambda) / 2^42)
+   D  = (Dc + 1) * 2^(10 - G)   when e * limit * 2^G >= (Dc + 1) * W
+   D  = Dc * 2^(10 - G)         otherwise
+
+The compare is made as the sign of ``e * limit * 2^G - W - Dc * W``, and all
+three terms are taken modulo 2^44. Only the low 44 bits of ``e * limit`` and
+of ``Dc * W`` are formed, and the partial products that lie wholly above
+2^44 are left out. `Drain error budget`_ shows why the candidate and the sign
+are enough.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
      - Drain work
+   * - 12
+     - ``elapsed``, ``W`` and ``lambda`` registered, ``elapsed << s`` shared
+       with the estimate
+   * - 13
+     - Fifteen 16 x 8 partial products of ``(elapsed << s) * lambda`` (the
+       top three bits of ``lambda`` as a fifth byte), eight of ``elapsed *
+       limit``
+   * - 14
+     - Byte products joined into rows, four rows of the first product and
+       three of the second
    * - 15
-     - ``qd`` and the low 33 bits of ``P``, registered with the fraction
+     - ``Dc`` from the sum of four rows, ``elapsed * limit * 2^G`` modulo
+       2^44
    * - 16
-     - Nine 16 x 8 partial products of ``qd * limit``, step ``qu - qd``
+     - Eleven 16 x 8 partial products of ``Dc * W`` (halves of ``W``, bytes
+       of ``Dc``), ``W`` taken off ``elapsed * limit * 2^G``
    * - 17
-     - Rows of ``qd * limit`` joined, ``(qu - qd) * limit`` plus the GCRA
-       round-up
+     - Three rows of ``Dc * W``
    * - 18
-     - ``qd * limit`` and ``qu * limit`` summed and cut into ``Dd`` and ``Du``
-       by type, constants placed by label bit
+     - Pick from the sign of the four-operand sum, split into a step and a
+       carry, ``Dc`` placed at bit 10 for a token bucket, constants placed by
+       label bit
    * - 19
-     - One add per output
+     - One add per output, with the carry
    * - 20
      - ``ldn_ip_if`` valid
 
-The constants ``B - c``, ``B - c + limit`` and ``min(c, B)`` have zero
-fraction bits, so each output adds them to the integer part of ``Dd`` or
-``Du`` alone and passes the low 10 bits through. All values are in units of
-2^-10:
+No stage adds more than the four-operand sum of stage 15 of the estimate.
+The sum of stage 15 here is 77 bits wide, against 73 bits for ``q``.
+
+The constants ``B - c``, ``B - c + limit``, ``min(c, B)`` and ``B`` have
+zero fraction bits, so each output adds them to the integer part of ``D``
+alone. The pick enters that add as its carry. A GCRA pick steps the 10
+fraction bits of ``Dc`` and carries only when they are all ones. A token
+bucket has no fraction bits in ``Dc``, so its pick is the carry itself. Stage
+18 registers the step and the carry, so nothing stands between the carry
+register and the adds of stage 19. All values are in units of 2^-10:
 
 .. list-table::
    :header-rows: 1
@@ -323,17 +356,17 @@ fraction bits, so each output adds them to the integer part of ``Dd`` or
    * - Output
      - Value
    * - ``bkt_bound[b]``
-     - ``(B - c) * 2^10 + Dd + off_b``
+     - ``(B - c) * 2^10 + D + off_b``
    * - ``bkt_drain[b]``
-     - ``Dd + off_b``
+     - ``D + off_b``
    * - ``bkt_cap[b]``
-     - ``Du + (B - c) * 2^10 + off_b``
+     - ``(B - c) * 2^10 + D + off_b``, the same register as ``bkt_bound``
    * - ``bkt_restart``
-     - ``Du + min(c, B) * 2^10``
+     - ``D + min(c, B) * 2^10``
    * - ``bkt_full``
-     - ``Du + B * 2^10``
+     - ``D + B * 2^10``
    * - ``bkt_floor``
-     - ``Dd``
+     - ``D``
    * - ``bkt_cost_fits``
      - ``c <= B``
 
@@ -344,12 +377,41 @@ from that window's start. The three indexed values are signed and 38 bits
 wide. For a sliding-window tier the values are formed all the same and not
 used.
 
-The unit testbench of ``ldn_interp`` compares every bucket output with the
-formulas in 128-bit arithmetic, on 192 corner slots and 20,000 random slots
+Drain error budget
+~~~~~~~~~~~~~~~~~~
+
+Let ``x = e * limit * 2^G / W``, the real drain in steps of the grid, and
+``x' = e * lambda / 2^(p + 1)``, which is the candidate before its floor,
+because ``(e << s) / 2^42 = e / 2^(p + 1)``.
+
+Upper bound. ``lambda <= limit * 2^(p + 1 + G) / W``, so ``x' <= x`` and
+``Dc <= floor(x)``.
+
+Lower bound. ``lambda > limit * 2^(p + 1 + G) / W - 1`` and ``e < 2^(p +
+1)``, so ``x' > x - e / 2^(p + 1) > x - 1`` and ``Dc >= floor(x) - 1``.
+
+``floor(x)`` is therefore ``Dc`` or ``Dc + 1``, and it is ``Dc + 1`` exactly
+when ``x >= Dc + 1``, which is the compare above. Because ``Dc <= x < Dc +
+2``, the difference ``e * limit * 2^G - (Dc + 1) * W`` lies in ``[-W, W)``.
+``W`` is below 2^42, so the difference fits 44 bits as a signed number, and
+bit 43 of the sum modulo 2^44 is its sign. The products need no bits above
+2^44, and for GCRA ``e * limit`` needs only its low 34 bits.
+
+The drain has no error. On the 2^-10 grid of GCRA, ``D <= e * limit * 2^10 /
+W < D + 1``. Because ``e < W``, ``D`` stays below ``limit * 2^10`` for either
+type. Every update sets the level to at most ``D + B * 2^10``, keeps it or
+lowers it, so ``U`` stays below ``(limit + B) * 2^10``.
+
+The unit testbench of ``ldn_interp`` compares every bucket output with ``D``
+computed from its definition in 128-bit arithmetic, with ``drain_rate``
+driven from its own definition, on 960 corner slots and 20,000 random slots
 per seed. The corners and draws take ``W`` at 1 ms, 3,600 s, powers of two
 and one below, ``limit`` from 1 to 2^24 - 1, ``elapsed`` at both window
-edges and on and just before a token instant, costs around ``B`` and both
-label bits.
+edges, on and just before a token instant and on and just before a point
+where ``e * limit * 2^G`` is a multiple of ``W``, costs around ``B`` and both
+label bits. It also checks that ``D`` is ``Dc`` or ``Dc + 1`` by its own
+``Dc``. Over seeds 1 to 3, about 17% of the bucket slots took the pick (2,925
+of 16,971 on seed 1 under Verilator), and every output matched.
 
 Hazard window
 -------------
@@ -551,7 +613,7 @@ parallel and picks the three of its label bit:
 
 With ``k = limit * 2^10`` when ``b`` differs from the slot's own label bit
 and 0 otherwise, and ``restart``, ``full`` and ``floor`` the values
-``Du + min(c, B) * 2^10``, ``Du + B * 2^10`` and ``Dd`` of the slot's own
+``D + min(c, B) * 2^10``, ``D + B * 2^10`` and ``D`` of the slot's own
 window, the new level is:
 
 .. list-table::
@@ -704,9 +766,21 @@ depth. The bucket policies and the two added stages cost the unit 28,097
 cells and 9,195 registers, mostly in the fields carried to the refill
 product and the record.
 
-A layout of the unit alone with the bucket policies (``make pnr
-UNIT=ldn_ctr_path``, 135,937 cells, estimate 16 ps) routed without
-violations, and the routed netlist was proved equal to the RTL. Its worst
+The exact drain was synthesized both ways. On the revision just before it,
+the unit gave 136,157 cells and met the clock in the layout estimate with 8
+ps to spare. With the exact drain it gives 150,197 cells, 40,830 of them
+registers, and meets it with 17 ps to spare. Its latest path then runs from
+the window register of ``ldn_interp``, which synthesis joined with the
+commit's copy, into the commit's tier fields. ``ldn_interp`` synthesized
+alone (``make synth-unit UNIT=ldn_interp``) grew from 19,152 to 24,184 cells
+and from 3,115 to 3,929 registers, and its estimate went from 25 ps to 31
+ps. A first form of stage 19, which formed the carry from the pick and the
+fraction bits of ``Dc`` in front of the adds, missed the clock of the unit by
+20 ps, so the carry is registered at stage 18.
+
+The layout below is of the revision before the exact drain. A layout of the
+unit alone with the bucket policies (``make pnr UNIT=ldn_ctr_path``, 135,937
+cells, estimate 16 ps) routed without violations, and the routed netlist was proved equal to the RTL. Its worst
 slacks at the two corners are:
 
 .. list-table::
@@ -786,7 +860,7 @@ once per tier at stage 21, that decisions leave in slot order and every slot
 leaves after 15 cycles, that a key holds at most one way of a row, that a hit
 takes its way and a miss the lowest free one, that every pending slot writes
 a way, and that the forwarded count equals the youngest committed value of
-the way. For a bucket tier they assert that the new level is at most
+the way. For a bucket tier they assert that the new level is below
 ``(limit + B) * 2^10`` and carries the slot's label bit, that a tier allows
 only when ``c <= B``, that the level follows the add, restart and keep rules
 above with the offset formed from the label bits in the checker, that a level
@@ -807,17 +881,17 @@ decision of each case:
    * - Allowed
      - Level raised by the cost, level above the soft mark, refill time.
    * - Drained
-     - Restart at ``Du + c``.
+     - Restart at ``D + c``.
    * - Denied cap
-     - ``count_denied`` with the level over the cap, set to ``Du + B``,
+     - ``count_denied`` with the level over the cap, set to ``D + B``,
        and a record.
    * - Cost above burst
      - ``c > B`` on a drained bucket with ``count_denied``, restart at
-       ``Du + B``.
+       ``D + B``.
    * - Denied kept
      - Level kept, event bit already set, refill time rounded up.
    * - Previous floor
-     - Drained level from the previous window's row, denied, set to ``Dd``;
+     - Drained level from the previous window's row, denied, set to ``D``;
        the old event bit is dropped, a record goes out and the refill time
        stops at zero.
    * - Previous forward

@@ -84,7 +84,7 @@ Results
      - smtbmc bitwuzla, BMC split by step
      - 25 cycles
      - pass
-     - 497 s
+     - 405 s
    * - ``ldn_csr_decoder`` reads
      - The decoder's ordering contract holds for reads
      - abc pdr
@@ -100,7 +100,7 @@ Results
 
 Every cover task passes as well (``ldn_event`` 26 s to 40 cycles,
 ``ldn_ctr_bank`` 38 s to 20, ``ldn_ctr_path_order`` 27 s to 22,
-``ldn_ctr_path_count`` 152 s to 26, ``ldn_ctr_path_bucket`` 313 s to 20,
+``ldn_ctr_path_count`` 152 s to 26, ``ldn_ctr_path_bucket`` 337 s to 20,
 ``ldn_csr_decoder`` 36 s to 24). The
 times are the wall-clock times of each task in one run of ``make -j5
 formal`` on an eight-core machine, where the whole run took 5 minutes 16
@@ -115,9 +115,8 @@ slots that enter in the first nine cycles after reset, enough for every slot
 ahead that the hazard window compares. Cycle 26 was still undecided after
 five more minutes, so the depth was set to 25. Its time in the table is that
 of its longest BMC task, from the run of ``make -j2
-formal-ldn_ctr_path_bucket`` given under `Counter path bucket level`_. Its
-cover time comes from a run of ``make formal-ldn_ctr_path_bucket`` alone
-before the BMC task was split, with the same cover task.
+formal-ldn_ctr_path_bucket`` on the exact drain, given under `Counter path
+bucket level`_, and so does its cover time.
 
 A depth of 24 cycles decides every slot that enters the counter path in the
 first 11 cycles after reset, more than the six slots ahead that the hazard
@@ -237,23 +236,27 @@ tier, eight keys, the same bank model, costs of 0 to 3, free slot kinds) with
 one token-bucket or GCRA policy, chosen freely and held constant, with a
 ``limit`` of 1 to 7 and a burst ``B`` of 1 to ``limit``. The window label
 stays or moves by up to three between slots. The products of elapsed time,
-rate and limit in ``ldn_interp`` are cut: the harness chooses the drains
-``Dd`` and ``Du`` of every slot and forces the two drain registers of the
-interpolation to them. The drains are free with ``Dd <= Du < (limit + 1) x
-2^10`` (whole calls for a token bucket), so every elapsed time within a
-window is covered, and the rest of the bucket arithmetic of the
-interpolation (burst less cost, the previous-window offset, the restart, full
-and floor values) stays in the proof. The admit signal of ``ldn_commit`` is
-cut as well and may only be lower than the tier's own result, which stands
-for the verdicts of other tiers.
+drain rate and ``W`` in ``ldn_interp`` are cut: the harness chooses the drain
+``D`` of every slot and forces the candidate ``Dc`` of stage 18
+(``drain_cand_q``) and the sign of the check (``difference``) to it, with a
+free pick and a candidate one step of the type's grid below ``D`` when the
+pick is set. ``D`` is free with ``D < limit x 2^10`` (whole calls for a token
+bucket), so every elapsed time within a window is covered, and the rest of
+the bucket arithmetic of the interpolation (``Dc`` placed on the grid, the
+pick split into a step and a carry, burst less cost, the previous-window
+offset, the restart, full and floor values) stays in the proof. The admit signal of ``ldn_commit`` is cut as well and may only be
+lower than the tier's own result, which stands for the verdicts of other
+tiers. With one tier the cut frees ``tier_ok`` together with the admit
+signal, because the two are one net, so the harness bounds the admit signal
+by the tier's own compare (``fits``) for a request that has a way.
 
 From the decisions alone, the harness keeps the level ``U`` of one symbolic
 key, as the section "Bucket policies" of the interface specification gives
 it. A request of the key's window starts from ``U``, a request of the next
 window from ``U - limit``, and any later window, a new way or a key cleared
 by a counter clear from zero. The request then conforms, restarts from
-``Du`` when drained, adds its cost, is capped at ``Du + B``, or keeps its
-level, by the table of that section, with the harness's own drains.
+``D`` when drained, adds its cost, is capped at ``D + B``, or keeps its
+level, by the table of that section, with the harness's own drain.
 
 .. list-table::
    :header-rows: 1
@@ -266,6 +269,10 @@ level, by the table of that section, with the harness's own drains.
    * - ``a_level_forwarded``
      - The level that the commit forwards to the slots behind equals the
        model level, with the label bit of the request.
+   * - ``a_level_bound``
+     - The model level after a request of the key stays below
+       ``(limit + B) x 2^10``. With ``a_level_written`` this holds for the
+       level written.
    * - ``a_conforms``
      - The tier denies the request exactly when it does not conform.
    * - ``a_level_read``
@@ -276,9 +283,9 @@ level, by the table of that section, with the harness's own drains.
 
 The cover task reaches requests of the key back to back in one window and
 across a window step, a restart of a level that was not zero, a level
-capped at ``Du + B``, the floor of a denied request of the next window, a
-request denied by another tier alone, and a read of a level with a
-fraction.
+capped at ``D + B``, the floor of a denied request of the next window, a
+request denied by another tier alone, a read of a level with a fraction,
+and a GCRA drain whose pick carries out of the fraction bits of ``Dc``.
 
 One incremental BMC run to depth 25 took 619 s alone and 867 s in the
 ``make formal`` run of ``.ci/run`` beside layouts, too close to the limit of
@@ -369,7 +376,21 @@ each copy, also failed on the same assertions, with a trace that passes
 every step before 24. Before the split, the single ``bmc`` task failed on
 ``a_level_written`` for two other faults: the previous-window offset left
 out of the commit's raised level (at cycle 18), and the restart value formed
-from ``Dd`` in place of ``Du`` in the interpolation (at cycle 17).
+from the drain rounded down in place of the one rounded up, in the
+interpolation of that time (at cycle 17).
+
+After the drain became exact, one run of ``make -j2
+formal-ldn_ctr_path_bucket`` on a machine shared with other runs took 703 s
+in all, every task passed, and the cover task reached all eight cover points.
+The solver took 405 s for ``bmc``, 104 s for ``step_22``, 157 s for
+``step_23``, 284 s for ``step_24`` and 337 s for ``cover``. Two planted
+faults in the interpolation were each applied to a copy of the design, and
+the ``bmc`` task, cut to depth 19 for the purpose, failed on
+``a_level_written`` and ``a_level_forwarded``: a GCRA pick that never
+carries out of the fraction bits of ``Dc`` (step 17), and a full value that
+leaves out the carry (step 18). ``a_level_bound`` failed at step 18 under
+the earlier bound on the admit signal, which the cut had left without effect,
+on a request that was admitted although its own tier denied it.
 
 Register decoder ordering
 -------------------------

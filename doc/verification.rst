@@ -160,8 +160,7 @@ bucket slot carries no previous-window chain, and that, with no slot pending
 ahead, a bucket value of the slot's own window carries the slot's label bit
 and any other value that carries it is zero. ``ldn_commit_tier_checker``
 asserts that a forwarded bucket level equals the youngest committed way in
-both fields, that a new level stays below ``(limit + B) x 2^10 + 16`` (the
-1/64 of a call by which a GCRA drain rounded up may pass the limit) and
+both fields, that a new level stays below ``(limit + B) x 2^10`` and
 carries the slot's label bit, that a bucket tier allows only when
 ``c <= B``, that the level follows the add, restart and keep rules of the
 interface specification, that a level of the previous window brings no event
@@ -888,8 +887,9 @@ the top level. Each runs in both simulators on the seeds given.
      - 1 to 3
      - Every bucket output of the interpolation unit (bound, drain and cap
        for both label bits, restart, full and floor levels, and the cost
-       test) against the drain formulas in 128-bit arithmetic, on 192
-       corner slots and 20,000 random slots.
+       test) against the exact drain in 128-bit arithmetic, with the drain
+       rate driven from its definition, on 960 corner slots and 20,000
+       random slots.
    * - ``ldn_commit_bucket``
      - 1
      - ``ldn_commit`` with one token-bucket tier and hazard and
@@ -1857,7 +1857,7 @@ equivalent, and the row is waived.
      - Killed
 
 M034 is equivalent in the design, because a level equal to the cap is
-``Du + B`` whether it is capped or raised, so no test can catch it. That
+``D + B`` whether it is capped or raised, so no test can catch it. That
 holds only through the relation between the interpolation values
 ``bkt_cap`` and ``bkt_full``. An eqy run on ``ldn_commit_tier`` alone, in one
 partition, leaves them free and finds a counterexample (run once, 256 s), and
