@@ -1,6 +1,6 @@
 // Random traffic and measured targets
 
-class ldn_tests extends ldn_test_bucket_stress;
+class ldn_tests extends ldn_test_bucket_exact;
 
   localparam int THROUGHPUT_REQUESTS = 100000;
   localparam int WARM_UP_REQUESTS = 2000;
@@ -498,6 +498,11 @@ class ldn_tests extends ldn_test_bucket_stress;
       "bucket_stress_hot": test_bucket_stress_hot();
       "bucket_stress_time": test_bucket_stress_time();
       "bucket_stress_level_bound": test_bucket_stress_level_bound();
+      "bucket_burst": test_bucket_burst();
+      "bucket_reset_replay": test_bucket_reset_replay();
+      "bucket_gcra_a2": test_bucket_gcra_a2();
+      "bucket_gcra_a3": test_bucket_gcra_a3();
+      "bucket_token_grid": test_bucket_token_grid();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
