@@ -860,7 +860,8 @@ fails.
        remaining quota of every call, the reset times, the records and the
        stored ``U`` are compared with values worked out from the drain
        formulas.
-     - TOKEN_CALL, GCRA_CALL, BOUNDARY, BUCKET_DENY
+     - TOKEN_CALL, GCRA_CALL, BOUNDARY, BUCKET_DENY, BUCKET_FILLED,
+       BUCKET_ZERO_COST_FULL
    * - ``bucket_reset_replay``
      - Keys of both types at 7 per 1 ms, 1,000,003 per hour and 2^24 - 1
        per hour leave their buckets partly or fully used, early in a window
@@ -868,7 +869,8 @@ fails.
        cost ``B`` in the last nanosecond before the real-valued time at
        which the bucket is full must be denied, and one at the request's
        time plus the reported reset time must be allowed.
-     - BUCKET_DRAINED, BUCKET_PREV_FRAME, BUCKET_DENY
+     - BUCKET_DRAINED, BUCKET_PREV_FRAME, BUCKET_DENY,
+       BUCKET_RESET_NEXT_WINDOW
    * - ``bucket_gcra_a2``
      - Design review case A2 on GCRAs of 3600 per hour, 3600 per 1 ms and
        2^24 - 1 per hour with ``B`` 10. Ten calls at the window start are
@@ -876,7 +878,7 @@ fails.
        reset time, and a call at the first nanosecond at which the real
        GCRA frees one call, are allowed, and a call in the nanosecond
        before that is denied.
-     - GCRA_CALL, BUCKET_DENY, BUCKET_DRAINED
+     - GCRA_CALL, BUCKET_DENY, BUCKET_DRAINED, BUCKET_FILLED
    * - ``bucket_gcra_a3``
      - Design review case A3: one GCRA call 2,080 ns before the end of a
        one-hour window at limit 2^24 - 1 (``B`` 1 and 2), and calls 2 ns
@@ -886,7 +888,8 @@ fails.
        equal the exact value and lie below the real-valued ``U`` by less
        than 2^-10 of a call. Calls in the nanosecond before the first
        conforming time are denied.
-     - BUCKET_PREV_FRAME, BOUNDARY, BUCKET_DRAINED
+     - BUCKET_PREV_FRAME, BOUNDARY, BUCKET_DRAINED,
+       BUCKET_RESET_NEXT_WINDOW
    * - ``bucket_token_grid``
      - Token buckets with ``B`` 1 of 1000 and 48 per 1 ms and of 3600 and
        7,000,000 per hour, so that the limit divides ``W`` or not. Keys
@@ -894,7 +897,7 @@ fails.
        next window start, each call at the first nanosecond with
        ``e x limit >= k x W`` (exact or not) allowed and the call in the
        nanosecond before it denied.
-     - TOKEN_CALL, BOUNDARY, BUCKET_PREV_FRAME
+     - TOKEN_CALL, BOUNDARY, BUCKET_PREV_FRAME, BUCKET_TOKEN_INSTANT
    * - ``throughput_random``, ``throughput_hot``, ``one_bank``
      - Measured targets, below. With ``+bucket_policies``, token-bucket and
        GCRA policies run beside the sliding windows. Each tier of each

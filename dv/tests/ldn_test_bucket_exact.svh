@@ -14,6 +14,9 @@ class ldn_test_bucket_exact extends ldn_test_bucket_stress;
     longint unsigned stored;
   } burst_row_t;
 
+  // Window number plus one of the last record of each key, kept across the phases of a test
+  longint unsigned recorded[int];
+
   function new(ldn_env env);
     super.new(env);
   endfunction
@@ -32,6 +35,25 @@ class ldn_test_bucket_exact extends ldn_test_bucket_stress;
 
   task expect_stored(input int keys[$], input longint unsigned values[$]);
     foreach (keys[i]) expect_bucket(keys[i], 0, 35'(values[i]));
+  endtask
+
+  // Send one phase of a test, where a key records only its first denial in each window of the
+  // whole test, not of the phase
+  task run_phase(input call_t calls[$], input string what);
+    int record_calls[$];
+    int record_tiers[$];
+    foreach (calls[i]) begin
+      int key;
+      longint unsigned window_number;
+      key = calls[i].key;
+      window_number = calls[i].offset / windows[key];
+      if (calls[i].verdict != DENY) continue;
+      if (recorded.exists(key) && recorded[key] == window_number + 1) continue;
+      recorded[key] = window_number + 1;
+      record_calls.push_back(i);
+      record_tiers.push_back(0);
+    end
+    run_calls(calls, what, 1'b0, record_calls, record_tiers);
   endtask
 
   // Drain of a GCRA in real arithmetic, in calls
@@ -147,23 +169,25 @@ class ldn_test_bucket_exact extends ldn_test_bucket_stress;
     expect_hits(COVER_GCRA_CALL, "GCRA tier with a way");
     expect_hits(COVER_BOUNDARY, "call on a window boundary");
     expect_hits(COVER_BUCKET_DENY, "bucket tier denying on its own");
+    expect_hits(COVER_BUCKET_FILLED, "bucket filled to B by an allowed call");
+    expect_hits(COVER_BUCKET_ZERO_COST_FULL, "call of cost 0 on a full bucket");
   endtask
 
   // A call of cost B at the reported reset time conforms, and before the real-valued time not
   task test_bucket_reset_replay();
     call_t calls[$];
-    longint unsigned windows[6];
+    longint unsigned policy_windows[6];
     int limits[6];
     int bursts[6];
-    windows = '{MS, MS, HOUR, HOUR, HOUR, HOUR};
-    limits  = '{7, 7, 1_000_003, 1_000_003, LIMIT_MAX, LIMIT_MAX};
-    bursts  = '{5, 5, 10, 10, 65535, 65535};
+    policy_windows = '{MS, MS, HOUR, HOUR, HOUR, HOUR};
+    limits = '{7, 7, 1_000_003, 1_000_003, LIMIT_MAX, LIMIT_MAX};
+    bursts = '{5, 5, 10, 10, 65535, 65535};
     bucket_bring_up();
     for (int policy = 1; policy <= 6; policy++) begin
       exact_policy(policy, policy % 2 == 1 ? POLICY_TOKEN : POLICY_GCRA, limits[policy-1],
-                   windows[policy-1], bursts[policy-1]);
+                   policy_windows[policy-1], bursts[policy-1]);
     end
-    for (int key = 0; key < 30; key++) add_key(exact_tenant(key / 5 + 1), windows[key/5]);
+    for (int key = 0; key < 30; key++) add_key(exact_tenant(key / 5 + 1), policy_windows[key/5]);
     env.enable(1'b1);
     anchor();
 
@@ -211,7 +235,7 @@ class ldn_test_bucket_exact extends ldn_test_bucket_stress;
         '{8, 64'd1_357_003, 5, 2, 0, 4, 64'd1},
         '{8, 64'd1_357_004, 5, 0, 0, 0, 64'd714_286}
     };
-    run_calls(calls, "1 ms replay");
+    run_phase(calls, "1 ms replay");
     expect_stored('{0, 1, 2, 3, 4, 5, 6, 7, 8, 9},
                   '{
                       64'd7_168,
@@ -301,7 +325,7 @@ class ldn_test_bucket_exact extends ldn_test_bucket_stress;
         '{28, 64'd3_607_031_142_921, 65535, 2, 0, 65534, 64'd2},
         '{28, 64'd3_607_031_143_386, 65535, 0, 0, 0, 64'd14_062_286_219}
     };
-    run_calls(calls, "1 hour replay");
+    run_phase(calls, "1 hour replay");
     expect_stored('{10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 27, 28, 29},
                   '{
                       64'd362_496,
@@ -328,6 +352,7 @@ class ldn_test_bucket_exact extends ldn_test_bucket_stress;
     expect_hits(COVER_BUCKET_DRAINED, "call on a drained bucket");
     expect_hits(COVER_BUCKET_PREV_FRAME, "bucket taken over from the previous window");
     expect_hits(COVER_BUCKET_DENY, "bucket tier denying on its own");
+    expect_hits(COVER_BUCKET_RESET_NEXT_WINDOW, "reset time ending in the next window");
   endtask
 
   // Design review case A2: a GCRA drained at one instant frees its calls on time
@@ -421,7 +446,7 @@ class ldn_test_bucket_exact extends ldn_test_bucket_stress;
         '{3, 64'd278, 1, 0, 0, 0, 64'd2_778},
         '{2, 64'd2_778, 10, 0, 0, 0, 64'd2_778}
     };
-    run_calls(calls, "A2 at 1 ms");
+    run_phase(calls, "A2 at 1 ms");
     expect_stored('{2, 3}, '{64'd20_480, 64'd11_264});
 
     env.note("the keys of 2^24 - 1 per hour, one emission interval of 214,576.7 ns");
@@ -431,7 +456,7 @@ class ldn_test_bucket_exact extends ldn_test_bucket_stress;
         '{4, 64'd2_145_768, 10, 0, 0, 0, 64'd2_145_767},
         '{1, 64'd999_999_999, 1, 2, 0, 0, 64'd9_000_000_001}
     };
-    run_calls(calls, "A2 of 2^24 - 1 per hour");
+    run_phase(calls, "A2 of 2^24 - 1 per hour");
     expect_stored('{4, 5}, '{64'd20_480, 64'd11_264});
 
     env.note("the keys of 3600 per hour, one emission interval of 1 s");
@@ -439,11 +464,12 @@ class ldn_test_bucket_exact extends ldn_test_bucket_stress;
         '{1, 64'd1_000_000_000, 1, 0, 0, 0, 64'd10_000_000_000},
         '{0, 64'd10_000_000_000, 10, 0, 0, 0, 64'd10_000_000_000}
     };
-    run_calls(calls, "A2 of 3600 per hour");
+    run_phase(calls, "A2 of 3600 per hour");
     expect_stored('{0, 1}, '{64'd20_480, 64'd11_264});
     expect_hits(COVER_GCRA_CALL, "GCRA tier with a way");
     expect_hits(COVER_BUCKET_DENY, "bucket tier denying on its own");
     expect_hits(COVER_BUCKET_DRAINED, "call on a drained bucket");
+    expect_hits(COVER_BUCKET_FILLED, "bucket filled to B by an allowed call");
   endtask
 
   // Design review case A3: one GCRA call late in a window, and its level in the next window
@@ -467,13 +493,13 @@ class ldn_test_bucket_exact extends ldn_test_bucket_stress;
     // both are still short of drained, then at the first nanosecond at which they conform
     env.note("GCRA of 3600 per 1 ms with B 1 and of 2^24 - 1 per 1 ms with B 17");
     calls = '{'{2, 64'd999_998, 1, 0, 0, 0, 64'd278}, '{3, 64'd999_999, 17, 0, 0, 0, 64'd2}};
-    run_calls(calls, "A3 at 1 ms, late call");
+    run_phase(calls, "A3 at 1 ms, late call");
     expect_near_real(2, 64'd3_687_416, real_drain(MS - 2, 3600, MS) + 1.0,
                      "3600 per 1 ms after the call");
     expect_near_real(3, 64'd17_179_868_388, real_drain(MS - 1, LIMIT_MAX, MS) + 17.0,
                      "2^24 - 1 per 1 ms after the call");
     calls = '{'{2, 64'd1_000_000, 1, 2, 0, 0, 64'd276}, '{3, 64'd1_000_000, 17, 2, 0, 16, 64'd1}};
-    run_calls(calls, "A3 at 1 ms, boundary");
+    run_phase(calls, "A3 at 1 ms, boundary");
     expect_near_real(2, 64'd1_016, real_drain(MS - 2, 3600, MS) + 1.0 - 3600.0,
                      "3600 per 1 ms at the boundary");
     expect_near_real(3, 64'd228, real_drain(MS - 1, LIMIT_MAX, MS) + 17.0 - real'(LIMIT_MAX),
@@ -483,7 +509,7 @@ class ldn_test_bucket_exact extends ldn_test_bucket_stress;
         '{2, 64'd1_000_275, 1, 2, 0, 0, 64'd1},
         '{2, 64'd1_000_276, 1, 0, 0, 0, 64'd278}
     };
-    run_calls(calls, "A3 at 1 ms, next window");
+    run_phase(calls, "A3 at 1 ms, next window");
     expect_near_real(2, 64'd2_041, real_drain(276, 3600, MS) + 1.0, "3600 per 1 ms restarted");
     expect_near_real(3, 64'd34_587, real_drain(1, LIMIT_MAX, MS) + 17.0,
                      "2^24 - 1 per 1 ms restarted");
@@ -496,7 +522,7 @@ class ldn_test_bucket_exact extends ldn_test_bucket_stress;
         '{0, 64'd3_599_999_997_920, 1, 0, 0, 0, 64'd215_025},
         '{1, 64'd3_599_999_997_920, 1, 0, 0, 1, 64'd215_025}
     };
-    run_calls(calls, "A3, late call");
+    run_phase(calls, "A3, late call");
     expect_near_real(0, 64'd17_179_869_174, real_drain(late_hour, LIMIT_MAX, HOUR) + 1.0,
                      "B 1 after the call");
     expect_near_real(1, 64'd17_179_869_174, real_drain(late_hour, LIMIT_MAX, HOUR) + 1.0,
@@ -505,7 +531,7 @@ class ldn_test_bucket_exact extends ldn_test_bucket_stress;
         '{0, 64'd3_600_000_000_000, 1, 2, 0, 0, 64'd212_482},
         '{1, 64'd3_600_000_000_000, 1, 0, 0, 0, 64'd427_058}
     };
-    run_calls(calls, "A3, boundary");
+    run_phase(calls, "A3, boundary");
     expect_near_real(0, 64'd1_014, real_drain(late_hour, LIMIT_MAX, HOUR) + 1.0 - real'(LIMIT_MAX),
                      "B 1 at the boundary");
     expect_near_real(1, 64'd2_038, real_drain(late_hour, LIMIT_MAX, HOUR) + 2.0 - real'(LIMIT_MAX),
@@ -516,27 +542,28 @@ class ldn_test_bucket_exact extends ldn_test_bucket_stress;
         '{0, 64'd3_600_000_212_482, 1, 0, 0, 0, 64'd214_576},
         '{1, 64'd3_600_000_212_482, 1, 0, 0, 0, 64'd429_153}
     };
-    run_calls(calls, "A3, next window");
+    run_phase(calls, "A3, next window");
     expect_near_real(0, 64'd2_038, real_drain(212_482, LIMIT_MAX, HOUR) + 1.0, "B 1 restarted");
     expect_near_real(1, 64'd3_062, real_drain(late_hour, LIMIT_MAX, HOUR) + 3.0 - real'(LIMIT_MAX),
                      "B 2 after its third call");
     expect_hits(COVER_BUCKET_PREV_FRAME, "bucket taken over from the previous window");
     expect_hits(COVER_BOUNDARY, "call on a window boundary");
     expect_hits(COVER_BUCKET_DRAINED, "call on a drained bucket");
+    expect_hits(COVER_BUCKET_RESET_NEXT_WINDOW, "reset time ending in the next window");
   endtask
 
   // Token buckets at their refill instants and in the nanosecond before each
   task test_bucket_token_grid();
     call_t calls[$];
-    longint unsigned windows[4];
+    longint unsigned policy_windows[4];
     int limits[4];
-    windows = '{MS, MS, HOUR, HOUR};
-    limits  = '{1000, 48, 3600, 7_000_000};
+    policy_windows = '{MS, MS, HOUR, HOUR};
+    limits = '{1000, 48, 3600, 7_000_000};
     bucket_bring_up();
     for (int policy = 1; policy <= 4; policy++) begin
-      exact_policy(policy, POLICY_TOKEN, limits[policy-1], windows[policy-1], 1);
+      exact_policy(policy, POLICY_TOKEN, limits[policy-1], policy_windows[policy-1], 1);
     end
-    for (int key = 0; key < 8; key++) add_key(exact_tenant(key / 2 + 1), windows[key/2]);
+    for (int key = 0; key < 8; key++) add_key(exact_tenant(key / 2 + 1), policy_windows[key/2]);
     env.enable(1'b1);
     anchor();
 
@@ -620,7 +647,7 @@ class ldn_test_bucket_exact extends ldn_test_bucket_stress;
         '{1, 64'd1_000_000, 1, 0, 0, 0, 64'd1_000},
         '{3, 64'd1_000_000, 1, 0, 0, 0, 64'd20_834}
     };
-    run_calls(calls, "grid at 1 ms");
+    run_phase(calls, "grid at 1 ms");
     expect_stored('{0, 1, 2, 3}, '{64'd9_216, 64'd1_024, 64'd9_216, 64'd1_024});
     calls = '{
         '{6, 64'd1_028_571, 1, 2, 0, 0, 64'd1},
@@ -639,7 +666,7 @@ class ldn_test_bucket_exact extends ldn_test_bucket_stress;
         '{6, 64'd4_114_286, 1, 0, 0, 0, 64'd514_286},
         '{4, 64'd999_999_999, 1, 2, 0, 0, 64'd1}
     };
-    run_calls(calls, "grid of 7,000,000 per hour");
+    run_phase(calls, "grid of 7,000,000 per hour");
     expect_stored('{6}, '{64'd9_216});
 
     env.note("the hour policies");
@@ -694,11 +721,12 @@ class ldn_test_bucket_exact extends ldn_test_bucket_stress;
         '{5, 64'd3_600_000_000_000, 1, 0, 0, 0, 64'd1_000_000_000},
         '{7, 64'd3_600_000_000_000, 1, 0, 0, 0, 64'd514_286}
     };
-    run_calls(calls, "grid of one hour");
+    run_phase(calls, "grid of one hour");
     expect_stored('{4, 5, 7}, '{64'd9_216, 64'd1_024, 64'd1_024});
     expect_hits(COVER_TOKEN_CALL, "token-bucket tier with a way");
     expect_hits(COVER_BOUNDARY, "call on a window boundary");
     expect_hits(COVER_BUCKET_PREV_FRAME, "bucket taken over from the previous window");
+    expect_hits(COVER_BUCKET_TOKEN_INSTANT, "token call at its refill instant");
   endtask
 
 endclass
