@@ -1950,3 +1950,50 @@ partition, leaves them free and finds a counterexample (run once, 256 s), and
 a partition of the counter path that cuts at their registers loses the
 relation in the same way, so the row is waived with that reason in
 ``dv/mutants/waivers.tsv``.
+
+Drain rows
+~~~~~~~~~~
+
+Rows M036 to M039 were drawn on the lines that the exact drain added or
+changed, with the revision before the drain as the base of ``draw.sh``. Two
+rows come from ``ldn_interp`` and two from the divider and register block of
+the policy unit (pattern ``ldn_policy_[dr]*``). The drain rate ports moved the
+lines of M007 and M009 in ``ldn_policy_regs`` down by four, and both rows were
+pointed at their moved lines before the run. Every row applies to its line
+exactly once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 18 22
+
+   * - Row
+     - Fault
+     - Test
+     - Result
+   * - M036
+     - The interpolation unit takes the drain carry off ``bkt_drain`` instead
+       of adding it, so a drain picked one step up ends two calls low
+     - ``ldn_interp``
+     - Killed
+   * - M037
+     - The exact check adds the low row of ``Dc x W`` instead of taking it
+       off, so the pick between ``Dc`` and ``Dc + 1`` goes wrong
+     - ``ldn_interp``
+     - Killed
+   * - M038
+     - The drain rate division shifts a one into the remainder at every
+       step, so the rate can come out one too high
+     - ``ldn_policy``
+     - Killed
+   * - M039
+     - The divider swaps the dividend shifts of the two bucket types, so a
+       token bucket gets the GCRA drain rate and a GCRA policy the token one
+     - ``ldn_policy``
+     - Killed
+
+A run of ``dv/mutants/run.sh`` on all 39 rows, two rows at a time
+(``JOBS=2``), then passed every row in 13 minutes 20 seconds: 33 killed,
+M003, M013, M027 and M030 proved equivalent, and M005 and M034 waived. The
+four drain rows took 1 s to 11 s each. The rows of ``ldn_interp``,
+``ldn_commit_tier`` and the policy unit (M007 to M009, M023, M026, M031, M033
+to M035) kept their verdicts.
