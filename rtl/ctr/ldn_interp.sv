@@ -122,8 +122,10 @@ module ldn_interp
   logic        [  DRAIN_RATE_W-1:0]             cand_dly_q;
   logic        [  DRAIN_RATE_W-1:0]             drain_cand_q;
 
-  // Elapsed x limit x 2^G less W, modulo 2^44
-  logic        [      WINDOW_W-1:0]             elapsed_q;
+  // Elapsed x limit x 2^G less W, modulo 2^44. The operands are kept apart from the
+  // commit tier's copies, which synthesis would otherwise merge into one loaded register.
+  (* keep *)logic        [      WINDOW_W-1:0]             elapsed_q;
+  (* keep *)logic        [       COUNT_W-1:0]             exact_limit_q;
   logic        [      WINDOW_W-1:0]             window_dly_q       [WINDOW_STAGES];
   logic        [          HALF-1:0]             elapsed_part       [            3];
   logic        [        PROD_W-1:0]             exact_prod_q       [            2] [ LIMIT_BYTES];
@@ -328,6 +330,7 @@ module ldn_interp
   always_ff @(posedge clk) begin
     rate_q <= fe.tier[TIER].pol.drain_rate;
     elapsed_q <= fe.tier[TIER].elapsed;
+    exact_limit_q <= fe.tier[TIER].pol.cfg.limit;
     window_dly_q[0] <= fe.tier[TIER].pol.cfg.window;
     for (int i = 1; i < WINDOW_STAGES; i++) begin
       window_dly_q[i] <= window_dly_q[i-1];
@@ -408,11 +411,11 @@ module ldn_interp
   always_ff @(posedge clk) begin
     for (int i = 0; i < 2; i++) begin
       for (int j = 0; j < LIMIT_BYTES; j++) begin
-        exact_prod_q[i][j] <= PROD_W'(elapsed_part[i]) * PROD_W'(limit_dly_q[0][j*BYTE+:BYTE]);
+        exact_prod_q[i][j] <= PROD_W'(elapsed_part[i]) * PROD_W'(exact_limit_q[j*BYTE+:BYTE]);
       end
     end
     for (int j = 0; j < 2; j++) begin
-      exact_top_q[j] <= PROD_W'(elapsed_part[2]) * PROD_W'(limit_dly_q[0][j*BYTE+:BYTE]);
+      exact_top_q[j] <= PROD_W'(elapsed_part[2]) * PROD_W'(exact_limit_q[j*BYTE+:BYTE]);
     end
   end
 
