@@ -100,9 +100,6 @@ module ldn_policy_regs
   logic                               restart;
   logic            [        HALF_W:0] next_lo;
   logic            [        TS_W-1:0] next_start;
-  logic                               now_lo_reached;
-  logic                               now_hi_greater;
-  logic                               now_hi_equal;
   logic            [        TS_W-1:0] restart_start;
   logic            [     EPOCH_W-1:0] restart_label;
   sweep_row_t                         new_row;
@@ -398,15 +395,13 @@ module ldn_policy_regs
       };
     end
 
-    // Sample now once every earlier slot has reached it
+    // Sample now once every earlier slot has reached it. The compare waits a cycle for the
+    // sample, because now comes from the ingress across the die.
     if (state == CMD_APPLY && apply_count == APPLY_SAMPLE_NOW) begin
-      restart_start  <= now;
-      now_lo_reached <= now[HALF_W-1:0] >= next_start[HALF_W-1:0];
-      now_hi_greater <= now[TS_W-1:HALF_W] > next_start[TS_W-1:HALF_W];
-      now_hi_equal   <= now[TS_W-1:HALF_W] == next_start[TS_W-1:HALF_W];
+      restart_start <= now;
     end
     if (state == CMD_APPLY && apply_count == APPLY_LABEL) begin
-      if (now_hi_greater || (now_hi_equal && now_lo_reached)) begin
+      if (restart_start >= next_start) begin
         restart_label <= old_entry.anchor.label + RESTART_LABEL_STEP + 1'b1;
       end else begin
         restart_label <= old_entry.anchor.label + RESTART_LABEL_STEP;
