@@ -10,13 +10,19 @@ file_list=$2
 top=$3
 shift 3
 
+# Keep compiled images in build/sim-cache, so that a file list compiles once for all its seeds and
+# tests. Poppy checks every source and include file against an image before it reuses it. The seed
+# and plusargs stay out of its key, and any other option starts a new image.
+cache=$(cd "$(dirname "$0")/.." && pwd)/build/sim-cache
+
 # Elaborate without running, or compile and run one seed
 case $mode in
   check) exec poppy sim --lint-only --timescale 1ns/1ps -F "$file_list" --top "$top" ;;
   run)
     seed=$1
     shift
-    exec poppy sim --timescale 1ns/1ps -F "$file_list" --top "$top" --seed "$seed" "$@"
+    mkdir -p "$cache"
+    exec poppy sim --cache "$cache" --timescale 1ns/1ps -F "$file_list" --top "$top" --seed "$seed" "$@"
     ;;
   *)
     echo "usage: $0 check|run FILE_LIST TOP [SEED]" >&2
