@@ -1787,6 +1787,12 @@ build, names no test, or whose test fails without the mutant. A row that
 leaves no recorded verdict, for example because the disk filled, fails the
 run as well.
 
+Each seed of a mutant run is limited to 300 s, and the run stops at the first
+failing seed. Before the rows start, the test of each row is run once in a
+copy without a mutant. That run is left out for a test that ``make test`` has
+already passed in the simulator on every seed, each within 300 s, with no
+source changed since, and its verdict is taken instead.
+
 A proof runs eqy in the mutant's copy, with the design as gold and the copy
 as gate. Every partition is an induction of depth 4 in SymbiYosys with the
 limit that the proof file gives (600 s), and ``run.sh``

@@ -31,6 +31,20 @@ run_in() {
   grep -q '^PASS' "$results" 2>/dev/null && ! grep -q '^FAIL' "$results"
 }
 
+# Succeed if make test ran every seed of a test in the simulator, on the sources as they are
+# now, and each seed passed within the time limit of the mutant runs
+passed_in_tree() {
+  local test=$1 dir=build/test/$1/sim results=build/results/test/$1.sim.res seed took
+  [ -f "$dir/started" ] && [ -f "$dir/times" ] && [ -f "$results" ] || return 1
+  [ -z "$(find rtl dv include Makefile tools -type f -newer "$dir/started" | head -n 1)" ] || return 1
+  grep -q '^FAIL' "$results" && return 1
+  for seed in $(make -s print-test T="$test" | cut -d' ' -f3-); do
+    grep -qx "PASS test $test sim-seed$seed" "$results" || return 1
+    took=$(awk -v seed="$seed" '$1 == seed { print $2 }' "$dir/times")
+    [ -n "$took" ] && [ "$took" -lt "$TEST_TIMEOUT" ] || return 1
+  done
+}
+
 # Apply one row and judge it
 one_row() {
   local id=$1 file line old new test dir found start=$SECONDS
@@ -38,7 +52,9 @@ one_row() {
     '$1 == id { print $2, $3, $4, $5, $6 }' "$table")
   dir=$work/$id
 
+  # Drop the copy's compiled images with the verdict, because no other row can use them
   verdict() {
+    rm -rf "$dir/build/sim-cache"
     echo "$1 mutants $id $2" >"$results/$id.res"
     echo "$1 mutant $id $2 ($file:$line${test:+, $test}, $((SECONDS - start)) s)"
   }
@@ -91,12 +107,13 @@ fi
 rm -rf "$results" "$work"
 mkdir -p "$results"
 
-# Run the test of each chosen row once without a mutant
-copy_tree "$work/base"
+# Run the test of each chosen row once without a mutant, unless make test already passed it
 for test in $(printf '%s\n' "${ids[@]}" | awk -F'\t' 'NR == FNR { chosen[$1] = 1; next }
     FNR > 1 && ($1 in chosen) && $6 != "" { print $6 }' - "$table" | sort -u); do
   [ -n "$(make -s print-test T="$test")" ] || continue
-  if run_in "$work/base" "$test"; then
+  if passed_in_tree "$test"; then
+    echo "test $test passes without a mutant (make test)"
+  elif { [ -d "$work/base" ] || copy_tree "$work/base"; } && run_in "$work/base" "$test"; then
     echo "test $test passes without a mutant"
   else
     echo "test $test fails without a mutant"

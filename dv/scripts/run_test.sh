@@ -3,7 +3,8 @@
 #
 # Usage: dv/scripts/run_test.sh sim|verilator NAME FILE_LIST TOP SEED...
 # A Verilator run also writes a coverage database for every seed that passes, under
-# build/coverage/NAME.
+# build/coverage/NAME. The run folder keeps a stamp of the start and the seconds of each seed
+# (times), from which the mutant run can take the unmutated verdicts.
 # A run passes when it exits 0 and its last summary line reads "N passed, 0 failed" with N above 0.
 # STOP_ON_FAIL=1 skips the seeds after a failure, TEST_TIMEOUT limits each run (seconds), and
 # BUILD_JOBS sets the parallel jobs of the Verilator build (1 unless set).
@@ -27,6 +28,8 @@ timeout_s=${TEST_TIMEOUT:-600}
 build_jobs=${BUILD_JOBS:-1}
 mkdir -p "$dir" "$(dirname "$results")"
 : >"$results"
+: >"$dir/times"
+touch "$dir/started"
 
 # Accept a log only with a clean closing line
 judge() {
@@ -72,10 +75,12 @@ for seed in "$@"; do
     timeout "$timeout_s" tools/sim.sh run "$file_list" "$top" "$seed" >"$log" 2>&1
   fi
   status=$?
+  took=$((SECONDS - start))
+  echo "$seed $took" >>"$dir/times"
   if judge "$status" "$log"; then
-    record PASS "$seed" "($((SECONDS - start)) s)"
+    record PASS "$seed" "($took s)"
   else
-    record FAIL "$seed" "($((SECONDS - start)) s, exit $status, see $log)"
+    record FAIL "$seed" "($took s, exit $status, see $log)"
     rm -f "$databases/seed$seed.dat"
     [ "${STOP_ON_FAIL:-0}" = 1 ] && break
   fi
