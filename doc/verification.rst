@@ -311,6 +311,9 @@ the times of the previous run kept in ``timings.json`` of the output folder.
 Use ``--only REGEX`` to select runs and ``--coverage`` to collect line,
 branch and cover point counts. For the team simulator the runner takes a run
 template (``--simulator command --run-cmd ...``), which ``tools/`` supplies.
+The simulator keeps each compiled build in ``build/sim-cache``, so every build
+and option set is compiled once for all its runs, and the unit tests once for
+all their seeds.
 
 ``make test`` runs every unit test of ``dv/tests.mk`` and every entry of
 ``dv/tests/tests.list`` in both simulators. Its Verilator runs are built with
