@@ -310,6 +310,9 @@ the times of the previous run kept in ``timings.json`` of the output folder.
 Use ``--only REGEX`` to select runs and ``--coverage`` to collect line,
 branch and cover point counts. For the team simulator the runner takes a run
 template (``--simulator command --run-cmd ...``), which ``tools/`` supplies.
+The simulator keeps each compiled build in ``build/sim-cache``, so every build
+and option set is compiled once for all its runs, and the unit tests once for
+all their seeds.
 
 ``make test`` runs every unit test of ``dv/tests.mk`` and every entry of
 ``dv/tests/tests.list`` in both simulators. Its Verilator runs are built with
@@ -1833,6 +1836,12 @@ Any other survivor fails, and so does a row that no longer applies, does not
 build, names no test, or whose test fails without the mutant. A row that
 leaves no recorded verdict, for example because the disk filled, fails the
 run as well.
+
+Each seed of a mutant run is limited to 300 s, and the run stops at the first
+failing seed. Before the rows start, the test of each row is run once in a
+copy without a mutant. That run is left out for a test that ``make test`` has
+already passed in the simulator on every seed, each within 300 s, with no
+source changed since, and its verdict is taken instead.
 
 A proof runs eqy in the mutant's copy, with the design as gold and the copy
 as gate. Every partition is an induction of depth 4 in SymbiYosys with the
