@@ -131,7 +131,7 @@ failure.
 Layout
 ------
 
-At 8,192 counter entries per tier the design holds about 528,000 cells,
+At 8,192 counter entries per tier the design holds about 600,000 cells,
 far more than a layout of a few minutes can take, so it signs off unit by
 unit. Every unit is synthesized and laid out alone with the same
 constraints and the same settings.
@@ -298,38 +298,51 @@ Full design
 
    * - Figure
      - ``make synth`` (65,536 entries)
-     - ``make pnr-full``, synthesis step (8,192 entries)
+     - ``make gate``, synthesis (8,192 entries)
    * - Cells
-     - 587,079
-     - 581,609
+     - 602,229
+     - 599,337
    * - Registers
-     - 127,487
-     - 126,689
+     - 130,454
+     - 129,671
    * - Macros
-     - 521
-     - 233
+     - 527
+     - 239
    * - Area, all cells (um²)
-     - 1,793,800
-     - 769,387
+     - 1,816,412
+     - 792,163
    * - Area, macros (um²)
-     - 1,707,446
-     - 683,746
+     - 1,727,569
+     - 703,869
    * - Setup slack, layout estimate
-     - 12 ps
-     - 17 ps
+     - -55 ps
+     - 10 ps
    * - Latest path of the estimate
-     - ``ldn_stats`` ``tier_totals`` to ``low_carry``
-     - ``ldn_stats`` ``tier_totals`` to ``low_half``
+     - ``ldn_commit_tier`` of tier 2, ``limit_q`` to ``tier_q``
+     - ``ldn_commit_tier`` of tier 0, ``limit_q`` to ``tier_q``
    * - Setup slack, netlist
-     - -403 ps
-     - -288 ps
+     - -363 ps
+     - -304 ps
 
-These figures are of the revision with token-bucket and GCRA policies. Both
-builds meet the clock in the layout estimate. At 65,536 entries the netlist
-slack is most negative from a register of the commit tier to the drain
-product of the interpolation (``tier_q`` to ``drain_prod_q``), so synthesis
-has merged the two units' copies of a policy field into one register with a
-wide fan-out, which layout buffers, as described under *Reading the
+These figures are of the revision with the exact bucket drain. The
+synthesis that ``make gate`` runs is the synthesis step of ``make pnr-full``,
+with the same netlist. On the revision before the exact drain the two builds
+met the clock in the layout estimate with 12 ps and 17 ps to spare, and
+their latest paths were in ``ldn_stats``.
+
+The build at 65,536 entries misses the clock in the layout estimate by 55
+ps, and a second run gave the same figures. Its latest path starts at bit 0
+of ``limit_q`` in the commit tier and runs through the 25-bit subtract of
+the soft margin (``tier_q[0].soft_margin - limit_q``), a chain of 24 full
+adders, into ``tier_q`` at stage 1. Synthesis has joined the commit tier's
+``limit_q`` and ``elapsed_q`` with the copies in ``ldn_interp`` that the
+product of elapsed time and limit reads, so ``limit_q[0]`` drives 30 pins,
+most of them partial products of that product. The build at 8,192 entries
+meets the clock by 10 ps on the same path in tier 0.
+
+In both builds the netlist slack is most negative from the store select of
+``ldn_stats`` to the data pins of a statistics macro (``store_select`` to
+``wd_in``), a wide net that layout buffers, as described under *Reading the
 results*.
 
 Whole-design layout
@@ -434,20 +447,23 @@ them in the detailed route with its further call. The routed netlist of the
 whole design was not checked for equivalence, because the equivalence check
 takes a design this large only unit by unit.
 
+``make pnr-full`` was not run on the revision with the exact drain, so the
+figures of this section stand from the revisions named above.
+
 Sign-off units
 ~~~~~~~~~~~~~~
 
-Measured with ``make pnr`` (or ``make pnr UNIT=<unit>``) on the RTL of this
-revision. Every unit routes every net with no router violation, meets setup
-and hold at both corners, and its routed netlist is proved equivalent to its
-RTL. Cells and the estimate slack are those of the unit's synthesis, slacks
-are in ps, and the times are each step's wall time on a shared eight-core
-machine. The rows of ``ldn_ingress``, ``ldn_policy``, ``ldn_csr`` and
-``ldn_ctr_path``, whose RTL changed with the bucket policies, were measured
-with ``make pnr UNIT=<unit>`` (``PNR_THREADS=3`` for ``ldn_ctr_path``, 2 for
-the others) on that RTL. The other five units have the same logic as in
-release 1.0, and their rows are the figures of ``make pnr`` on that
-revision.
+Measured with ``make pnr`` (or ``make pnr UNIT=<unit>``). Cells and the
+estimate slack are those of the unit's synthesis, slacks are in ps, and the
+times are each step's wall time on a shared eight-core machine. The rows of
+``ldn_policy`` and ``ldn_ctr_path``, whose RTL changed with the exact drain,
+were measured with ``make pnr UNIT=<unit>`` and ``PNR_THREADS=3`` on that
+RTL. The rows of ``ldn_ingress`` and ``ldn_csr`` stand from the revision
+with bucket policies (``make pnr UNIT=<unit>``, ``PNR_THREADS=2``). The other
+five units have the same logic as in release 1.0, and their rows are the
+figures of ``make pnr`` on that revision. Every unit routes every net with no
+router violation, and its routed netlist is proved equivalent to its RTL.
+Every unit but ``ldn_policy`` meets setup and hold at both corners.
 
 .. list-table::
    :header-rows: 1
@@ -483,15 +499,15 @@ revision.
      - 8 s
      - 125 s
    * - ``ldn_policy``
-     - 33,535
-     - 71
-     - 2
-     - 69.5
-     - 29.4
-     - 619.4
-     - 8.3
-     - 59 s
-     - 457 s
+     - 35,647
+     - 77
+     - 10
+     - -192.9
+     - 28.0
+     - 434.3
+     - -4.3
+     - 29 s
+     - 478 s
    * - ``ldn_ctr_bank`` (8,192 entries)
      - 74,076
      - 32
@@ -503,15 +519,15 @@ revision.
      - 45 s
      - 644 s
    * - ``ldn_ctr_path``
-     - 135,937
+     - 150,197
      - 0
-     - 16
-     - 128.8
-     - 33.2
-     - 437.0
-     - 11.8
-     - 230 s
-     - 564 s
+     - 17
+     - 75.7
+     - 37.7
+     - 416.9
+     - 11.2
+     - 120 s
+     - 562 s
    * - ``ldn_event``
      - 27,190
      - 6
@@ -557,14 +573,44 @@ A unit synthesized alone lands within a few tens of picoseconds of the clock
 whatever its RTL, because synthesis sizes every path to just meet its aim,
 so only the whole-design estimate and the layouts tell the margin.
 
+``ldn_policy`` does not sign off on this revision. It misses setup at WC by
+192.9 ps and hold at BC by 4.3 ps, where the revision before the exact drain
+met them with 69.5 ps and 8.3 ps. A second run with ``PNR_THREADS=2`` gave
+the same figures. The six macros of the wider static table enlarge the core,
+which is now 409,645 um² (a die of 644 um by 644 um). At WC, 22 endpoints
+miss setup, with a total of -790 ps. The slacks below were read from the
+routed layout of the first run and its extracted parasitics:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Setup WC (ps)
+   * - Input ``time_base.now`` to ``now_hi_greater`` in ``ldn_policy_regs``
+     - -192.9
+   * - Input ``time_base.now`` to ``now_lo_reached`` in ``ldn_policy_regs``
+     - -80.5
+   * - ``feed_entry`` of the sweeper to ``quintuple_lo_a`` of its advance step
+     - -74.4
+   * - ``u_diff.sum`` to ``expiry_lo_c11`` in the lookup of tier 2
+     - -68.1
+   * - ``cmd_policy`` to ``next_lo`` in ``ldn_policy_regs``
+     - -17.7
+
+The worst path is the compare of the upper half of ``now`` with
+``next_start``. Its input pin is on the bottom edge and the register about
+210 um above it. The port delay counts from ``init_busy``, whose clock
+arrives at 712 ps, while ``now_hi_greater`` has its clock at 652 ps. Hold is
+missed on two data pins of an anchor macro of tier 1 (``anchor_wdata_c6`` to
+``wd_in``).
+
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 Measured with ``make gate`` on the synthesized netlist of ``make
-pnr-full`` (default build, 8,192 entries, 581,609 cells, 233 macros) of the
-revision with bucket policies, which meets the clock in the synthesis
-estimate. Time is the wall
-time of each run on a shared eight-core machine.
+pnr-full`` (default build, 8,192 entries, 599,337 cells, 239 macros) of the
+revision with the exact drain, which meets the clock in the synthesis
+estimate. Time is the wall time of each run on a shared eight-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -576,11 +622,11 @@ time of each run on a shared eight-core machine.
    * - ``smoke-zero``
      - Passed, 9 decisions checked exactly, latency 28 cycles
      - 9,465
-     - 61 s
+     - 94 s
    * - ``smoke-x``
      - Passed, no unknown control output
      - 9,465
-     - 50 s
+     - 89 s
 
 Not run
 -------
