@@ -70,13 +70,15 @@ def run_name(entry):
 
 
 def build_verilator(args, build, out, jobs):
-    # Build every variant with unique X so that a random start state can be asked for at run time
+    # Build every variant with unique X so that a random start state can be asked for at run time.
+    # Only the code that runs every cycle is optimized: the one-time code of a whole top level
+    # took 13 minutes of one core at -O1 and half a minute without.
     folder = out / f"verilator_{build}"
     command = [
         "verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
         "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
         "--top-module", "ldn_tb", "--Mdir", str(folder), "-j", str(jobs),
-        "-CFLAGS", "-O1", "-F", file_list(args, build, out),
+        "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1", "-F", file_list(args, build, out),
     ]
     if args.coverage:
         command += ["--coverage-line", "--coverage-user"]
