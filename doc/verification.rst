@@ -627,8 +627,8 @@ fails.
      -
    * - ``bucket_gcra``
      - The same for a GCRA of 100 per 10 ms with ``B`` 4, including calls
-       one emission interval apart. Calls at one instant on an idle key are
-       admitted ``B - 1`` times, as the specification gives.
+       one emission interval apart. Calls of cost one that meet an idle key
+       at one drain are admitted exactly ``B`` times.
      -
    * - ``bucket_mixed``
      - A sliding window, a token bucket and a GCRA on the three tiers of one
@@ -657,33 +657,40 @@ fails.
      -
    * - ``bucket_gcra_fraction``
      - A GCRA that restarts where the drain is 10 + 1/128 calls. A call at
-       a drain of 11 is denied, and the next one conforms only once the
-       drain rounded down passes ``U``.
+       a drain of 11 is denied, and a call at the reset time, where the
+       drain is 11 + 1/128, conforms.
      -
    * - ``bucket_reset_time``
      - Reset times just before a refill tick of a token bucket, and one call
        an hour on a token bucket and a GCRA of 1 per hour, just before a
-       window boundary.
+       window boundary. The last call of each key has cost ``B``, comes
+       exactly at the time plus ``reset_ns`` of the key's call before it,
+       and must conform, on a refill instant inside a window and at a GCRA
+       drain equal to ``U``.
      -
    * - ``bucket_cost_above_burst``
      - Costs of 11 and 20 against ``B`` 10 on an idle and on a drained
        bucket of each type are denied and change nothing. Costs of 10, 0
-       and 1 follow, and a call of cost 0 on a GCRA filled to ``B`` is
-       denied.
+       and 1 follow, and a call of cost 0 on a bucket filled to exactly
+       ``B`` conforms.
      -
    * - ``bucket_count_denied``
      - Denied calls counted by each bucket type move the level, capped at
        ``B``.
      - COUNT_DENIED
    * - ``bucket_grid``
-     - A token bucket of 1 per us with ``B`` 1 and three keys that call at,
-       1 ns after and 1 ns before each of 1,000 refill instants. The key at
-       the instants conforms at every second instant, because the drain
-       there is one token short.
+     - A token bucket of 1 per us with ``B`` 1 and four keys that call at,
+       1 ns after, 1 ns before, and both 1 ns before and at each of 1,000
+       refill instants. Every token must be credited exactly at its instant
+       and not 1 ns before, so the key at the instants conforms at each of
+       them and the fourth key is denied 1 ns before each instant and
+       conforms at it.
      -
    * - ``bucket_shapes``
      - ``B`` of 1 and of the limit, ``W`` of 1 ms and of one hour, and gaps
-       of two windows.
+       of two windows. The last call of each key has cost ``B`` and comes
+       exactly at the time plus ``reset_ns`` of the key's call before it,
+       and must conform.
      -
    * - ``bucket_set_full``
      - Four live keys of a token bucket fill a set, and a fifth overflows
@@ -838,9 +845,10 @@ fails.
    * - ``bucket_stress_level_bound``
      - A GCRA of limit 2^24 - 1 per 2,143,592,804,556 ns with ``B`` 65,535
        and one call of cost ``B`` on an idle key 1 ns before the window
-       ends. The stored ``U`` must equal ``Du + B`` as the interface
-       specification computes it, and must stay below ``limit + B + 1/64``,
-       the bound given in its section Bucket policies.
+       ends. The stored ``U`` must equal the exact drain plus ``B``, with
+       the drain worked out by the test from its definition in the
+       interface specification (section Bucket policies), and must stay
+       below ``limit + B``.
      -
    * - ``throughput_random``, ``throughput_hot``, ``one_bank``
      - Measured targets, below. With ``+bucket_policies``, token-bucket and

@@ -261,8 +261,8 @@ class ldn_test_bucket extends ldn_test_corners;
         '{0, 64'd104, 1, 1, 0, 0, 64'd4_999_896},
         '{0, 64'd105, 1, 2, 0, 0, 64'd4_999_895},
         '{0, 64'd999_999, 1, 2, 0, 0, 64'd4_000_001},
-        '{0, 64'd1_000_000, 1, 2, 0, 0, 64'd4_000_000},
-        '{0, 64'd1_000_001, 1, 1, 0, 0, 64'd4_999_999},
+        '{0, 64'd1_000_000, 1, 1, 0, 0, 64'd5_000_000},
+        '{0, 64'd1_000_001, 1, 2, 0, 0, 64'd4_999_999},
         '{0, 64'd2_500_000, 6, 2, 0, 1, 64'd3_500_000},
         '{0, 64'd2_500_001, 2, 2, 0, 1, 64'd3_499_999},
         '{0, 64'd9_999_999, 1, 0, 0, 4, 64'd1},
@@ -287,28 +287,28 @@ class ldn_test_bucket extends ldn_test_corners;
     env.enable(1'b1);
     anchor();
 
-    // The drain enters U rounded up and is subtracted rounded down, so away from whole
-    // multiples of 2^-10 of a call the level stays above B - 1 after B - 1 calls at one instant
+    // D stays at 2^-10 of a call from 100 to 104 ns, so the idle key meets the burst as at one
+    // instant and admits exactly B calls
     env.note("GCRA of 100 per 10 ms, B 4, soft mark 2");
     calls = '{
-        '{0, 64'd100, 1, 0, 0, 2, 64'd100_096},
-        '{0, 64'd101, 1, 1, 0, 1, 64'd200_095},
-        '{0, 64'd102, 1, 1, 0, 0, 64'd300_094},
-        '{0, 64'd103, 1, 2, 0, 0, 64'd300_093},
-        '{0, 64'd104, 1, 2, 0, 0, 64'd300_092},
-        '{0, 64'd100_103, 1, 1, 0, 0, 64'd300_093},
-        '{0, 64'd100_104, 1, 2, 0, 0, 64'd300_092},
-        '{0, 64'd200_103, 1, 1, 0, 0, 64'd300_093},
-        '{0, 64'd200_104, 1, 2, 0, 0, 64'd300_092},
-        '{0, 64'd450_000, 2, 1, 0, 1, 64'd250_196},
-        '{0, 64'd450_001, 1, 1, 0, 0, 64'd350_195},
-        '{0, 64'd9_999_999, 1, 0, 0, 2, 64'd100_001},
-        '{0, 64'd10_000_000, 1, 0, 0, 2, 64'd200_000},
-        '{0, 64'd35_000_000, 4, 1, 0, 0, 64'd400_098},
-        '{0, 64'd35_000_001, 1, 2, 0, 0, 64'd400_097}
+        '{0, 64'd100, 1, 0, 0, 3, 64'd99_998},
+        '{0, 64'd101, 1, 0, 0, 2, 64'd199_997},
+        '{0, 64'd102, 1, 1, 0, 1, 64'd299_996},
+        '{0, 64'd103, 1, 1, 0, 0, 64'd399_995},
+        '{0, 64'd104, 1, 2, 0, 0, 64'd399_994},
+        '{0, 64'd100_103, 1, 1, 0, 0, 64'd399_995},
+        '{0, 64'd100_104, 1, 2, 0, 0, 64'd399_994},
+        '{0, 64'd200_103, 1, 1, 0, 0, 64'd399_995},
+        '{0, 64'd200_104, 1, 2, 0, 0, 64'd399_994},
+        '{0, 64'd450_000, 2, 1, 0, 0, 64'd350_098},
+        '{0, 64'd450_001, 1, 2, 0, 0, 64'd350_097},
+        '{0, 64'd9_999_999, 1, 0, 0, 3, 64'd99_904},
+        '{0, 64'd10_000_000, 1, 0, 0, 2, 64'd199_903},
+        '{0, 64'd35_000_000, 4, 1, 0, 0, 64'd400_000},
+        '{0, 64'd35_000_001, 1, 2, 0, 0, 64'd399_999}
     };
     run_calls(calls, "GCRA");
-    expect_bucket(0, 0, 35'd55_297);
+    expect_bucket(0, 0, 35'd55_296);
     env.policy_read(2);
     if (model.stats_present) env.stats_request(2, 1'b0);
   endtask
@@ -345,8 +345,8 @@ class ldn_test_bucket extends ldn_test_corners;
         '{1, 64'd5_000_003, 1, 2, 1, 0, 64'd2_999_997},
         '{0, 64'd9_000_001, 1, 2, 0, 0, 64'd999_999}
     };
-    record_calls = '{3, 3, 12};
-    record_tiers = '{1, 2, 0};
+    record_calls = '{3, 12};
+    record_tiers = '{1, 0};
     run_calls(calls, "mixed", 1'b0, record_calls, record_tiers);
     for (int key = 0; key < 2; key++) begin
       env.counter_request(digests[key], TENANT_A, ROUTE_A, METHOD_GET, 1'b0);
@@ -445,20 +445,20 @@ class ldn_test_bucket extends ldn_test_corners;
 
     env.note("GCRA of 100 per 100 ms, B 100, calls of cost 100");
     points = '{
-        '{1, 1, 0, 64'd100_000_235},
-        '{2, 2, 0, 64'd100_000_225},
-        '{1001, 2, 0, 64'd99_990_235}
+        '{1, 0, 0, 64'd99_999_258},
+        '{2, 2, 0, 64'd99_999_248},
+        '{1001, 2, 0, 64'd99_989_258}
     };
     boundary_stream(2, 6 * window, 100, 1, 100, points, '{2, 1001}, "GCRA cost 100", record_tags,
                     record_tiers);
 
     env.note("GCRA, calls of cost 1");
     points = '{
-        '{1, 0, 98, 64'd1_000_235},
-        '{2, 0, 97, 64'd2_000_225},
-        '{100, 0, 0, 64'd99_999_245},
-        '{101, 2, 0, 64'd99_999_235},
-        '{1001, 2, 0, 64'd99_990_235}
+        '{1, 0, 99, 64'd999_258},
+        '{2, 0, 98, 64'd1_999_248},
+        '{100, 0, 0, 64'd99_998_268},
+        '{101, 2, 0, 64'd99_998_258},
+        '{1001, 2, 0, 64'd99_989_258}
     };
     boundary_stream(3, 9 * window, 1, 100, 100, points, '{101, 1001}, "GCRA cost 1", record_tags,
                     record_tiers);
@@ -474,7 +474,7 @@ class ldn_test_bucket extends ldn_test_corners;
   // cost 65,535 through the next window
   task test_bucket_large();
     logic [34:0] middle[2];
-    middle = '{35'd18_148_901_888, 35'd18_148_902_761};
+    middle = '{35'd18_148_901_888, 35'd18_148_902_758};
     bucket_bring_up();
     env.program_policy(1, COUNT_MAX, COUNT_MAX, MS, ACTION_ALLOW, 1'b0, RESP_OKAY, POLICY_TOKEN,
                        1_000_000);
@@ -665,18 +665,18 @@ class ldn_test_bucket extends ldn_test_corners;
     anchor();
 
     // One call per 1.024 ms. The call at 10.248 ms restarts at D = 10 + 1/128, so a call at
-    // D = 11 must be denied and the next one conforms only once the rounded-down drain passes U.
+    // D = 11 is denied and one at its reset time, where D = 11 + 1/128, conforms.
     env.note("GCRA of 1000 per 1.024 s, B 1, restart at a fractional drain");
     calls = '{
         '{0, 64'd0, 1, 0, 0, 0, 64'd1_024_000},
-        '{0, 64'd10_248_000, 1, 0, 0, 0, 64'd1_025_000},
-        '{0, 64'd11_264_000, 1, 2, 0, 0, 64'd9_000},
-        '{0, 64'd11_272_000, 1, 2, 0, 0, 64'd1_000},
-        '{0, 64'd11_273_000, 1, 2, 0, 0, 64'd0},
-        '{0, 64'd11_273_001, 1, 0, 0, 0, 64'd1_024_999}
+        '{0, 64'd10_248_000, 1, 0, 0, 0, 64'd1_024_000},
+        '{0, 64'd11_264_000, 1, 2, 0, 0, 64'd8_000},
+        '{0, 64'd11_272_000, 1, 0, 0, 0, 64'd1_024_000},
+        '{0, 64'd11_273_000, 1, 2, 0, 0, 64'd1_023_000},
+        '{0, 64'd11_273_001, 1, 2, 0, 0, 64'd1_022_999}
     };
     run_calls(calls, "GCRA fraction");
-    expect_bucket(0, 0, 35'd12_298);
+    expect_bucket(0, 0, 35'd12_296);
   endtask
 
   // B5: reset times just before a refill tick and just before a boundary
@@ -695,27 +695,32 @@ class ldn_test_bucket extends ldn_test_corners;
     env.enable(1'b1);
     anchor();
 
+    // The last call of each key has cost B and comes at the time plus reset_ns of the key's call
+    // before it, so it must conform
     env.note("token bucket ticks of 1 ms, then one call an hour on each bucket type");
     calls = '{
         '{0, 64'd0, 1, 0, 0, 1, 64'd1_000_000},
         '{0, 64'd0, 1, 0, 0, 0, 64'd2_000_000},
         '{0, 64'd999_999, 1, 2, 0, 0, 64'd1_000_001},
-        '{0, 64'd1_000_000, 1, 2, 0, 0, 64'd1_000_000},
-        '{0, 64'd1_000_001, 1, 0, 0, 0, 64'd1_999_999},
+        '{0, 64'd1_000_000, 1, 0, 0, 0, 64'd2_000_000},
+        '{0, 64'd1_000_001, 1, 2, 0, 0, 64'd1_999_999},
         '{0, 64'd1_000_001, 1, 2, 0, 0, 64'd1_999_999},
         '{0, 64'd9_999_999, 1, 0, 0, 1, 64'd1},
         '{0, 64'd9_999_999, 1, 0, 0, 0, 64'd1_000_001},
+        '{0, 64'd11_000_000, 2, 0, 0, 0, 64'd2_000_000},
         '{1, 64'd3_599_000_000_000, 1, 0, 0, 0, 64'd1_000_000_000},
-        '{2, 64'd3_599_000_000_001, 1, 1, 0, 0, 64'd3_600_999_999_999},
+        '{2, 64'd3_599_000_000_001, 1, 0, 0, 0, 64'd3_597_484_374_999},
         '{1, 64'd3_600_000_000_000, 1, 0, 0, 0, 64'd3_600_000_000_000},
         '{1, 64'd3_600_000_000_001, 1, 2, 0, 0, 64'd3_599_999_999_999},
-        '{2, 64'd3_600_000_000_001, 1, 2, 0, 0, 64'd3_599_999_999_999},
-        '{2, 64'd3_600_000_000_002, 1, 2, 0, 0, 64'd3_599_999_999_998},
-        '{2, 64'd7_199_000_000_000, 1, 2, 0, 0, 64'd1_000_000_000}
+        '{2, 64'd3_600_000_000_001, 1, 2, 0, 0, 64'd3_596_484_374_999},
+        '{2, 64'd3_600_000_000_002, 1, 2, 0, 0, 64'd3_596_484_374_998},
+        '{2, 64'd7_199_000_000_000, 1, 0, 0, 0, 64'd3_597_484_375_000},
+        '{1, 64'd7_200_000_000_000, 1, 0, 0, 0, 64'd3_600_000_000_000},
+        '{2, 64'd10_796_484_375_000, 1, 0, 0, 0, 64'd3_600_000_000_000}
     };
     run_calls(calls, "reset time");
     expect_bucket(1, 0, 35'd1024);
-    expect_bucket(2, 0, 35'd1024);
+    expect_bucket(2, 0, 35'd2047);
   endtask
 
   // B6: a cost above B is denied on each bucket type and changes nothing
@@ -731,25 +736,25 @@ class ldn_test_bucket extends ldn_test_corners;
     env.enable(1'b1);
     anchor();
 
-    // A GCRA bucket filled to B stays a little above it, so there even a call of cost 0 is denied
+    // A bucket filled to exactly B still takes a call of cost 0
     env.note("B 10: costs 11 and 20 on an idle and on a drained bucket, then costs 10, 0 and 1");
     calls = '{
         '{0, 64'd100, 11, 2, 0, 10, 64'd0},
         '{1, 64'd100, 11, 2, 0, 10, 64'd0},
         '{0, 64'd101, 10, 0, 0, 0, 64'd999_899},
-        '{1, 64'd101, 10, 0, 0, 0, 64'd1_000_095},
+        '{1, 64'd101, 10, 0, 0, 0, 64'd999_997},
         '{0, 64'd5_000_000, 20, 2, 0, 10, 64'd0},
         '{1, 64'd5_000_000, 20, 2, 0, 10, 64'd0},
         '{0, 64'd5_000_001, 10, 0, 0, 0, 64'd999_999},
-        '{1, 64'd5_000_001, 10, 0, 0, 0, 64'd1_000_097},
+        '{1, 64'd5_000_001, 10, 0, 0, 0, 64'd999_999},
         '{0, 64'd5_000_002, 0, 0, 0, 0, 64'd999_998},
-        '{1, 64'd5_000_002, 0, 2, 0, 0, 64'd1_000_096},
+        '{1, 64'd5_000_002, 0, 0, 0, 0, 64'd999_998},
         '{0, 64'd5_000_003, 1, 2, 0, 0, 64'd999_997},
-        '{1, 64'd5_000_003, 1, 2, 0, 0, 64'd1_000_095}
+        '{1, 64'd5_000_003, 1, 2, 0, 0, 64'd999_997}
     };
     run_calls(calls, "cost above B");
     expect_bucket(0, 0, 35'd61_440);
-    expect_bucket(1, 0, 35'd61_441);
+    expect_bucket(1, 0, 35'd61_440);
   endtask
 
   // Denied calls counted on each bucket type move the level, capped at B
@@ -768,31 +773,31 @@ class ldn_test_bucket extends ldn_test_corners;
     env.note("10 per 10 ms, B 5, denied calls counted");
     calls = '{
         '{0, 64'd100, 1, 0, 0, 4, 64'd999_900},
-        '{1, 64'd100, 1, 0, 0, 3, 64'd1_000_877},
+        '{1, 64'd100, 1, 0, 0, 4, 64'd999_900},
         '{0, 64'd101, 1, 0, 0, 3, 64'd1_999_899},
-        '{1, 64'd101, 1, 0, 0, 2, 64'd2_000_876},
+        '{1, 64'd101, 1, 0, 0, 3, 64'd1_999_899},
         '{0, 64'd102, 1, 0, 0, 2, 64'd2_999_898},
-        '{1, 64'd102, 1, 0, 0, 1, 64'd3_000_875},
+        '{1, 64'd102, 1, 0, 0, 2, 64'd2_999_898},
         '{0, 64'd103, 1, 0, 0, 1, 64'd3_999_897},
-        '{1, 64'd103, 1, 0, 0, 0, 64'd4_000_874},
+        '{1, 64'd103, 1, 0, 0, 1, 64'd3_999_897},
         '{0, 64'd104, 1, 0, 0, 0, 64'd4_999_896},
-        '{1, 64'd104, 1, 2, 0, 0, 64'd5_000_873},
+        '{1, 64'd104, 1, 0, 0, 0, 64'd4_999_896},
         '{0, 64'd1_500_000, 3, 2, 0, 0, 64'd4_500_000},
-        '{1, 64'd1_500_000, 3, 2, 0, 0, 64'd5_000_977},
+        '{1, 64'd1_500_000, 3, 2, 0, 0, 64'd5_000_000},
         '{0, 64'd1_500_001, 1, 2, 0, 0, 64'd4_499_999},
-        '{1, 64'd1_500_001, 1, 2, 0, 0, 64'd5_000_976},
+        '{1, 64'd1_500_001, 1, 2, 0, 0, 64'd4_999_999},
         '{0, 64'd8_000_000, 7, 2, 0, 0, 64'd5_000_000},
-        '{1, 64'd8_000_000, 7, 2, 0, 0, 64'd5_000_977},
+        '{1, 64'd8_000_000, 7, 2, 0, 0, 64'd5_000_000},
         '{0, 64'd8_000_001, 1, 2, 0, 0, 64'd4_999_999},
-        '{1, 64'd8_000_001, 1, 2, 0, 0, 64'd5_000_976},
+        '{1, 64'd8_000_001, 1, 2, 0, 0, 64'd4_999_999},
         '{0, 64'd10_000_001, 1, 0, 0, 1, 64'd3_999_999},
-        '{1, 64'd10_000_001, 1, 0, 0, 0, 64'd4_000_976},
+        '{1, 64'd10_000_001, 1, 0, 0, 1, 64'd3_999_999},
         '{0, 64'd19_999_999, 2, 0, 0, 3, 64'd1_000_001},
-        '{1, 64'd19_999_999, 2, 0, 0, 2, 64'd2_000_001}
+        '{1, 64'd19_999_999, 2, 0, 0, 3, 64'd1_999_025}
     };
     run_calls(calls, "count denied");
     expect_bucket(0, 0, 35'd11_264);
-    expect_bucket(1, 0, 35'd12_288);
+    expect_bucket(1, 0, 35'd12_287);
     expect_hits(COVER_COUNT_DENIED, "denied call counted");
   endtask
 
@@ -813,42 +818,48 @@ class ldn_test_bucket extends ldn_test_corners;
 
   // B7: token-bucket calls at, just before and just after the refill instants of 1 per us
   task test_bucket_grid();
-    logic [31:0] tags[3][$];
+    logic [31:0] tags[4][$];
     logic [31:0] record_tags[$];
     int record_tiers[$];
     int unsigned first;
-    int admitted[3];
-    int wrong[3];
-    wrong = '{0, 0, 0};
+    int admitted[4];
+    int wrong[4];
+    wrong = '{0, 0, 0, 0};
     bucket_bring_up();
     env.program_policy(1, 1000, 1000, MS, ACTION_ALLOW, 1'b0, RESP_OKAY, POLICY_TOKEN, 1);
     place_single(TENANT_A, 1);
-    for (int key = 0; key < 3; key++) add_key(TENANT_A, MS);
+    for (int key = 0; key < 4; key++) add_key(TENANT_A, MS);
     env.enable(1'b1);
     anchor();
     produced(first);
 
-    // Key 0 calls at each instant k us, key 1 at k us + 1 ns, key 2 at 0 and at k us - 1 ns
-    env.note("three keys around the refill instants of one window");
+    // Key 0 calls at each instant k us, key 1 at k us + 1 ns, key 2 at 0 and at k us - 1 ns,
+    // key 3 at k us - 1 ns and at k us
+    env.note("four keys around the refill instants of one window");
     for (int k = 0; k < 1000; k++) begin
       logic [63:0] instant;
       instant = ANCHOR_TS + 64'(1000 * k);
       if (k > 0) tags[2].push_back(call(digests[2], TENANT_A, instant - 1));
+      if (k > 0) tags[3].push_back(call(digests[3], TENANT_A, instant - 1));
       tags[0].push_back(call(digests[0], TENANT_A, instant));
       if (k == 0) tags[2].push_back(call(digests[2], TENANT_A, instant));
+      if (k > 0) tags[3].push_back(call(digests[3], TENANT_A, instant));
       tags[1].push_back(call(digests[1], TENANT_A, instant + 1));
     end
     env.drain();
 
-    // The drain at an exact instant is one token short, so key 0 conforms only every second
-    // instant, and a denied call there reports a reset time of 0
+    // Token k is credited at k us exactly, so key 0 conforms at every instant, and key 3, which
+    // took token k - 1, is denied 1 ns before instant k and conforms at it
     for (int k = 0; k < 1000; k++) begin
-      grid_check(tags[0][k], $sformatf("key 0 at %0d us", k), k % 2 == 0 ? ALLOW : DENY,
-                 k % 2 == 0 ? 1000 : 0, wrong[0]);
+      grid_check(tags[0][k], $sformatf("key 0 at %0d us", k), ALLOW, 1000, wrong[0]);
       grid_check(tags[1][k], $sformatf("key 1 at %0d us + 1 ns", k), ALLOW, 999, wrong[1]);
     end
     for (int k = 2; k < 1000; k++) begin
       grid_check(tags[2][k], $sformatf("key 2 at %0d us - 1 ns", k), ALLOW, 1, wrong[2]);
+      grid_check(tags[3][2*k-2], $sformatf("key 3 at %0d us - 1 ns", k), DENY, 1, wrong[3]);
+    end
+    for (int k = 1; k < 1000; k++) begin
+      grid_check(tags[3][2*k-1], $sformatf("key 3 at %0d us", k), ALLOW, 1000, wrong[3]);
     end
     foreach (wrong[key]) begin
       env.sb.check(wrong[key] == 0, $sformatf(
@@ -856,6 +867,7 @@ class ldn_test_bucket extends ldn_test_corners;
     end
     expect_decision(tags[2][0], "key 2 at 0", ALLOW, 0, 0, 1000);
     expect_decision(tags[2][1], "key 2 at 1 us - 1 ns", DENY, 0, 0, 1);
+    expect_decision(tags[3][0], "key 3 at 1 us - 1 ns", ALLOW, 0, 0, 1);
     foreach (admitted[key]) begin
       admitted[key] = 0;
       foreach (tags[key][i]) begin
@@ -865,15 +877,16 @@ class ldn_test_bucket extends ldn_test_corners;
       end
     end
     env.note($sformatf(
-             "admitted at, after and before the instants: %0d, %0d, %0d",
+             "admitted at, after and before the instants, and around them: %0d, %0d, %0d, %0d",
              admitted[0],
              admitted[1],
-             admitted[2]
+             admitted[2],
+             admitted[3]
              ));
-    record_tags  = '{tags[2][1], tags[0][1]};
+    record_tags  = '{tags[2][1], tags[3][2]};
     record_tiers = '{0, 0};
     expect_records(first, record_tags, record_tiers, "grid");
-    for (int key = 0; key < 3; key++) begin
+    for (int key = 0; key < 4; key++) begin
       env.counter_request(digests[key], TENANT_A, ROUTE_A, METHOD_GET, 1'b0);
     end
   endtask
@@ -891,27 +904,31 @@ class ldn_test_bucket extends ldn_test_corners;
     env.enable(1'b1);
     anchor();
 
+    // The last call of each key has cost B and comes at the time plus reset_ns of the key's call
+    // before it, so it must conform
     env.note("token bucket of 1000 per 1 ms with B 1000, GCRA of 10 per hour with B 1");
     calls = '{
         '{0, 64'd0, 1000, 0, 0, 0, 64'd1_000_000},
         '{0, 64'd1, 1, 2, 0, 0, 64'd999_999},
-        '{1, 64'd2, 1, 0, 0, 0, 64'd360_351_562_498},
-        '{1, 64'd3, 1, 2, 0, 0, 64'd360_351_562_497},
+        '{1, 64'd2, 1, 0, 0, 0, 64'd359_999_999_998},
+        '{1, 64'd3, 1, 2, 0, 0, 64'd359_999_999_997},
         '{0, 64'd500_001, 500, 0, 0, 0, 64'd999_999},
         '{0, 64'd500_002, 1, 2, 0, 0, 64'd999_998},
         '{0, 64'd1_000_000, 500, 0, 0, 0, 64'd1_000_000},
         '{0, 64'd1_000_001, 1, 2, 0, 0, 64'd999_999},
         '{0, 64'd3_000_010, 1000, 0, 0, 0, 64'd999_990},
         '{0, 64'd3_000_011, 1, 2, 0, 0, 64'd999_989},
-        '{1, 64'd360_000_000_000, 1, 2, 0, 0, 64'd351_562_500},
-        '{1, 64'd360_000_001_000, 1, 2, 0, 0, 64'd351_561_500},
-        '{1, 64'd360_000_352_000, 1, 2, 0, 0, 64'd351_210_500},
-        '{1, 64'd7_205_000_000_000, 1, 0, 0, 0, 64'd360_273_437_500},
-        '{1, 64'd7_205_000_000_001, 1, 2, 0, 0, 64'd360_273_437_499}
+        '{0, 64'd4_000_000, 1000, 0, 0, 0, 64'd1_000_000},
+        '{1, 64'd360_000_000_000, 1, 0, 0, 0, 64'd360_000_000_000},
+        '{1, 64'd360_000_001_000, 1, 2, 0, 0, 64'd359_999_999_000},
+        '{1, 64'd360_000_352_000, 1, 2, 0, 0, 64'd359_999_648_000},
+        '{1, 64'd7_205_000_000_000, 1, 0, 0, 0, 64'd359_921_875_000},
+        '{1, 64'd7_205_000_000_001, 1, 2, 0, 0, 64'd359_921_874_999},
+        '{1, 64'd7_564_921_875_000, 1, 0, 0, 0, 64'd360_000_000_000}
     };
     run_calls(calls, "shapes");
     expect_bucket(0, 0, 35'd1_024_000);
-    expect_bucket(1, 0, 35'd1039);
+    expect_bucket(1, 0, 35'd2062);
     env.policy_read(1);
     env.policy_read(2);
   endtask

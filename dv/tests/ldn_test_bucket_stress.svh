@@ -573,14 +573,15 @@ class ldn_test_bucket_stress extends ldn_test_bucket_regs;
     expect_hits(COVER_ROLL_STALE, "way two or more windows old");
   endtask
 
-  // The drain that enters U is rounded up, so near the end of a long window it can pass the
-  // limit by a few 2^-10 of a call, and a full-cost call on a drained GCRA lifts U above
-  // limit + B. The test reads U back and checks it against the drain and the bound.
+  // A call of cost B on an idle GCRA 1 ns before the end of a long window restarts U at the
+  // drain plus B, close to its largest value. The test reads U back and checks it against the
+  // exact drain and the bound limit + B.
   task test_bucket_stress_level_bound();
     longint unsigned window;
-    longint drain_low;
-    longint drain_high;
+    logic [127:0] product;
+    longint unsigned drain;
     longint unsigned expected;
+    longint unsigned bound;
     logic [31:0] tag;
     int limit;
     int burst;
@@ -598,19 +599,21 @@ class ldn_test_bucket_stress extends ldn_test_bucket_regs;
     tag = call(digests[0], TENANT_A, ANCHOR_TS + window - 1, burst);
     env.drain();
     expect_decision(tag, "call at W - 1 ns", ALLOW, 0, UNCHECKED, UNCHECKED);
-    bucket_drain(TYPE_GCRA, 42'(window), 24'(limit), 42'(window - 1), drain_low, drain_high);
-    expected = drain_high + 64'(burst) * 1024;
+
+    // Take the drain in units of 2^-10 of a call as the floor of (W - 1) x limit x 2^10 / W
+    product = 128'(window - 1) * 128'(limit) * 128'd1024;
+    drain = 64'(product / 128'(window));
+    expected = drain + 64'(burst) * 1024;
+    bound = (64'(limit) + 64'(burst)) * 1024;
     env.note($sformatf(
-             "Du is %0d, %0d units of 2^-10 above the limit, so U must be %0d",
-             drain_high,
-             drain_high - 64'(limit) * 1024,
+             "D is %0d, %0d units of 2^-10 below the limit, so U must be %0d",
+             drain,
+             64'(limit) * 1024 - drain,
              expected
              ));
     expect_bucket(0, 0, 35'(expected));
-    env.sb.check(
-        expected < (64'(limit) + 64'(burst)) * 1024 + 16, $sformatf(
-        "U of %0d reaches limit + B + 1/64 = %0d", expected, (64'(limit) + 64'(burst)) * 1024 + 16
-        ));
+    env.sb.check(expected < bound, $sformatf(
+                 "U of %0d reaches limit + B = %0d", expected, bound));
   endtask
 
 endclass
