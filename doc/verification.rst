@@ -1330,11 +1330,11 @@ unit test and every top-level run, all instances and builds together.
      - 10,521
    * - ``c_bucket_denied_cap``
      - ``dv/checkers/ldn_commit_tier_cover.sv``
-     - A denied call of a ``count_denied`` bucket, not drained, raises the level past the cap ``Du + B``.
+     - A denied call of a ``count_denied`` bucket, not drained, raises the level past the cap ``D + B``.
      - 27,036
    * - ``c_bucket_denied_floor``
      - ``dv/checkers/ldn_commit_tier_cover.sv``
-     - A denied call without ``count_denied`` finds a drained level of the previous window, which is set to ``Dd``.
+     - A denied call without ``count_denied`` finds a drained level of the previous window, which is set to ``D``.
      - 1,315
 
 The tier points of tiers 1 and 2 exist only in builds with those tiers. The
