@@ -300,45 +300,55 @@ Full design
      - ``make synth`` (65,536 entries)
      - ``make gate``, synthesis (8,192 entries)
    * - Cells
-     - 602,229
-     - 599,337
+     - 603,553
+     - 598,183
    * - Registers
-     - 130,454
-     - 129,671
+     - 130,725
+     - 129,803
    * - Macros
      - 527
      - 239
    * - Area, all cells (um²)
-     - 1,816,412
-     - 792,163
+     - 1,816,622
+     - 792,138
    * - Area, macros (um²)
      - 1,727,569
      - 703,869
    * - Setup slack, layout estimate
-     - -55 ps
-     - 10 ps
+     - 24 ps
+     - -28 ps
    * - Latest path of the estimate
-     - ``ldn_commit_tier`` of tier 2, ``limit_q`` to ``tier_q``
-     - ``ldn_commit_tier`` of tier 0, ``limit_q`` to ``tier_q``
+     - ``ldn_policy_lookup`` of tier 2, ``anchor_c8`` to ``u_prev_start``
+     - ``ldn_policy_lookup`` of tier 1, ``anchor_c8`` to ``u_prev_start``
    * - Setup slack, netlist
-     - -363 ps
-     - -304 ps
+     - -323 ps
+     - -361 ps
 
-These figures are of the revision with the exact bucket drain. The
-synthesis that ``make gate`` runs is the synthesis step of ``make pnr-full``,
-with the same netlist. On the revision before the exact drain the two builds
-met the clock in the layout estimate with 12 ps and 17 ps to spare, and
-their latest paths were in ``ldn_stats``.
+These figures are of the present revision, in which the exact drain check of
+``ldn_interp`` keeps its own copies of elapsed time and limit, and
+``ldn_policy_regs`` compares ``now`` with the end of the old window a cycle
+after sampling it. The synthesis that ``make gate`` runs is the synthesis step
+of ``make pnr-full``, with the same netlist. A second run of that synthesis
+with ``make synth SYNTH_CTR_ENTRIES=8192`` on three threads instead of four
+gave the same figures.
 
-The build at 65,536 entries misses the clock in the layout estimate by 55
-ps, and a second run gave the same figures. Its latest path starts at bit 0
-of ``limit_q`` in the commit tier and runs through the 25-bit subtract of
-the soft margin (``tier_q[0].soft_margin - limit_q``), a chain of 24 full
-adders, into ``tier_q`` at stage 1. Synthesis has joined the commit tier's
-``limit_q`` and ``elapsed_q`` with the copies in ``ldn_interp`` that the
-product of elapsed time and limit reads, so ``limit_q[0]`` drives 30 pins,
-most of them partial products of that product. The build at 8,192 entries
-meets the clock by 10 ps on the same path in tier 0.
+The build at 65,536 entries meets the clock in the layout estimate with 24 ps
+to spare. The build at 8,192 entries misses it by 28 ps, so ``make
+pnr-full``, whose synthesis step this is, stops before layout on this
+revision. In both builds the latest path is the low half of the window start
+subtract in the policy lookup (``u_prev_start``, the anchor's start less the
+window). It runs from bit 21 of ``anchor_c8`` through a ripple chain of 23
+full adders (24 at 65,536 entries) into ``low_q[31]`` at stage 9.
+``ldn_policy`` laid out alone meets setup at WC with this path in it (see
+*Sign-off units*).
+
+With the drain check's operands kept apart, the commit tier's path no longer
+limits the clock. On the revision before, synthesis had joined the commit
+tier's ``limit_q`` and ``elapsed_q`` with the copies in ``ldn_interp``, so
+``limit_q[0]`` drove 30 pins, and the build at 65,536 entries missed the
+clock by 55 ps from ``limit_q`` to ``tier_q`` in ``ldn_commit_tier``. That
+path is not among the 16 paths that the estimate report (``estimate.txt``)
+lists for either build.
 
 In both builds the netlist slack is most negative from the store select of
 ``ldn_stats`` to the data pins of a statistics macro (``store_select`` to
@@ -448,7 +458,9 @@ whole design was not checked for equivalence, because the equivalence check
 takes a design this large only unit by unit.
 
 ``make pnr-full`` was not run on the revision with the exact drain, so the
-figures of this section stand from the revisions named above.
+figures of this section stand from the revisions named above. On the present
+revision its synthesis step misses the clock in the layout estimate by 28 ps
+(see *Full design*), and the target stops there.
 
 Sign-off units
 ~~~~~~~~~~~~~~
@@ -456,14 +468,16 @@ Sign-off units
 Measured with ``make pnr`` (or ``make pnr UNIT=<unit>``). Cells and the
 estimate slack are those of the unit's synthesis, slacks are in ps, and the
 times are each step's wall time on a shared eight-core machine. The rows of
-``ldn_policy`` and ``ldn_ctr_path``, whose RTL changed with the exact drain,
-were measured with ``make pnr UNIT=<unit>`` and ``PNR_THREADS=3`` on that
-RTL. The rows of ``ldn_ingress`` and ``ldn_csr`` stand from the revision
-with bucket policies (``make pnr UNIT=<unit>``, ``PNR_THREADS=2``). The other
-five units have the same logic as in release 1.0, and their rows are the
-figures of ``make pnr`` on that revision. Every unit routes every net with no
-router violation, and its routed netlist is proved equivalent to its RTL.
-Every unit but ``ldn_policy`` meets setup and hold at both corners.
+``ldn_policy`` and ``ldn_ctr_path``, whose RTL changed with the exact drain
+and again with the two timing fixes of *Full design*, were measured on the
+present revision with ``make pnr UNIT=<unit>`` and ``PNR_THREADS=3``. The
+rows of ``ldn_ingress`` and ``ldn_csr`` stand from the revision with bucket
+policies (``make pnr UNIT=<unit>``, ``PNR_THREADS=2``). The other five units
+have the same logic as in release 1.0, and their rows are the figures of
+``make pnr`` on that revision. Every unit routes every net with no router
+violation, and its routed netlist is proved equivalent to its RTL. Every
+unit but ``ldn_policy``, which misses hold at BC, meets setup and hold at
+both corners.
 
 .. list-table::
    :header-rows: 1
@@ -499,15 +513,15 @@ Every unit but ``ldn_policy`` meets setup and hold at both corners.
      - 8 s
      - 125 s
    * - ``ldn_policy``
-     - 35,647
+     - 35,612
      - 77
-     - 10
-     - -192.9
-     - 28.0
-     - 434.3
-     - -4.3
-     - 29 s
-     - 478 s
+     - 37
+     - 89.3
+     - 29.8
+     - 659.8
+     - -1.6
+     - 22 s
+     - 289 s
    * - ``ldn_ctr_bank`` (8,192 entries)
      - 74,076
      - 32
@@ -519,15 +533,15 @@ Every unit but ``ldn_policy`` meets setup and hold at both corners.
      - 45 s
      - 644 s
    * - ``ldn_ctr_path``
-     - 150,197
+     - 150,653
      - 0
-     - 17
-     - 75.7
-     - 37.7
-     - 416.9
-     - 11.2
-     - 120 s
-     - 562 s
+     - 18
+     - 119.6
+     - 32.7
+     - 430.1
+     - 9.8
+     - 96 s
+     - 374 s
    * - ``ldn_event``
      - 27,190
      - 6
@@ -573,44 +587,57 @@ A unit synthesized alone lands within a few tens of picoseconds of the clock
 whatever its RTL, because synthesis sizes every path to just meet its aim,
 so only the whole-design estimate and the layouts tell the margin.
 
-``ldn_policy`` does not sign off on this revision. It misses setup at WC by
-192.9 ps and hold at BC by 4.3 ps, where the revision before the exact drain
-met them with 69.5 ps and 8.3 ps. A second run with ``PNR_THREADS=2`` gave
-the same figures. The six macros of the wider static table enlarge the core,
-which is now 409,645 um² (a die of 644 um by 644 um). At WC, 22 endpoints
-miss setup, with a total of -790 ps. The slacks below were read from the
-routed layout of the first run and its extracted parasitics:
+``ldn_policy`` does not sign off on this revision. It meets setup at both
+corners, with 89.3 ps at WC, and misses hold at BC by 1.6 ps. This was the
+second and last layout of the present change, so the miss stands. On the
+revision before the two fixes the same unit missed setup at WC by 192.9 ps,
+from the input ``time_base.now`` through a 32-bit compare into
+``now_hi_greater``, and hold at BC by 4.3 ps on a tier 1 anchor macro.
+With ``now`` sampled into a register and compared a cycle later, no
+endpoint misses setup at either corner, and the four other paths that missed
+at WC (sweeper, tier 2 lookup and ``cmd_policy``) meet it too. The core is
+409,645 um², as before.
+
+Five endpoints miss hold at BC, all of them address or write data pins of
+``fakeram7_2048x39`` macros in the lookup of tier 0. Each is driven by a
+flip-flop through one inverter. The macro's clock arrives 33 to 41 ps after
+the flip-flop's, and with the macro's hold time of 50 ps these short paths
+come out up to 1.6 ps too fast. The worst path is in the final report of
+``make pnr`` (``reports/asap7/ldn_policy/base/6_finish.rpt``). The others
+were listed by a timing run on the routed layout and its extracted
+parasitics, which gave the same worst slacks at both corners.
 
 .. list-table::
    :header-rows: 1
 
-   * - Path
-     - Setup WC (ps)
-   * - Input ``time_base.now`` to ``now_hi_greater`` in ``ldn_policy_regs``
-     - -192.9
-   * - Input ``time_base.now`` to ``now_lo_reached`` in ``ldn_policy_regs``
-     - -80.5
-   * - ``feed_entry`` of the sweeper to ``quintuple_lo_a`` of its advance step
-     - -74.4
-   * - ``u_diff.sum`` to ``expiry_lo_c11`` in the lookup of tier 2
-     - -68.1
-   * - ``cmd_policy`` to ``next_lo`` in ``ldn_policy_regs``
-     - -17.7
-
-The worst path is the compare of the upper half of ``now`` with
-``next_start``. Its input pin is on the bottom edge and the register about
-210 um above it. The port delay counts from ``init_busy``, whose clock
-arrives at 712 ps, while ``now_hi_greater`` has its clock at 652 ps. Hold is
-missed on two data pins of an anchor macro of tier 1 (``anchor_wdata_c6`` to
-``wd_in``).
+   * - Start
+     - Endpoint in the lookup of tier 0
+     - Hold BC (ps)
+   * - ``static_wdata_c6[184]``
+     - ``wd_in[28]`` of static table macro ``g_row[1].g_col[4]``
+     - -1.60
+   * - ``copy_addr_c6[0][9]``
+     - ``addr_in[9]`` of anchor copy 0, macro ``g_row[0].g_col[0]``
+     - -1.49
+   * - ``static_wdata_c6[184]``
+     - ``wd_in[28]`` of static table macro ``g_row[0].g_col[4]``
+     - -1.10
+   * - ``copy_addr_c6[0][7]``
+     - ``addr_in[7]`` of anchor copy 0, macro ``g_row[0].g_col[0]``
+     - -0.95
+   * - ``static_wdata_c6[28]``
+     - ``wd_in[28]`` of static table macro ``g_row[0].g_col[0]``
+     - -0.01
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 Measured with ``make gate`` on the synthesized netlist of ``make
-pnr-full`` (default build, 8,192 entries, 599,337 cells, 239 macros) of the
-revision with the exact drain, which meets the clock in the synthesis
-estimate. Time is the wall time of each run on a shared eight-core machine.
+pnr-full`` (default build, 8,192 entries, 598,183 cells, 239 macros) of the
+present revision. That netlist misses the clock by 28 ps in the synthesis
+estimate, which does not matter to a zero-delay run. Time is the wall time of
+each run on a shared eight-core machine. The whole target, synthesis
+included, took 254 s.
 
 .. list-table::
    :header-rows: 1
@@ -622,11 +649,11 @@ estimate. Time is the wall time of each run on a shared eight-core machine.
    * - ``smoke-zero``
      - Passed, 9 decisions checked exactly, latency 28 cycles
      - 9,465
-     - 94 s
+     - 32 s
    * - ``smoke-x``
      - Passed, no unknown control output
      - 9,465
-     - 89 s
+     - 34 s
 
 Not run
 -------
