@@ -750,7 +750,10 @@ copies of the same fields, which moved the start of the row compare of stage
 15 to a register that the commit shares. It joined the pending bits of the
 count chain with the commit's ``hz_q`` as well. The hazard unit's key and
 chain registers carry the ``keep`` attribute to prevent this, so that only
-the landing register reads the commit.
+the landing register reads the commit. For the same reason the exact drain
+check of ``ldn_interp`` keeps its own copies of elapsed time and limit. When
+synthesis joined them with the commit's ``limit_q``, that register drove 30
+pins and the whole design at 65,536 entries missed the clock by 55 ps.
 
 With the bucket policies, a synthesis of the unit alone (``make synth-unit
 UNIT=ldn_ctr_path``) gives 117,306 cells, 34,596 of them registers, and meets
@@ -778,9 +781,9 @@ ps. A first form of stage 19, which formed the carry from the pick and the
 fraction bits of ``Dc`` in front of the adds, missed the clock of the unit by
 20 ps, so the carry is registered at stage 18.
 
-The layout below is of the revision before the exact drain. A layout of the
-unit alone with the bucket policies (``make pnr UNIT=ldn_ctr_path``, 135,937
-cells, estimate 16 ps) routed without violations, and the routed netlist was proved equal to the RTL. Its worst
+A layout of the unit alone with the exact drain (``make pnr
+UNIT=ldn_ctr_path``, 150,653 cells, estimate 18 ps) routes without
+violations, and the routed netlist is proved equal to the RTL. Its worst
 slacks at the two corners are:
 
 .. list-table::
@@ -790,11 +793,11 @@ slacks at the two corners are:
      - Setup
      - Hold
    * - WC
-     - +128.8 ps
-     - +33.2 ps
+     - +119.6 ps
+     - +32.7 ps
    * - BC
-     - +437.0 ps
-     - +11.8 ps
+     - +430.1 ps
+     - +9.8 ps
 
 The landing register and the key and chain registers that are kept apart
 add 2,938 registers and 6,714 cells to the unit. The worst setup path at WC

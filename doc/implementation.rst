@@ -300,8 +300,8 @@ Full design
      - ``make synth`` (65,536 entries)
      - ``make gate``, synthesis (8,192 entries)
    * - Cells
-     - 603,553
-     - 598,183
+     - 601,936
+     - 601,902
    * - Registers
      - 130,725
      - 129,803
@@ -309,46 +309,39 @@ Full design
      - 527
      - 239
    * - Area, all cells (um²)
-     - 1,816,622
-     - 792,138
+     - 1,816,411
+     - 792,459
    * - Area, macros (um²)
      - 1,727,569
      - 703,869
    * - Setup slack, layout estimate
      - 24 ps
-     - -28 ps
+     - 39 ps
    * - Latest path of the estimate
-     - ``ldn_policy_lookup`` of tier 2, ``anchor_c8`` to ``u_prev_start``
-     - ``ldn_policy_lookup`` of tier 1, ``anchor_c8`` to ``u_prev_start``
+     - ``ldn_interp`` of tier 2, ``prod_q`` to ``sum16_q``
+     - ``ldn_commit_tier`` of tier 2, ``hz_q`` to the row register of the
+       tier's bank
    * - Setup slack, netlist
-     - -323 ps
-     - -361 ps
+     - -417 ps
+     - -346 ps
 
-These figures are of the present revision, in which the exact drain check of
-``ldn_interp`` keeps its own copies of elapsed time and limit, and
-``ldn_policy_regs`` compares ``now`` with the end of the old window a cycle
-after sampling it. The synthesis that ``make gate`` runs is the synthesis step
-of ``make pnr-full``, with the same netlist. A second run of that synthesis
-with ``make synth SYNTH_CTR_ENTRIES=8192`` on three threads instead of four
-gave the same figures.
+These figures are of the present revision. The synthesis that ``make gate``
+runs is the synthesis step of ``make pnr-full``, with the same netlist. Both
+builds meet the clock in the layout estimate.
 
-The build at 65,536 entries meets the clock in the layout estimate with 24 ps
-to spare. The build at 8,192 entries misses it by 28 ps, so ``make
-pnr-full``, whose synthesis step this is, stops before layout on this
-revision. In both builds the latest path is the low half of the window start
-subtract in the policy lookup (``u_prev_start``, the anchor's start less the
-window). It runs from bit 21 of ``anchor_c8`` through a ripple chain of 23
-full adders (24 at 65,536 entries) into ``low_q[31]`` at stage 9.
-``ldn_policy`` laid out alone meets setup at WC with this path in it (see
-*Sign-off units*).
-
-With the drain check's operands kept apart, the commit tier's path no longer
-limits the clock. On the revision before, synthesis had joined the commit
-tier's ``limit_q`` and ``elapsed_q`` with the copies in ``ldn_interp``, so
-``limit_q[0]`` drove 30 pins, and the build at 65,536 entries missed the
-clock by 55 ps from ``limit_q`` to ``tier_q`` in ``ldn_commit_tier``. That
-path is not among the 16 paths that the estimate report (``estimate.txt``)
-lists for either build.
+Three fixes in the RTL took the design there after the exact drain. On its
+first revision the build at 65,536 entries missed by 55 ps from ``limit_q``
+to ``tier_q`` in ``ldn_commit_tier``, because synthesis had joined the commit
+tier's ``limit_q`` and ``elapsed_q`` with the copies in ``ldn_interp`` that
+the exact check reads, so ``limit_q[0]`` drove 30 pins. The check now keeps
+its own copies. With that fix the build at 8,192 entries missed by 28 ps on
+the low half of the window start subtract in the policy lookup
+(``u_prev_start``), a ripple chain of 23 full adders from ``anchor_c8`` into
+``low_q``, which two runs of the synthesis gave alike. The split adder of the
+lookup now adds the upper half of its low part for both carries and picks one
+by the carry of the lower half, which a Yosys equivalence run shows equal to
+the adder before at both widths the lookup uses. The third fix, in
+``ldn_policy_regs``, is described under *Sign-off units*.
 
 In both builds the netlist slack is most negative from the store select of
 ``ldn_stats`` to the data pins of a statistics macro (``store_select`` to
@@ -459,8 +452,8 @@ takes a design this large only unit by unit.
 
 ``make pnr-full`` was not run on the revision with the exact drain, so the
 figures of this section stand from the revisions named above. On the present
-revision its synthesis step misses the clock in the layout estimate by 28 ps
-(see *Full design*), and the target stops there.
+revision its synthesis step meets the clock in the layout estimate (see
+*Full design*).
 
 Sign-off units
 ~~~~~~~~~~~~~~
@@ -468,16 +461,14 @@ Sign-off units
 Measured with ``make pnr`` (or ``make pnr UNIT=<unit>``). Cells and the
 estimate slack are those of the unit's synthesis, slacks are in ps, and the
 times are each step's wall time on a shared eight-core machine. The rows of
-``ldn_policy`` and ``ldn_ctr_path``, whose RTL changed with the exact drain
-and again with the two timing fixes of *Full design*, were measured on the
-present revision with ``make pnr UNIT=<unit>`` and ``PNR_THREADS=3``. The
-rows of ``ldn_ingress`` and ``ldn_csr`` stand from the revision with bucket
-policies (``make pnr UNIT=<unit>``, ``PNR_THREADS=2``). The other five units
-have the same logic as in release 1.0, and their rows are the figures of
-``make pnr`` on that revision. Every unit routes every net with no router
-violation, and its routed netlist is proved equivalent to its RTL. Every
-unit but ``ldn_policy``, which misses hold at BC, meets setup and hold at
-both corners.
+``ldn_policy`` and ``ldn_ctr_path``, whose RTL changed with the exact drain,
+were measured on the present revision with ``make pnr UNIT=<unit>`` and
+``PNR_THREADS=3``. The rows of ``ldn_ingress`` and ``ldn_csr`` stand from the
+revision with bucket policies (``make pnr UNIT=<unit>``, ``PNR_THREADS=2``).
+The other five units have the same logic as in release 1.0, and their rows
+are the figures of ``make pnr`` on that revision. Every unit routes every net
+with no router violation, meets setup and hold at both corners, and its
+routed netlist is proved equivalent to its RTL.
 
 .. list-table::
    :header-rows: 1
@@ -513,15 +504,15 @@ both corners.
      - 8 s
      - 125 s
    * - ``ldn_policy``
-     - 35,612
+     - 35,636
      - 77
-     - 37
-     - 89.3
-     - 29.8
-     - 659.8
-     - -1.6
-     - 22 s
-     - 289 s
+     - 1
+     - 65.6
+     - 21.9
+     - 618.9
+     - 10.3
+     - 21 s
+     - 529 s
    * - ``ldn_ctr_bank`` (8,192 entries)
      - 74,076
      - 32
@@ -587,57 +578,23 @@ A unit synthesized alone lands within a few tens of picoseconds of the clock
 whatever its RTL, because synthesis sizes every path to just meet its aim,
 so only the whole-design estimate and the layouts tell the margin.
 
-``ldn_policy`` does not sign off on this revision. It meets setup at both
-corners, with 89.3 ps at WC, and misses hold at BC by 1.6 ps. This was the
-second and last layout of the present change, so the miss stands. On the
-revision before the two fixes the same unit missed setup at WC by 192.9 ps,
-from the input ``time_base.now`` through a 32-bit compare into
-``now_hi_greater``, and hold at BC by 4.3 ps on a tier 1 anchor macro.
-With ``now`` sampled into a register and compared a cycle later, no
-endpoint misses setup at either corner, and the four other paths that missed
-at WC (sweeper, tier 2 lookup and ``cmd_policy``) meet it too. The core is
-409,645 um², as before.
-
-Five endpoints miss hold at BC, all of them address or write data pins of
-``fakeram7_2048x39`` macros in the lookup of tier 0. Each is driven by a
-flip-flop through one inverter. The macro's clock arrives 33 to 41 ps after
-the flip-flop's, and with the macro's hold time of 50 ps these short paths
-come out up to 1.6 ps too fast. The worst path is in the final report of
-``make pnr`` (``reports/asap7/ldn_policy/base/6_finish.rpt``). The others
-were listed by a timing run on the routed layout and its extracted
-parasitics, which gave the same worst slacks at both corners.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Start
-     - Endpoint in the lookup of tier 0
-     - Hold BC (ps)
-   * - ``static_wdata_c6[184]``
-     - ``wd_in[28]`` of static table macro ``g_row[1].g_col[4]``
-     - -1.60
-   * - ``copy_addr_c6[0][9]``
-     - ``addr_in[9]`` of anchor copy 0, macro ``g_row[0].g_col[0]``
-     - -1.49
-   * - ``static_wdata_c6[184]``
-     - ``wd_in[28]`` of static table macro ``g_row[0].g_col[4]``
-     - -1.10
-   * - ``copy_addr_c6[0][7]``
-     - ``addr_in[7]`` of anchor copy 0, macro ``g_row[0].g_col[0]``
-     - -0.95
-   * - ``static_wdata_c6[28]``
-     - ``wd_in[28]`` of static table macro ``g_row[0].g_col[0]``
-     - -0.01
+The first layout of ``ldn_policy`` with the drain rate missed setup at WC
+by 192.9 ps, from the input ``time_base.now`` through a 32-bit compare into
+``now_hi_greater`` of ``ldn_policy_regs``, with four more paths missing at WC
+and hold at BC missed by 4.3 ps on a tier 1 anchor macro. The unit now samples
+``now`` into a register and compares the sample with the end of the old
+window a cycle later, which gives the same restart label. A second layout,
+before the adder fix of *Full design*, met setup at both corners and missed
+hold at BC by 1.6 ps on five address and data pins of the lookup's macros.
+The row above is the layout of the present revision, which meets both.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 Measured with ``make gate`` on the synthesized netlist of ``make
-pnr-full`` (default build, 8,192 entries, 598,183 cells, 239 macros) of the
-present revision. That netlist misses the clock by 28 ps in the synthesis
-estimate, which does not matter to a zero-delay run. Time is the wall time of
-each run on a shared eight-core machine. The whole target, synthesis
-included, took 254 s.
+pnr-full`` (default build, 8,192 entries, 601,902 cells, 239 macros) of the
+present revision. Time is the wall time of each run on a shared eight-core
+machine. The whole target, synthesis included, took 338 s.
 
 .. list-table::
    :header-rows: 1
@@ -649,11 +606,11 @@ included, took 254 s.
    * - ``smoke-zero``
      - Passed, 9 decisions checked exactly, latency 28 cycles
      - 9,465
-     - 32 s
+     - 73 s
    * - ``smoke-x``
      - Passed, no unknown control output
      - 9,465
-     - 34 s
+     - 59 s
 
 Not run
 -------

@@ -455,12 +455,10 @@ drain divisions are idle whenever the reciprocal is done, so the command takes
 every result at that time. It also asserts that the drain division divides by
 a normalized ``W'`` and that its partial remainder stays below ``W'``.
 
-The test passes in the simulator and under Verilator on seeds 1 to 3. The
-synthesis and layout figures below were taken before the drain rate was
-added, which brings the drain division and two more macros per static table
-(77 in the unit). Run alone at the slow corner with its RAM macros, as ``make pnr UNIT=ldn_policy``
-synthesizes it, the unit gives 33,535 cells and 71 macros and meets the
-1,739 ps clock by its own layout estimate with 2 ps to spare. The layout of
+The test passes in the simulator and under Verilator on seeds 1 to 3. Run
+alone at the slow corner with its RAM macros, as ``make pnr UNIT=ldn_policy``
+synthesizes it, the unit gives 35,636 cells and 77 macros and meets the
+1,739 ps clock by its own layout estimate with 1 ps to spare. The layout of
 the unit alone (``make pnr UNIT=ldn_policy``) routes with no open net and no
 router violation, the routed netlist is proved equal to the RTL, and timing
 is met at both corners.
@@ -472,18 +470,18 @@ is met at both corners.
      - Setup slack
      - Hold slack
    * - WC
-     - 69.5 ps
-     - 29.4 ps
+     - 65.6 ps
+     - 21.9 ps
    * - BC
-     - 619.4 ps
-     - 8.3 ps
+     - 618.9 ps
+     - 10.3 ps
 
-The worst setup path in synthesis runs from the sweeper's window start into
-its time advance (``start_d`` to ``start_lo_e``).
-
-In the whole design the latest path lies outside the unit. With ``make synth
-SYNTH_CTR_ENTRIES=8192`` its latest path is in the sweeper's time advance with
-44 ps to spare, followed by the low half of the lookup's ``t - S - W`` add
-(``u_ahead``) with 46 ps. With ``make synth`` (65,536 entries) none of its
-paths is among the latest register paths that the estimate lists, all of which
-are in the counter path's cost interpolation.
+Two paths of the unit needed changes once the drain rate made the static
+tables wider. In the layout the input ``now`` reached the compare with the
+end of the old window too late, so a write command samples ``now`` into a
+register and compares the sample a cycle later. In the whole design at 8,192
+entries the low half of the window start subtract (``u_prev_start``) was
+built as one ripple chain that missed the clock, so every split adder of the
+lookup adds the upper half of its low part for both carries and picks one with
+the carry of the lower half. The figures of the whole design are in
+*Loden-RL implementation*, section *Results*.
