@@ -2013,4 +2013,7 @@ A run of ``dv/mutants/run.sh`` on all 39 rows, two rows at a time
 M003, M013, M027 and M030 proved equivalent, and M005 and M034 waived. The
 four drain rows took 1 s to 11 s each. The rows of ``ldn_interp``,
 ``ldn_commit_tier`` and the policy unit (M007 to M009, M023, M026, M031, M033
-to M035) kept their verdicts.
+to M035) kept their verdicts. The timing fixes that followed moved the lines
+of M007 and M009 up by three and those of M023, M031, M036 and M037 down by
+two or three. The six rows were pointed at their moved lines with the same
+old and new text, and a run of the six killed every one.
