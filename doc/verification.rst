@@ -1766,13 +1766,12 @@ one a line, as its name in the report followed by the reason.
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-These figures were measured by ``make coverage`` in a run of ``.ci/run``
-on the revision with the system, register and stress tests of the bucket
-policies, on the databases of its ``make test``: the unit tests under
-Verilator, the 146 top-level Verilator runs and the four
-build inventories. Every Verilator run passed. 121 of the 122 cover points
-were hit, and the one left (``c_host_exokay``) and one that was hit are
-waived (see `Cover points`_).
+These figures were measured by ``make coverage`` in the run of ``.ci/run``
+on this revision, on the databases of its ``make test``: the unit tests under
+Verilator, the 156 top-level Verilator runs and the four build inventories.
+Every Verilator run passed. 122 of the 123 cover points were hit, and the one
+left (``c_host_exokay``) and one that was hit are waived (see `Cover
+points`_).
 
 .. list-table::
    :header-rows: 1
@@ -1782,34 +1781,34 @@ waived (see `Cover points`_).
      - Branches
    * - ``rtl/classify``
      - 198/199 (99.5%)
-     - 54/54 (100%)
+     - 54/54 (100.0%)
    * - ``rtl/commit``
-     - 337/337 (100%)
-     - 72/72 (100%)
+     - 337/337 (100.0%)
+     - 72/72 (100.0%)
    * - ``rtl/common``
      - 35/36 (97.2%)
-     - 18/18 (100%)
+     - 18/18 (100.0%)
    * - ``rtl/csr``
      - 304/308 (98.7%)
-     - 146/146 (100%)
+     - 146/146 (100.0%)
    * - ``rtl/ctr``
-     - 548/548 (100%)
-     - 126/126 (100%)
+     - 600/600 (100.0%)
+     - 128/128 (100.0%)
    * - ``rtl/event``
-     - 322/322 (100%)
-     - 130/130 (100%)
+     - 322/322 (100.0%)
+     - 130/130 (100.0%)
    * - ``rtl/ingress``
      - 199/201 (99.0%)
-     - 50/50 (100%)
+     - 50/50 (100.0%)
    * - ``rtl/policy``
-     - 587/588 (99.8%)
-     - 157/160 (98.1%)
+     - 622/624 (99.7%)
+     - 171/174 (98.3%)
    * - ``rtl/stats``
-     - 242/242 (100%)
-     - 80/80 (100%)
+     - 242/242 (100.0%)
+     - 80/80 (100.0%)
    * - Total
-     - 2772/2781 (99.7%)
-     - 833/836 (99.6%)
+     - 2859/2869 (99.7%)
+     - 849/852 (99.6%)
 
 ``ldn_top`` holds only instances and connections, which carry no line or
 branch points, so the report has no row for it. The simulator counts no
@@ -1817,7 +1816,7 @@ coverage, so its runs are not part of the figures. Toggle, expression and FSM
 coverage are not collected.
 
 With the databases of ``make test`` current, the target only builds the four
-inventories and merges, which took 97 s in that run of ``.ci/run``.
+inventories and merges, which took 119 s in that run of ``.ci/run``.
 
 Mutants
 -------
