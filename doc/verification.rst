@@ -355,52 +355,54 @@ aim is thirty minutes on eight cores. The job is stopped after two hours.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 50 18 18
+   :widths: 14 56 30
 
    * - Target
      - What it runs
-     - Six cores
-     - Two cores
+     - Time
    * - ``make lint``
      - Verilator and slang lint of the four shipped builds, and a check of
        the C register header and the testbench register package against the
        register tables of the interface specification.
-     - 14 s
-     - 20 s
+     - 11 s
    * - ``make test``
      - Every unit test of ``dv/tests.mk`` on its seeds and every entry of
        ``dv/tests/tests.list``, each in the simulator and under Verilator
        with assertions and coverage on. Every checker is bound in every run.
-     - 2,056 s
-     - 3,037 s
+     - 2,436 s
    * - ``make elab``
      - Synthesis lint of the four shipped builds.
-     - 1 s
-     - 1 s
+     - 2 s
    * - ``make coverage``
      - Inventories of the four builds, then the merged report of the
        databases of ``make test``.
-     - 83 s
-     - 201 s
+     - 119 s
    * - ``make formal``
      - Every task of every ``.sby`` file in ``dv/formal/``.
-     - 314 s
-     - 456 s
+     - 565 s
    * - ``make mutants``
      - Every row of ``dv/mutants/mutants.tsv``.
-     - 217 s
-     - 461 s
+     - 198 s
 
-Both columns are runs of ``.ci/run`` on a fresh clone with an empty home
-folder. The six-core run (``taskset -c 2-7``) ran on this revision beside a
-layout and took 44 minutes 45 seconds, closing with 271 passed, 0 failed and the two known issues
-(mutants M013 and M027). The two-core run (``taskset -c 0,1``, with every
-other process of the machine kept off those cores) ran on the revision before
-the landing register of the counter path and the held beat after a disable,
-which add one top-level test. It took 69 minutes 44 seconds, closing with 269
-passed, 0 failed and the same two known issues, so it stays well inside the
-two hours at which CI is stopped. Most of ``make test`` is the compilation of
-the Verilator testbenches, the four top-level builds above all.
+The times are of one run of ``.ci/run`` on a fresh clone of this revision
+with an empty home folder. It started on six cores (``taskset -c 2-7``) and
+was given all eight after 30 minutes, once the two-core run below was
+stopped, and it took 55 minutes 31 seconds, closing with 472 passed and
+0 failed. The simulator compiles each file list once for all its
+seeds and tests, the mutant run takes the unmutated verdict of a row's test
+from ``make test`` while that verdict is current, and the top-level Verilator
+builds optimize only the code that runs every cycle.
+
+A run held to two cores (``taskset -c 0,1``, with every other process of the
+machine kept off those cores) on the revision just before the last timing fix
+of the policy lookup was stopped after 64 minutes, inside ``make test``.
+Lint had passed in 21 s, the simulator's 156 top-level runs had passed, and
+113 of the 156 Verilator top-level runs had passed. The four top-level
+Verilator builds took 14 to 23 minutes each, built together on the two cores,
+and they are most of the time. With the two-core times of the other targets
+from the earlier revision, the whole run comes to about 105 minutes. That is
+inside the two hours at which CI is stopped but above the 90 minutes aimed
+at, and ``dv/known_issues.txt`` lists it.
 
 Tests
 -----

@@ -7,11 +7,12 @@ hashed SRAM, and returns an allow, mark or deny decision a fixed number of
 cycles later, in request order. Quota exhaustion is written to a ring in host
 memory.
 
-This revision is release 1.0 with one feature added after it: token-bucket
-and GCRA policy types. The features of the release are listed under
-*Features* and the checks it passed under *Release 1.0*. The addition, with
-the checks it passed, is described under *Added after release 1.0*. The
-measured results are those of this revision.
+This revision is release 1.0 with one feature added after it, token-bucket
+and GCRA policy types, and one later change to that feature, the exact bucket
+drain. The features of the release are listed under *Features* and the checks
+it passed under *Release 1.0*. The addition and the change, each with the
+checks it passed, are described under *Added after release 1.0*. The measured
+results are those of this revision unless a row says otherwise.
 
 ```
              +-------------------------------------------------------------+
@@ -113,8 +114,7 @@ A policy can now be a token bucket or a GCRA besides a sliding window. Both
 admit a burst of `B` calls (1 to `limit`, written in `POL_BURST`) and refill
 at `limit` per `W`, with the type in `POL_FLAGS` [9:8]. The token bucket
 refills whole tokens on a tick shared by every key of the policy, and GCRA
-drains each key continuously, within 1/64 of a call above a GCRA in exact
-arithmetic and never below it. The three types can be mixed across the tiers
+drains each key continuously. The three types can be mixed across the tiers
 of one request, a single hot key of any type still runs at one decision per
 clock, and the decision reports a bucket tier's remaining burst and the time
 until its bucket is full. A reserved type, or `B` of zero or above `limit`,
@@ -126,11 +126,11 @@ To give the reset-time product of a bucket tier its stages, the decision
 latency became 28 cycles for every policy type (26 in release 1.0). The
 register `VERSION` reads `0x00010001`.
 
-Two rounding limits are specified and listed in `dv/known_issues.txt`: calls
-of cost one that reach an idle GCRA key at a single instant are admitted
-`B - 1` times until the key has drained at most 1/64 of an emission interval,
-and a call made exactly when a bucket's reset time ends can still meet a
-level that has not quite reached zero, for at most `W / 2^31`.
+This first form rounded the drain up where it entered the bucket and down
+where it was subtracted, which left two specified limits: an idle GCRA key
+took only `B - 1` calls at one instant, and a call made exactly when a
+bucket's reset time ended could still be denied. The exact drain below
+removes both. The table gives the checks of this first form.
 
 | Check | Make target | Result |
 |---|---|---|
@@ -161,6 +161,54 @@ router violations. With further router calls after the detailed route it
 routes every net with no violation and meets setup and hold at WC and BC
 (see *Measured results*).
 
+### Exact bucket drain
+
+The drain of a bucket is now the exact floor of the real drain on its grid:
+`floor(elapsed x limit / W)` whole tokens for a token bucket and
+`floor(elapsed x limit x 2^10 / W)` steps of 2^-10 of a call for GCRA. The
+same value enters the bucket and is subtracted from it. A token bucket is
+therefore an exact token bucket, with each token credited at the first
+nanosecond at which it is due. An idle key of either type takes exactly `B`
+calls at one instant, a call of cost 0 on a full bucket conforms, and the
+GCRA level is within 2^-10 of a call of a GCRA in real arithmetic on both
+sides. The reset time of a bucket tier is now a time at which the block
+itself finds the bucket drained, so a call of cost up to `B` made then, with
+no other call of the key between, conforms. The two limits of the first form
+are gone from `dv/known_issues.txt`.
+
+The policy write computes a 35-bit drain rate beside the reciprocal of `W`,
+within the same response time (96 or 97 cycles). Per request, a product of
+the elapsed time and the drain rate gives the floor or one below it, and an
+exact compare of `elapsed x limit` with the candidate times `W` picks the
+floor. The compare fits in the stages that the drain had, so the latency
+stays at 28 cycles for every policy type. The static policy table is 35 bits
+wider. Three paths that the closure runs found too slow after this change
+were mended in the RTL, as `doc/implementation.rst` describes.
+
+| Check | Make target | Result |
+|---|---|---|
+| Directed tests of the exact drain: bursts of `B` at one instant, calls at the reset time, design review cases A2 and A3, token buckets at exact refill instants | `make test` (CI) | 5 tests in 10 rows (default and one-tier builds), every row passes in both simulators, and each test fails on a planted off-by-one expected value |
+| Earlier bucket tests with the stricter expectations (exactly `B` at one instant, cost 0 on a full bucket, tokens at their exact instants, calls at the reset time) | `make test` (CI) | every one of the 73 bucket rows passes in both simulators, and the changed tests fail on the RTL and model of the first form |
+| Reference model: one exact drain, every token-bucket decision equal to an exact token bucket, GCRA level within 2^-10 of real arithmetic, and a replay of a call of cost `B` at the reset time after every decision with a bucket tier | `make test` (CI, every top-level test) | no failed check; the model self-test fails on each of 25 planted faults applied to a copy |
+| Unit benches of the drain and the drain rate | `make test` (CI) | `ldn_interp` (D against exact arithmetic at edges, grid points and random values), `ldn_policy` (the drain rate at edge windows and limits) and `ldn_commit_bucket` pass in both simulators |
+| Bounded proof that a bucket tier loses no update (`ldn_ctr_path_bucket`, depth 25), with one drain and its carry inside the proof | `make formal` (CI) | passes, and fails on two planted faults applied to copies |
+| Four mutant rows drawn on the new lines (M036 to M039), and M013 and M027 proved equivalent with their out-of-range reads resolved as zero, as both simulators resolve them | `make mutants` (CI) | all four killed; every row of the table killed, proved equivalent or waived |
+| Over-admission against an exact token bucket and GCRA, Poisson, on-off and ramp traffic | `make accuracy` | token bucket equal to the exact form on every call; GCRA admits at most 11 more calls than the exact form in 1,309,675 (Poisson), and its level stays within 0.00098 of a call of exact |
+| Full design at 65,536 entries | `make synth` | meets 575 MHz in the layout estimate, 24 ps to spare |
+| Full design at 8,192 entries, synthesis step of the whole-design layout | `make gate` | meets 575 MHz in the layout estimate, 39 ps to spare; the netlist passes `smoke` from zero and from X |
+| Sign-off layout and equivalence of the changed units | `make pnr UNIT=...` | `ldn_policy` and `ldn_ctr_path` pass, each routed netlist proved equivalent, worst setup 65.6 ps (WC, `ldn_policy`), worst hold 9.8 ps (BC, `ldn_ctr_path`); the first layout of `ldn_policy` missed and was mended in the RTL |
+
+`.ci/run` on a fresh clone of this revision with an empty home folder passed
+in 55 minutes on six cores, widened to eight after 30 minutes:
+472 checks passed and 0 failed. Coverage is 99.7% of lines and 99.6% of
+branches, with 122 of 123 cover points hit and the other one waived. Held to two cores
+(`taskset -c 0,1`), on the revision before the last timing fix, the run was stopped after 64 minutes inside `make test`
+with nothing failed. From the two-core times of the other targets measured
+earlier it comes to about 105 minutes, above the 90 minutes aimed at and
+inside the two hours at which CI is stopped, and `dv/known_issues.txt` lists
+it. The Murphi models and the whole-design layout were not run again for
+this change.
+
 ## Measured results
 
 Each figure below was measured by the make target named beside it, on the
@@ -174,23 +222,23 @@ given for comparison.
 | Decisions per cycle, distinct keys aimed at one bank | at least 0.5 | 0.7445 with sliding windows, 0.7443 with the three types mixed | `make test` (`one_bank`, seeds 53 and 86) |
 | Latency from acceptance to decision | fixed, at most 40 cycles | 28 cycles on every decision with an empty decision queue, for every policy type | `make test` (every top-level test) |
 | Decisions equal to the reference model | every request | every request of every top-level test | `make test` |
-| Bucket calls against an exact token bucket and GCRA | none admitted that the exact form denies, GCRA level never below and under 1/64 above | none admitted, GCRA level at most 0.0098 of a call above | `make test` (every bucket call of every top-level test), `make accuracy` |
+| Bucket calls against an exact token bucket and GCRA | token bucket equal to the exact form on every call, GCRA level within 2^-10 of a call of real arithmetic on both sides, a call of cost `B` at the reset time conforms | as specified on every bucket call; GCRA level within 0.00098 of a call of exact | `make test` (every bucket call of every top-level test), `make accuracy` |
 | Estimate above the exact formula | never below, under 1/64 | never below, at most 0.0039 (top level) and 0.0141 (counter path, 20,000 samples) | `make test` (`random`, `ldn_ctr_path`) |
 | Time gate hold after a 1 ms step | one sweeper pass | 4,134 cycles | `make test` (`time_gate`) |
 | Record throughput in a denial storm, host accepting every beat | one W beat per cycle | 1.0000 in the default and one-tier builds | `make test` (`burst_storm`) |
-| Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate, 12 ps to spare | `make synth` |
-| Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate, 17 ps to spare | `make pnr-full`, synthesis step |
-| Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 69.5 ps (WC, `ldn_policy`), worst hold 8.3 ps (BC, `ldn_policy`); the four units that the bucket policies changed were laid out again | `make pnr` |
+| Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate, 24 ps to spare | `make synth` |
+| Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate, 39 ps to spare | `make gate` (the synthesis step of `make pnr-full`) |
+| Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 65.6 ps (WC, `ldn_policy`), worst hold 9.8 ps (BC, `ldn_ctr_path`); the two units that the exact drain changed were laid out again | `make pnr` |
 | Routed netlists equal to the RTL | every sign-off unit | all nine proved equivalent | `make pnr` |
 | Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` |
-| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | met with bucket policies: every net routed with no router violation, worst setup 28.4 ps (WC), worst hold 6.6 ps (BC); the routed netlist is not checked for equivalence. Release 1.0 missed hold at BC by 2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` (resumed at its detailed route once the further router calls were added) |
+| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | not run on this revision. Met on the revision before the exact drain: every net routed with no router violation, worst setup 28.4 ps (WC), worst hold 6.6 ps (BC); the routed netlist is not checked for equivalence. Release 1.0 missed hold at BC by 2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` (resumed at its detailed route once the further router calls were added) |
 | Line and branch coverage of `rtl/` | 90% | 99.7% of lines, 99.6% of branches | `make coverage` |
-| Cover points of the test plan | every point hit or waived with its reason | 121 of 122 hit, the other one waived with its reason | `make coverage` |
+| Cover points of the test plan | every point hit or waived with its reason | 122 of 123 hit, the other one waived with its reason | `make coverage` |
 
 The design signs off unit by unit, as the requirements allow past 40,000
 cells, because only the units' routed netlists are proved equal to the RTL.
-The whole-design layout also meets timing at both corners, but its routed
-netlist was not checked for equivalence. Synthesis and layout figures are in
+The whole-design layout met timing at both corners on the revision before the
+exact drain, but its routed netlist was not checked for equivalence. Synthesis and layout figures are in
 `doc/implementation.rst`, coverage and cover points in `doc/verification.rst`
 and the formal proofs in `doc/formal.rst`. The known
 issues are listed in `dv/known_issues.txt`.
