@@ -18,6 +18,7 @@ if/ldn_fe_if.sv
 if/ldn_hz_if.sv
 if/ldn_ip_if.sv
 if/ldn_pol_if.sv
+if/ldn_rt_if.sv
 if/ldn_reg_if.sv
 if/ldn_resv_if.sv
 if/ldn_scrub_if.sv
@@ -53,6 +54,10 @@ ctr/ldn_hazard.sv
 ctr/ldn_interp.sv
 commit/ldn_commit.sv
 commit/ldn_commit_tier.sv
+retry/ldn_retry_recip.sv
+retry/ldn_retry_lane.sv
+retry/ldn_retry_encode.sv
+retry/ldn_retry.sv
 csr/ldn_csr.sv
 csr/ldn_csr_bridge.sv
 csr/ldn_csr_counter.sv

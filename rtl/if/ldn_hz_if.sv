@@ -25,6 +25,11 @@ interface ldn_hz_if;
   logic [     PEND-1:0] prev_pend;
 
   // Committed result of the slot just past the commit stage
+  // A full set: the nearest way expiry in coarse units, and live ways of the request's policy
+  logic [ EXPIRY_W-1:0] free_dc;
+  logic                 own_same;
+  logic                 own_next;
+
   logic [      BKT_W:0] done_curr;
   logic                 done_event;
   logic [  COUNT_W-1:0] done_prev;
@@ -44,6 +49,9 @@ interface ldn_hz_if;
       output event_base,
       output prev_base,
       output prev_pend,
+      output free_dc,
+      output own_same,
+      output own_next,
       input done_curr,
       input done_event,
       input done_prev
@@ -63,6 +71,9 @@ interface ldn_hz_if;
       input curr_pend,
       input event_base,
       input prev_pend,
+      input free_dc,
+      input own_same,
+      input own_next,
       output done_curr,
       output done_event,
       output done_prev

@@ -16,7 +16,10 @@ package ldn_pkg;
   // Decision beat fields
   localparam int unsigned DEC_BEAT_W = 128;
   localparam int unsigned RESET_TIME_W = 48;
-  localparam int unsigned DEC_RSVD_W = 16;
+  localparam int unsigned RETRY_W = 16;
+  localparam int unsigned RETRY_FRAC_W = 10;
+  localparam int unsigned RETRY_EXP_W = 6;
+  localparam logic [RETRY_W-1:0] RETRY_NO_TIME = '1;
 
   // Tiers, keys and counters
   localparam int unsigned MAX_TIERS = 3;
@@ -97,7 +100,9 @@ package ldn_pkg;
   localparam int unsigned CTR_RD_LATENCY = 3;
   localparam int unsigned STAGE_COMMIT = 20;
   localparam int unsigned STAGE_DECISION = 27;
-  localparam int unsigned DECISION_LATENCY = 28;
+  localparam int unsigned STAGE_LANE = STAGE_COMMIT + 1;
+  localparam int unsigned STAGE_BEAT = 39;
+  localparam int unsigned DECISION_LATENCY = STAGE_BEAT + 1;
   localparam int unsigned EGRESS_DEPTH = 64;
   localparam int unsigned WB_POOL_ENTRIES = 64;
   localparam int unsigned RESV_HOLD_MARGIN = 2;
@@ -151,7 +156,7 @@ package ldn_pkg;
   } dec_flags_t;
 
   typedef struct packed {
-    logic [DEC_RSVD_W-1:0]   reserved;
+    logic [RETRY_W-1:0]      retry;
     logic [RESET_TIME_W-1:0] reset_ns;
     logic [COUNT_W-1:0]      remaining;
     dec_flags_t              flags;
@@ -220,6 +225,7 @@ package ldn_pkg;
     logic [REQ_TAG_W-1:0]    tag;
     logic [TS_W-1:0]         ts_eff;
     logic                    late_ts;
+    logic [TS_W-1:0]         late_ns;
     logic [COST_W-1:0]       cost;
     logic [POLICY_IDX_W-1:0] stat_policy;
   } slot_t;
@@ -258,6 +264,28 @@ package ldn_pkg;
     logic [TS_W-1:0]          win_start;
     logic [TS_W-1:0]          ts;
   } record_t;
+
+  // What one tier hands the retry lane, registered at STAGE_LANE
+  typedef struct packed {
+    logic                    active;
+    logic                    has_way;
+    logic                    full;
+    ptype_e                  ptype;
+    action_e                 action;
+    logic [COST_W-1:0]       cost;
+    logic [COUNT_W-1:0]      limit;
+    logic [COUNT_W-1:0]      burst;
+    logic [WINDOW_W-1:0]     window;
+    logic [WINDOW_W-1:0]     elapsed;
+    logic [RATE_W-1:0]       rate;
+    logic [RATE_SHIFT_W-1:0] rate_shift;
+    logic [COUNT_W-1:0]      curr;
+    logic [COUNT_W-1:0]      prev;
+    logic [BKT_W-1:0]        level;
+    logic [EXPIRY_W-1:0]     free_dc;
+    logic                    own_same;
+    logic                    own_next;
+  } rt_lane_t;
 
   typedef struct packed {
     logic                    table_full;
