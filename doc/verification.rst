@@ -2018,3 +2018,34 @@ to M035) kept their verdicts. The timing fixes that followed moved the lines
 of M007 and M009 up by three and those of M023, M031, M036 and M037 down by
 two or three. The six rows were pointed at their moved lines with the same
 old and new text, and a run of the six killed every one.
+
+History of the table
+~~~~~~~~~~~~~~~~~~~~
+
+No row has been dropped or redrawn, and no row's old or new text has
+changed since it was drawn. When a change to the RTL moved a line, the row
+was pointed at the moved line with the same text, and the audit of every
+such move in the table's history found the same statement on the new line
+with three exceptions:
+
+- M023 was drawn on ``left_base_q <= left_q[3] - LEFT_W'(hz.prev_base)``,
+  which subtracts the previous count before its weighted part is added
+  back. When the interpolation folded the previous count into a product with
+  minus its weight, that subtraction moved into ``minus_weight = frac -
+  WHOLE``, and the row followed it. On either line the fault adds the whole
+  previous count where it should be taken off, so the previous count is
+  weighted by ``frac + 1`` instead of ``frac - 1``.
+- M032 followed its statement into the shared chain choice of
+  ``ldn_hazard`` (``choice.take_curr``), unchanged.
+- M020 was drawn on the row compare of the same-row test in ``ldn_hazard``.
+  When the hazard unit took the shared chain choice, the row was pointed at
+  the bank compare of the same statement one line above instead. Row M040
+  puts the drawn fault back on the row compare, and M020 stays as it is. A
+  run of ``dv/mutants/run.sh M040 M020`` killed both rows.
+
+Before the exact drain, M003 was waived and M013 and M027 survived as known
+issues. The waiver of M003 was replaced by its proof, and M013 and M027 left
+the known issues when their proofs passed. With M040 the table holds 40 rows,
+and two of them (M005 and M034) are waived. ``make mutants`` runs every row
+and ends with a line that counts the rows run, killed, proved equivalent,
+waived and failed.

@@ -131,4 +131,12 @@ for id in "${ids[@]}"; do
     missing=1
   fi
 done
+# Count the verdicts of the whole run
+cat "$results"/*.res 2>/dev/null | awk -v rows=${#ids[@]} '
+  $1 == "PASS" && $4 == "killed" { killed++ }
+  $1 == "PASS" && /proved equivalent/ { proved++ }
+  $1 == "PASS" && /waived:/ { waived++ }
+  $1 == "FAIL" { failed++ }
+  END { printf "mutant rows: %d run, %d killed, %d proved equivalent, %d waived, %d failed\n",
+    rows, killed, proved, waived, failed + rows - NR }'
 dv/scripts/summary.sh mutants && [ "$missing" = 0 ]

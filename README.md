@@ -94,7 +94,7 @@ The tool commands, their versions and which tool runs each step are in
 | Synthesis lint | `make elab` (CI) | 4 passed |
 | Line, branch and cover point coverage | `make coverage` (CI) | 99.6% of lines, 99.4% of branches, 104 of 106 cover points hit and 2 waived with their reasons |
 | SymbiYosys proofs | `make formal` (CI) | 5 proofs pass |
-| Mutants | `make mutants` (CI) | 25 of 30 killed, M003 and M030 proved equivalent, M005 waived with its reason, M013 and M027 survive and are listed as known issues |
+| Mutants | `make mutants` (CI) | 25 of 30 killed, M003 and M030 proved equivalent, M005 waived with its reason; M013 and M027 survived and were listed as known issues at the release, and both have since been proved equivalent (see the exact drain below) |
 | Full design at 65,536 entries | `make synth` | meets 575 MHz in the layout estimate, 17 ps to spare |
 | Sign-off layout and equivalence, unit by unit | `make pnr` | all nine units pass |
 | Synthesized netlist, test `smoke` | `make gate` | passes from zero and from X |
@@ -152,7 +152,7 @@ removes both. The table gives the checks of this first form.
 `.ci/run` on a fresh clone with an empty home folder passed on the revision
 with the system, register and stress tests in 77 minutes on eight cores,
 beside the whole-design layout on four threads: 446 checks passed and none
-failed, with M013 and M027 reported as known issues. `make test` recorded
+failed, with M013 and M027 reported as known issues (both proved equivalent since). `make test` recorded
 388 passing results (the unit tests and 146 top-level runs, each in both
 simulators), and coverage is 99.7% of lines and 99.6% of branches with 121
 of 122 cover points hit and the other one waived. The Murphi models were not run again for this
