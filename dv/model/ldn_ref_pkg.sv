@@ -9,7 +9,8 @@ package ldn_ref_pkg;
   localparam int STASH_SLOTS = 8;
   localparam int NUM_BANKS = 8;
   localparam int NUM_WAYS = 4;
-  localparam int DECISION_LATENCY = 28;
+  // Cycles from acceptance to the commit's records, statistics and counter responses
+  localparam int COMMIT_LATENCY = 28;
   localparam int DECISION_QUEUE_DEPTH = 64;
   localparam int RECORD_QUEUE_DEPTH = 128;
   localparam int unsigned COUNT_MAX = 24'hFF_FFFF;
@@ -1488,7 +1489,7 @@ package ldn_ref_pkg;
       int live;
       bit row_busy;
       base = way_index(bank, row, 0);
-      row_busy = cycle - row_written[tier][base/NUM_WAYS] < DECISION_LATENCY;
+      row_busy = cycle - row_written[tier][base/NUM_WAYS] < COMMIT_LATENCY;
       way = -1;
       curr = 0;
       prev = 0;
@@ -1506,7 +1507,7 @@ package ldn_ref_pkg;
           difference = label - entry.epoch;
           expired = is_expired(entry.expiry, t);
           way = w;
-          if (cycle - way_written[tier][base+w] < DECISION_LATENCY) begin
+          if (cycle - way_written[tier][base+w] < COMMIT_LATENCY) begin
             hits[COVER_KEY_HAZARD]++;
           end else if (row_busy) begin
             hits[COVER_ROW_HAZARD]++;
@@ -1526,7 +1527,7 @@ package ldn_ref_pkg;
             age = 1;
             stored_value = {entry.prev[10:0], entry.curr};
             hits[COVER_ROLL_ONE]++;
-            if (cycle - way_written[tier][base+w] < DECISION_LATENCY) hits[COVER_STRADDLE]++;
+            if (cycle - way_written[tier][base+w] < COMMIT_LATENCY) hits[COVER_STRADDLE]++;
           end else begin
             hits[COVER_ROLL_STALE]++;
           end

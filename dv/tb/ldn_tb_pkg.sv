@@ -8,6 +8,9 @@ package ldn_tb_pkg;
   localparam int unsigned RESET_MIN_EDGES = ldn_pkg::RESET_STAGES;
   localparam int unsigned OPEN_EDGE = ldn_pkg::RESET_STAGES;
 
+  // Cycles from acceptance to the decision with the queue empty
+  localparam int DECISION_LATENCY = ldn_pkg::DECISION_LATENCY;
+
   `include "ldn_req_driver.svh"
   `include "ldn_axil_driver.svh"
   `include "ldn_host_mem.svh"
