@@ -23,6 +23,11 @@ package ldn_ref_pkg;
   localparam int unsigned COARSE_HALF = 32'h200_0000;
   localparam int unsigned REPORTED_NONE = 3;
 
+  // Retry field: {exp, frac}, exact below 2^11 ns
+  localparam int RETRY_FRAC_W = 10;
+  localparam logic [15:0] RETRY_NO_TIME = 16'hFFFF;
+  localparam longint unsigned RETRY_EXACT_END = 64'd2048;
+
   // Bucket value U in units of 2^-10
   localparam int BUCKET_FRAC_W = 10;
   localparam longint BUCKET_ONE = 64'd1 << BUCKET_FRAC_W;
@@ -60,7 +65,7 @@ package ldn_ref_pkg;
 
   // Decision beat fields
   typedef struct packed {
-    logic [15:0] reserved_high;
+    logic [15:0] retry;
     logic [47:0] reset_ns;
     logic [23:0] remaining;
     logic [1:0]  reserved_low;
@@ -203,8 +208,61 @@ package ldn_ref_pkg;
     COVER_BUCKET_FILLED,
     COVER_BUCKET_ZERO_COST_FULL,
     COVER_BUCKET_RESET_NEXT_WINDOW,
+    COVER_RETRY_TIER_OFF,
+    COVER_RETRY_FULL_PASS,
+    COVER_RETRY_NO_TIME,
+    COVER_RETRY_FULL_WAIT,
+    COVER_RETRY_CLEAR,
+    COVER_RETRY_WITHIN,
+    COVER_RETRY_NEXT_WINDOW,
+    COVER_RETRY_BUCKET,
+    COVER_RETRY_LATE,
+    COVER_RETRY_JOIN_TIER0,
+    COVER_RETRY_JOIN_TIER1,
+    COVER_RETRY_JOIN_TIER2,
+    COVER_RETRY_1023,
+    COVER_RETRY_1024,
+    COVER_RETRY_2047,
+    COVER_RETRY_2048,
     COVER_COUNT
   } cover_e;
+
+  // What one tier adds to the retry of a denied request
+  typedef enum int {
+    RETRY_TIER_OFF,
+    RETRY_FULL_PASS,
+    RETRY_NO_TIME_CASE,
+    RETRY_FULL_WAIT,
+    RETRY_CLEAR,
+    RETRY_WITHIN,
+    RETRY_NEXT_WINDOW,
+    RETRY_BUCKET
+  } retry_case_e;
+
+  // Faults that the self-test plants in the retry arithmetic
+  typedef enum int {
+    RETRY_FAULT_NONE,
+    RETRY_FAULT_RECIP_HIGH,
+    RETRY_FAULT_NO_LATE,
+    RETRY_FAULT_NO_NEXT_OFFSET,
+    RETRY_FAULT_NO_WINDOW_MIN
+  } retry_fault_e;
+
+  // One enabled tier after its request, as the retry reads it
+  typedef struct {
+    bit             on;
+    bit             full;
+    bit             bucket;
+    int             policy;
+    policy_fields_t fields;
+    logic [41:0]    elapsed;
+    logic [19:0]    label;
+    logic [2:0]     bank;
+    logic [12:0]    row;
+    longint         curr;
+    longint         prev;
+    longint         value;
+  } retry_tier_t;
 
   // Hash constants
   localparam logic [63:0] HASH_C[4] = '{
@@ -381,6 +439,79 @@ package ldn_ref_pkg;
     return 26'((end_time + 64'hF_FFFF) >> 20);
   endfunction
 
+  function automatic int floor_log2_wide(input logic [127:0] value);
+    for (int i = 127; i >= 0; i--) begin
+      if (value[i]) return i;
+    end
+    return -1;
+  endfunction
+
+  // Reciprocal of a count with 34 fraction bits, from a table seed and two Newton steps
+  function automatic logic [127:0] retry_reciprocal(input logic [23:0] divisor, output int shift,
+                                                    input retry_fault_e fault = RETRY_FAULT_NONE);
+    logic [127:0] normal;
+    logic [127:0] index;
+    logic [127:0] seed;
+    logic [127:0] first;
+    logic [127:0] second;
+    shift  = 23 - floor_log2(64'(divisor));
+    normal = 128'(divisor) << shift;
+    index  = (normal >> 15) - 128'd256;
+    seed   = (128'd1 << 19) / (2 * index + 128'd513);
+    first  = (seed * ((128'd1 << 34) - normal * seed)) >> 23;
+    second = (first * ((128'd1 << 44) - normal * first)) >> 29;
+    if (fault == RETRY_FAULT_RECIP_HIGH) second = second + 128'd1;
+    return second;
+  endfunction
+
+  // Elapsed time at which excess / divisor of the window has decayed, plus 1/32 of a call
+  function automatic logic [127:0] retry_lane(input logic [41:0] window, input logic [23:0] divisor,
+                                              input logic [23:0] excess,
+                                              input retry_fault_e fault = RETRY_FAULT_NONE);
+    int shift;
+    int scale;
+    logic [127:0] recip;
+    logic [127:0] product;
+    recip = retry_reciprocal(divisor, shift, fault);
+    product = 128'(window) * (128'd32 * 128'(excess) + 128'd1) * recip;
+    scale = 62 - shift;
+    return (product + (128'd1 << scale) - 128'd1) >> scale;
+  endfunction
+
+  // Round a wait up onto the field's grid, all ones beyond its range
+  function automatic logic [15:0] retry_encode(input logic [127:0] wait_ns);
+    int top;
+    int exponent;
+    logic [127:0] mantissa;
+    if (wait_ns < 128'(RETRY_EXACT_END)) return 16'(wait_ns);
+    top = floor_log2_wide(wait_ns);
+    exponent = top - 9;
+    mantissa = (wait_ns + (128'd1 << (top - 10)) - 128'd1) >> (top - 10);
+    if (mantissa == 128'd2048) begin
+      exponent++;
+      mantissa = 128'd1024;
+    end
+    if (exponent > 63 || (exponent == 63 && mantissa == 128'd2047)) return RETRY_NO_TIME;
+    return {6'(exponent), 10'(mantissa - 128'd1024)};
+  endfunction
+
+  function automatic logic [127:0] retry_decode(input logic [15:0] field);
+    if (field[15:RETRY_FRAC_W] == 0) return 128'(field[RETRY_FRAC_W-1:0]);
+    return (128'd1024 + 128'(field[RETRY_FRAC_W-1:0])) << (field[15:RETRY_FRAC_W] - 1);
+  endfunction
+
+  // Elapsed time at which a bucket has drained what a call of this cost still needs
+  function automatic logic [127:0] retry_bucket_time(input longint value, input logic [31:0] cost,
+                                                     input logic [23:0] burst,
+                                                     input logic [32:0] rate, input int shift);
+    longint need;
+    int scale;
+    need = value + (longint'(cost) - longint'(burst)) * BUCKET_ONE;
+    if (need <= 0) return '0;
+    scale = shift + BUCKET_FRAC_W;
+    return (128'(need) * 128'(rate) + (128'd1 << scale) - 128'd1) >> scale;
+  endfunction
+
   function automatic logic [11:0] profile_policy(input profile_t profile, input int tier);
     case (tier)
       0: return profile.policy0;
@@ -423,6 +554,42 @@ package ldn_ref_pkg;
     int         index;
     cls_entry_t value;
   } cls_undo_t;
+
+  typedef struct {
+    int     tier;
+    int     index;
+    longint way_written;
+    longint row_written;
+    bit     scrub_sensitive;
+  } recency_undo_t;
+
+  // Where a journal level begins, and the counters it puts back
+  typedef struct {
+    int              ways;
+    int              stats;
+    int              policies;
+    int              cls;
+    int              recency;
+    int              records;
+    int              ideal_ops;
+    int              retry_failures;
+    longint          cycle;
+    logic [63:0]     now;
+    logic [31:0]     issued;
+    logic [31:0]     drop_count;
+    logic [1:0]      irq_status;
+    bit              drop_pending;
+    longint unsigned hits[COVER_COUNT];
+    real             max_error;
+    longint unsigned estimates;
+    longint unsigned below_real;
+    longint unsigned beyond_bound;
+    longint unsigned bucket_overflows;
+    longint unsigned retry_checked;
+    longint unsigned retry_replays;
+    logic [127:0]    retry_max_wait;
+    logic [15:0]     retry_max_field;
+  } journal_mark_t;
 
   // One bucket tier of one request, as the ideal forms take it
   class ldn_bucket_call;
@@ -682,25 +849,25 @@ package ldn_ref_pkg;
 
     longint unsigned hits[COVER_COUNT];
 
-    // Journal for trying a table write at several places in the stream
+    // Retry promises: failures not yet reported, and what was checked
+    retry_fault_e retry_fault;
+    bit probing;
+    bit probe_policies[int];
+    string retry_failures[$];
+    longint unsigned retry_checked;
+    longint unsigned retry_replays;
+    logic [127:0] retry_max_wait;
+    logic [15:0] retry_max_field;
+
+    // Journal for trying a table write at several places in the stream, and for replays. Levels
+    // nest, and a level taken back restores what it began with.
     bit journaling;
+    journal_mark_t journal_marks[$];
     way_undo_t way_undo[$];
     stats_undo_t stats_undo[$];
     policy_undo_t policy_undo[$];
     cls_undo_t cls_undo[$];
-    logic [63:0] saved_now;
-    logic [31:0] saved_issued;
-    logic [31:0] saved_drop_count;
-    logic [1:0] saved_irq_status;
-    bit saved_drop_pending;
-    int saved_records;
-    longint unsigned saved_hits[COVER_COUNT];
-    real saved_max_error;
-    longint unsigned saved_estimates;
-    longint unsigned saved_below_real;
-    longint unsigned saved_beyond_bound;
-    longint unsigned saved_bucket_overflows;
-    int saved_ideal_ops;
+    recency_undo_t recency_undo[$];
 
     function new(input int num_tiers, input int ctr_entries, input bit events_present,
                  input bit stats_present);
@@ -721,6 +888,12 @@ package ldn_ref_pkg;
       beyond_bound = 0;
       bucket_overflows = 0;
       foreach (hits[i]) hits[i] = 0;
+      retry_fault = RETRY_FAULT_NONE;
+      probing = 1'b0;
+      retry_checked = 0;
+      retry_replays = 0;
+      retry_max_wait = '0;
+      retry_max_field = '0;
       journaling = 1'b0;
       ideal = new();
       reset();
@@ -773,48 +946,71 @@ package ldn_ref_pkg;
 
     // Start recording every change so that it can be taken back
     function void journal_begin();
+      journal_mark_t mark;
+      if (journal_marks.size() == 0) begin
+        way_undo.delete();
+        stats_undo.delete();
+        policy_undo.delete();
+        cls_undo.delete();
+        recency_undo.delete();
+      end
+      mark.ways = way_undo.size();
+      mark.stats = stats_undo.size();
+      mark.policies = policy_undo.size();
+      mark.cls = cls_undo.size();
+      mark.recency = recency_undo.size();
+      mark.records = records.size();
+      mark.ideal_ops = ideal_ops.size();
+      mark.retry_failures = retry_failures.size();
+      mark.cycle = cycle;
+      mark.now = now;
+      mark.issued = issued;
+      mark.drop_count = drop_count;
+      mark.irq_status = irq_status;
+      mark.drop_pending = drop_pending;
+      mark.hits = hits;
+      mark.max_error = max_error;
+      mark.estimates = estimates;
+      mark.below_real = below_real;
+      mark.beyond_bound = beyond_bound;
+      mark.bucket_overflows = bucket_overflows;
+      mark.retry_checked = retry_checked;
+      mark.retry_replays = retry_replays;
+      mark.retry_max_wait = retry_max_wait;
+      mark.retry_max_field = retry_max_field;
+      journal_marks.push_back(mark);
       journaling = 1'b1;
-      way_undo.delete();
-      stats_undo.delete();
-      policy_undo.delete();
-      cls_undo.delete();
-      saved_now = now;
-      saved_issued = issued;
-      saved_drop_count = drop_count;
-      saved_irq_status = irq_status;
-      saved_drop_pending = drop_pending;
-      saved_records = records.size();
-      saved_hits = hits;
-      saved_max_error = max_error;
-      saved_estimates = estimates;
-      saved_below_real = below_real;
-      saved_beyond_bound = beyond_bound;
-      saved_bucket_overflows = bucket_overflows;
-      saved_ideal_ops = ideal_ops.size();
     endfunction
 
+    // Keep the changes, which an outer level can still take back
     function void journal_commit();
-      journaling = 1'b0;
-      way_undo.delete();
-      stats_undo.delete();
-      policy_undo.delete();
-      cls_undo.delete();
+      void'(journal_marks.pop_back());
+      journaling = journal_marks.size() != 0;
+      if (!journaling) begin
+        way_undo.delete();
+        stats_undo.delete();
+        policy_undo.delete();
+        cls_undo.delete();
+        recency_undo.delete();
+      end
     endfunction
 
-    // Take back every change since journal_begin
+    // Take back every change since the matching journal_begin
     function void journal_undo();
-      while (way_undo.size() != 0) begin
+      journal_mark_t mark;
+      mark = journal_marks.pop_back();
+      while (way_undo.size() > mark.ways) begin
         way_undo_t entry;
         entry = way_undo.pop_back();
         ways[entry.tier][entry.index] = entry.value;
       end
-      while (stats_undo.size() != 0) begin
+      while (stats_undo.size() > mark.stats) begin
         stats_undo_t entry;
         entry = stats_undo.pop_back();
         stats[entry.policy] = entry.value;
         stats_total[entry.policy] = entry.total;
       end
-      while (policy_undo.size() != 0) begin
+      while (policy_undo.size() > mark.policies) begin
         policy_undo_t entry;
         entry = policy_undo.pop_back();
         anchor_label[entry.policy] = entry.label;
@@ -822,7 +1018,7 @@ package ldn_ref_pkg;
         generation[entry.policy] = entry.generation;
         policies[entry.policy] = entry.fields;
       end
-      while (cls_undo.size() != 0) begin
+      while (cls_undo.size() > mark.cls) begin
         cls_undo_t entry;
         entry = cls_undo.pop_back();
         case (entry.target)
@@ -832,20 +1028,46 @@ package ldn_ref_pkg;
           default: cls_default = entry.value;
         endcase
       end
-      now = saved_now;
-      issued = saved_issued;
-      drop_count = saved_drop_count;
-      irq_status = saved_irq_status;
-      drop_pending = saved_drop_pending;
-      while (records.size() > saved_records) void'(records.pop_back());
-      hits = saved_hits;
-      max_error = saved_max_error;
-      estimates = saved_estimates;
-      below_real = saved_below_real;
-      beyond_bound = saved_beyond_bound;
-      bucket_overflows = saved_bucket_overflows;
-      while (ideal_ops.size() > saved_ideal_ops) void'(ideal_ops.pop_back());
-      journaling = 1'b0;
+      while (recency_undo.size() > mark.recency) begin
+        recency_undo_t entry;
+        entry = recency_undo.pop_back();
+        way_written[entry.tier][entry.index] = entry.way_written;
+        row_written[entry.tier][entry.index/NUM_WAYS] = entry.row_written;
+        row_scrub_sensitive[entry.tier][entry.index/NUM_WAYS] = entry.scrub_sensitive;
+      end
+      while (records.size() > mark.records) void'(records.pop_back());
+      while (ideal_ops.size() > mark.ideal_ops) void'(ideal_ops.pop_back());
+      while (retry_failures.size() > mark.retry_failures) void'(retry_failures.pop_back());
+      cycle = mark.cycle;
+      now = mark.now;
+      issued = mark.issued;
+      drop_count = mark.drop_count;
+      irq_status = mark.irq_status;
+      drop_pending = mark.drop_pending;
+      hits = mark.hits;
+      max_error = mark.max_error;
+      estimates = mark.estimates;
+      below_real = mark.below_real;
+      beyond_bound = mark.beyond_bound;
+      bucket_overflows = mark.bucket_overflows;
+      retry_checked = mark.retry_checked;
+      retry_replays = mark.retry_replays;
+      retry_max_wait = mark.retry_max_wait;
+      retry_max_field = mark.retry_max_field;
+      journaling = journal_marks.size() != 0;
+    endfunction
+
+    // Keep the recency marks and scrub flag of one way before they change
+    function void keep_recency(input int tier, input int index);
+      if (journaling) begin
+        recency_undo_t entry;
+        entry.tier = tier;
+        entry.index = index;
+        entry.way_written = way_written[tier][index];
+        entry.row_written = row_written[tier][index/NUM_WAYS];
+        entry.scrub_sensitive = row_scrub_sensitive[tier][index/NUM_WAYS];
+        recency_undo.push_back(entry);
+      end
     endfunction
 
     function void set_way(input int tier, input int index, input way_t value);
@@ -1027,6 +1249,7 @@ package ldn_ref_pkg;
       logic [63:0] start;
       if (t - now <= 3 * WINDOW_MIN) return;
       for (int policy = 0; policy < NUM_POLICIES; policy++) begin
+        if (probing && !probe_policies.exists(policy)) continue;
         window_at(policy, now, label, start);
         if (t >= start + 4 * 64'(policies[policy].window)) begin
           keep_policy(policy);
@@ -1096,6 +1319,8 @@ package ldn_ref_pkg;
       logic [31:0] tier_remaining[MAX_TIERS];
       longint tier_value[MAX_TIERS];
       longint tier_drain[MAX_TIERS];
+      longint tier_after[MAX_TIERS];
+      retry_tier_t retry_info[MAX_TIERS];
       logic [47:0] tier_reset[MAX_TIERS];
       bit allowed;
       bit marked;
@@ -1245,6 +1470,7 @@ package ldn_ref_pkg;
               tier_value[tier],
               tier_drain[tier]
           );
+          tier_after[tier] = value;
           level = value - tier_drain[tier];
           tier_remaining[tier] = bucket_remaining(fields.burst, level);
           if (allowed && level > longint'(fields.soft_mark) * BUCKET_ONE) begin
@@ -1297,6 +1523,7 @@ package ldn_ref_pkg;
         way.event_sent = tier_event_sent[tier];
         way.expiry = expiry_of(tier_start[tier], fields.window);
         set_way(tier, way_index(tier_bank[tier], tier_row[tier], tier_way[tier]), way);
+        keep_recency(tier, way_index(tier_bank[tier], tier_row[tier], tier_way[tier]));
         way_written[tier][way_index(tier_bank[tier], tier_row[tier], tier_way[tier])] = cycle;
         row_written[tier][way_index(tier_bank[tier], tier_row[tier], 0)/NUM_WAYS] = cycle;
       end
@@ -1363,7 +1590,337 @@ package ldn_ref_pkg;
         end
       end
 
+      // Retry of a denied request from every tier's state after it
+      if (decision.verdict == VERDICT_DENY) begin
+        for (int tier = 0; tier < MAX_TIERS; tier++) begin
+          retry_info[tier].on = tier_on[tier];
+          if (!tier_on[tier]) continue;
+          retry_info[tier].full = tier_full[tier];
+          retry_info[tier].bucket = tier_bucket[tier];
+          retry_info[tier].policy = tier_policy[tier];
+          retry_info[tier].fields = policies[tier_policy[tier]];
+          retry_info[tier].elapsed = tier_elapsed[tier];
+          retry_info[tier].label = tier_label[tier];
+          retry_info[tier].bank = tier_bank[tier];
+          retry_info[tier].row = tier_row[tier];
+          retry_info[tier].curr = longint'(tier_curr[tier]);
+          retry_info[tier].prev = longint'(tier_prev[tier]);
+          retry_info[tier].value = tier_after[tier];
+        end
+        decision.retry = retry_field(request, t, cost, retry_info);
+      end
       return 128'(decision);
+    endfunction
+
+    // Retry field of a denied request, the longest wait over the tiers plus the lateness
+    function logic [15:0] retry_field(input request_t request, input logic [63:0] t,
+                                      input logic [31:0] cost, input retry_tier_t info[MAX_TIERS]);
+      retry_case_e kind[MAX_TIERS];
+      logic [127:0] waits[MAX_TIERS];
+      logic [127:0] longest;
+      logic [127:0] total;
+      logic [63:0] late;
+      logic [15:0] field;
+      bit no_time;
+      int chosen;
+      no_time = 1'b0;
+      longest = '0;
+      chosen  = -1;
+      for (int tier = 0; tier < MAX_TIERS; tier++) begin
+        retry_tier(tier, info[tier], t, cost, kind[tier], waits[tier]);
+        if (kind[tier] == RETRY_NO_TIME_CASE) no_time = 1'b1;
+        if (waits[tier] > longest) begin
+          longest = waits[tier];
+          chosen  = tier;
+        end
+      end
+      late  = t - request.ts;
+      total = longest;
+      if (retry_fault != RETRY_FAULT_NO_LATE) total = total + 128'(late);
+      field = no_time ? RETRY_NO_TIME : retry_encode(total);
+      if (probing) return field;
+
+      // Count the cases, then check what a client is promised
+      for (int tier = 0; tier < num_tiers; tier++) hits[retry_cover(kind[tier])]++;
+      if (field == RETRY_NO_TIME) return field;
+      retry_checked++;
+      if (late != 0) hits[COVER_RETRY_LATE]++;
+      if (chosen >= 0) hits[int'(COVER_RETRY_JOIN_TIER0)+chosen]++;
+      if (total == 128'd1023) hits[COVER_RETRY_1023]++;
+      if (total == 128'd1024) hits[COVER_RETRY_1024]++;
+      if (total == 128'd2047) hits[COVER_RETRY_2047]++;
+      if (total == 128'd2048) hits[COVER_RETRY_2048]++;
+      if (total > retry_max_wait) begin
+        retry_max_wait  = total;
+        retry_max_field = field;
+      end
+      check_retry(request, t, cost, info, kind, waits, total, field);
+      return field;
+    endfunction
+
+    function cover_e retry_cover(input retry_case_e kind);
+      case (kind)
+        RETRY_TIER_OFF: return COVER_RETRY_TIER_OFF;
+        RETRY_FULL_PASS: return COVER_RETRY_FULL_PASS;
+        RETRY_NO_TIME_CASE: return COVER_RETRY_NO_TIME;
+        RETRY_FULL_WAIT: return COVER_RETRY_FULL_WAIT;
+        RETRY_CLEAR: return COVER_RETRY_CLEAR;
+        RETRY_WITHIN: return COVER_RETRY_WITHIN;
+        RETRY_NEXT_WINDOW: return COVER_RETRY_NEXT_WINDOW;
+        default: return COVER_RETRY_BUCKET;
+      endcase
+    endfunction
+
+    // Wait of one tier from ts_eff, and which case gave it
+    function void retry_tier(input int tier, input retry_tier_t info, input logic [63:0] t,
+                             input logic [31:0] cost, output retry_case_e kind,
+                             output logic [127:0] wait_ns);
+      policy_fields_t fields;
+      logic [127:0] window;
+      logic [127:0] elapsed;
+      logic [127:0] reach;
+      longint headroom;
+      fields  = info.fields;
+      window  = 128'(fields.window);
+      elapsed = 128'(info.elapsed);
+      wait_ns = '0;
+      kind = RETRY_TIER_OFF;
+      if (!info.on) return;
+      kind = RETRY_FULL_PASS;
+      if (info.full && (fields.action == ACTION_ALLOW || fields.action == ACTION_MARK)) return;
+      kind = RETRY_NO_TIME_CASE;
+      if (info.bucket && cost > 32'(fields.burst)) return;
+      if (!info.bucket && cost > 32'(fields.limit)) return;
+      if (info.full) begin
+        kind = RETRY_FULL_WAIT;
+        wait_ns = retry_full_wait(tier, info, t);
+        return;
+      end
+
+      // Bucket: the drain the call still needs, in the frame of its window
+      if (info.bucket) begin
+        kind  = RETRY_BUCKET;
+        reach = retry_bucket_time(info.value, cost, fields.burst, rate_of(info.policy),
+                                  rate_shift_of(info.policy));
+        if (reach > 2 * window) reach = 2 * window;
+        if (reach > elapsed) wait_ns = reach - elapsed;
+        return;
+      end
+
+      // Sliding window: decay of prev in this window, or of curr' in the next
+      headroom = longint'(fields.limit) - longint'(cost) - info.curr;
+      kind = RETRY_CLEAR;
+      if (headroom >= info.prev) return;
+      if (headroom >= 0) begin
+        kind  = RETRY_WITHIN;
+        reach = retry_lane(fields.window, 24'(info.prev), 24'(info.prev - headroom), retry_fault);
+        if (reach > window && retry_fault != RETRY_FAULT_NO_WINDOW_MIN) reach = window;
+        if (reach > elapsed) wait_ns = reach - elapsed;
+        return;
+      end
+      kind  = RETRY_NEXT_WINDOW;
+      reach = retry_lane(fields.window, 24'(info.curr), 24'(-headroom), retry_fault);
+      if (reach > window && retry_fault != RETRY_FAULT_NO_WINDOW_MIN) reach = window;
+      wait_ns = reach;
+      if (retry_fault != RETRY_FAULT_NO_NEXT_OFFSET) wait_ns = wait_ns + window - elapsed;
+    endfunction
+
+    // Full set: the first expiry of a way, or the start of the window two after a way of the policy
+    function logic [127:0] retry_full_wait(input int tier, input retry_tier_t info,
+                                           input logic [63:0] t);
+      logic [25:0] nearest;
+      logic [127:0] wait_ns;
+      int base;
+      base = way_index(info.bank, info.row, 0);
+      nearest = '1;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        logic [25:0] distance;
+        distance = ways[tier][base+w].expiry - coarse(t);
+        if (distance < nearest) nearest = distance;
+      end
+      wait_ns = (128'(nearest) << 20) - 128'(t[19:0]);
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        way_t entry;
+        logic [19:0] difference;
+        logic [127:0] frees;
+        entry = ways[tier][base+w];
+        difference = info.label - entry.epoch;
+        if (!entry.valid || entry.policy != 12'(info.policy) || difference > 1) continue;
+        frees = (128'd2 - 128'(difference)) * 128'(info.fields.window) - 128'(info.elapsed);
+        if (frees < wait_ns) wait_ns = frees;
+      end
+      return wait_ns;
+    endfunction
+
+    // A way of the row is free for this request at time x
+    function bit row_free(input int tier, input retry_tier_t info, input logic [63:0] x);
+      logic [19:0] label;
+      logic [63:0] start;
+      int base;
+      base = way_index(info.bank, info.row, 0);
+      window_at(info.policy, x, label, start);
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        way_t entry;
+        logic [19:0] difference;
+        entry = ways[tier][base+w];
+        difference = label - entry.epoch;
+        if (!entry.valid || is_expired(entry.expiry, x)) return 1'b1;
+        if (entry.policy == 12'(info.policy) && difference >= 2) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function string retry_tier_text(input int tier, input retry_tier_t info,
+                                    input retry_case_e kind, input logic [127:0] wait_ns);
+      policy_fields_t fields;
+      fields = info.fields;
+      return $sformatf(
+          "tier %0d %s: type %0d W %0d limit %0d B %0d action %0d, curr' %0d prev %0d U' %0d, e %0d, wait %0d",
+          tier,
+          kind.name(),
+          fields.policy_type,
+          fields.window,
+          fields.limit,
+          fields.burst,
+          fields.action,
+          info.curr,
+          info.prev,
+          info.value,
+          info.elapsed,
+          wait_ns
+      );
+    endfunction
+
+    // Promises of a retry: its rounding, each tier's bound, and a replay that is allowed
+    function void check_retry(input request_t request, input logic [63:0] t, input logic [31:0] cost,
+                              input retry_tier_t info[MAX_TIERS], input retry_case_e kind[MAX_TIERS],
+                              input logic [127:0] waits[MAX_TIERS], input logic [127:0] total,
+                              input logic [15:0] field);
+      logic [127:0] shown;
+      request_t replay_request;
+      decision_t replay;
+      string where;
+      shown = retry_decode(field);
+      where = $sformatf("retry of tag %h (ts %0d, ts_eff %0d, cost %0d, wait %0d, field %h)",
+                        request.tag, request.ts, t, cost, total, field);
+
+      // Field rounds up by less than 2^-10 of the wait
+      if (shown < total || 128'd1024 * shown >= 128'd1025 * total + 128'd1024) begin
+        retry_failures.push_back($sformatf(
+                                 "%s: field decodes to %0d, expected from %0d to below %0d x (1 + 2^-10) + 1",
+                                 where, shown, total, total));
+      end
+
+      // Each tier within its real-valued bound
+      for (int tier = 0; tier < MAX_TIERS; tier++) begin
+        string failure;
+        failure = check_retry_tier(tier, info[tier], t, cost, kind[tier], waits[tier]);
+        if (failure != "") begin
+          retry_failures.push_back($sformatf("%s, %s: %s", where, retry_tier_text(
+                                             tier, info[tier], kind[tier], waits[tier]), failure));
+        end
+      end
+
+      // Replay on a copy of the tables with nothing between
+      if (65'(request.ts) + 65'(shown) > 65'(64'hFFFF_FFFF_FFFF_FFFF)) begin
+        retry_failures.push_back({where, ": ts plus the retry is beyond 2^64, so it cannot be replayed"});
+        return;
+      end
+      // Restarts of policies that the request does not use cannot change its verdict, so the
+      // replay skips them to stay fast.
+      replay_request = request;
+      replay_request.ts = request.ts + 64'(shown);
+      probe_policies.delete();
+      for (int tier = 0; tier < MAX_TIERS; tier++) begin
+        if (info[tier].on) probe_policies[info[tier].policy] = 1'b1;
+      end
+      journal_begin();
+      probing = 1'b1;
+      replay  = decision_t'(decide(320'(replay_request), cycle));
+      probing = 1'b0;
+      journal_undo();
+      retry_replays++;
+      if (replay.verdict == VERDICT_DENY) begin
+        retry_failures.push_back($sformatf(
+                                 "%s: the same request at ts %0d is denied (tier %0d, remaining %0d, table_full %0d), expected allow or mark",
+                                 where,
+                                 replay_request.ts,
+                                 replay.tier,
+                                 replay.remaining,
+                                 replay.table_full
+                                 ));
+      end
+    endfunction
+
+    // One tier's wait against its real-valued bound, an empty text when it holds
+    function string check_retry_tier(input int tier, input retry_tier_t info, input logic [63:0] t,
+                                     input logic [31:0] cost, input retry_case_e kind,
+                                     input logic [127:0] wait_ns);
+      policy_fields_t fields;
+      logic [127:0] window;
+      logic [127:0] elapsed;
+      logic [127:0] divisor;
+      logic [127:0] excess;
+      logic [127:0] offset;
+      logic [127:0] reach;
+      logic [127:0] bound;
+      longint headroom;
+      longint need;
+      fields  = info.fields;
+      window  = 128'(fields.window);
+      elapsed = 128'(info.elapsed);
+      case (kind)
+        RETRY_WITHIN, RETRY_NEXT_WINDOW: begin
+          headroom = longint'(fields.limit) - longint'(cost) - info.curr;
+          if (kind == RETRY_WITHIN) begin
+            divisor = 128'(info.prev);
+            excess  = 128'(info.prev - headroom);
+            offset  = '0;
+          end else begin
+            divisor = 128'(info.curr);
+            excess  = 128'(-headroom);
+            offset  = window - elapsed;
+          end
+
+          // First whole ns at which the real estimate is at most limit - c - 1/32
+          reach = (window * (32 * excess + 1) + 32 * divisor - 1) / (32 * divisor);
+          if (kind == RETRY_WITHIN) bound = reach > elapsed ? reach - elapsed : '0;
+          else bound = offset + reach;
+          if (wait_ns > bound) return $sformatf("wait above the bound %0d", bound);
+
+          // Never before the real estimate reaches limit - c - 1/64, unless at a window start
+          reach = kind == RETRY_WITHIN ? elapsed + wait_ns : wait_ns - offset;
+          if ((kind == RETRY_NEXT_WINDOW || wait_ns != 0) && reach < window
+              && 64 * divisor * reach < window * (64 * excess + 1)) begin
+            return $sformatf("elapsed %0d is before the real time of level limit - c - 1/64", reach);
+          end
+        end
+        RETRY_BUCKET: begin
+          need = info.value + (longint'(cost) - longint'(fields.burst)) * BUCKET_ONE;
+          bound = '0;
+          if (need > 0) begin
+            reach = ((32 * 128'(need) + 128'(BUCKET_ONE)) * window + 32 * 128'(BUCKET_ONE)
+                     * 128'(fields.limit) - 1) / (32 * 128'(BUCKET_ONE) * 128'(fields.limit));
+            if (reach > elapsed) bound = reach - elapsed;
+          end
+          if (wait_ns > bound) return $sformatf("wait above the bound %0d", bound);
+          reach = elapsed + wait_ns;
+          if (wait_ns != 0 && reach < 2 * window
+              && reach * 128'(fields.limit) * 128'(BUCKET_ONE) < 128'(need) * window) begin
+            return $sformatf("elapsed %0d is before the real drain reaches %0d / 2^10", reach, need);
+          end
+        end
+        RETRY_FULL_WAIT: begin
+          if (wait_ns == 0 || !row_free(tier, info, t + 64'(wait_ns))
+              || row_free(tier, info, t + 64'(wait_ns) - 1)) begin
+            return "not the first time at which a way of the row frees";
+          end
+        end
+        default: begin
+          if (wait_ns != 0) return "wait not zero";
+        end
+      endcase
+      return "";
     endfunction
 
     // Bucket tier with a way: U in the request's frame, the drain, and its own verdict
@@ -1514,6 +2071,7 @@ package ldn_ref_pkg;
           end
           if (expired) begin
             hits[COVER_EXPIRED_MATCH]++;
+            keep_recency(tier, base);
             row_scrub_sensitive[tier][base/NUM_WAYS] = 1'b1;
           end
           if (difference == 0 && !expired) begin
@@ -1546,6 +2104,7 @@ package ldn_ref_pkg;
         end else if (is_expired(entry.expiry, t)) begin
           way = w;
           hits[COVER_ALLOCATE_EXPIRED]++;
+          keep_recency(tier, base);
           row_scrub_sensitive[tier][base/NUM_WAYS] = 1'b1;
         end else if (entry.policy == 12'(policy) && difference >= 2) begin
           way = w;

@@ -703,6 +703,13 @@ class ldn_env;
           sb.cycle, test_name, model.ideal.calls, model.ideal.admitted,
           model.ideal.denied_conforming, model.ideal.excess_max[0], model.ideal.excess_max[1]);
     end
+    if (model.retry_checked != 0) begin
+      $display(
+          "[%0d] %s: retry promises checked on %0d denied decisions, %0d replays, largest wait %0d ns (field %h)",
+          sb.cycle, test_name, model.retry_checked, model.retry_replays, model.retry_max_wait,
+          model.retry_max_field);
+    end
+    sb.report_model_failures();
     sb.check(model.bucket_overflows == 0, $sformatf(
              "%0d bucket values below zero or at or above limit + B", model.bucket_overflows));
     sb.check(sb.expected.size() == 0, $sformatf("%0d decisions never seen", sb.expected.size()));

@@ -250,7 +250,14 @@ class ldn_scoreboard;
     watch_host_port();
     resolve_table_write();
     match_decisions();
+    report_model_failures();
     match_records();
+  endfunction
+
+  // Retry promises that the model found broken, once no trial placement can take them back
+  function void report_model_failures();
+    if (deferring) return;
+    while (model.retry_failures.size() != 0) check(1'b0, model.retry_failures.pop_front());
   endfunction
 
   // Nothing is accepted or offered while the ports are closed
@@ -833,15 +840,16 @@ class ldn_scoreboard;
     decision_t decision;
     decision = decision_t'(data);
     return $sformatf(
-        "{verdict %0d tier %0d full %0d late %0d remaining %0d reset_ns %0d rsvd %h/%h}",
+        "{verdict %0d tier %0d full %0d late %0d remaining %0d reset_ns %0d retry %h (%s) rsvd %h}",
         decision.verdict,
         decision.tier,
         decision.table_full,
         decision.late,
         decision.remaining,
         decision.reset_ns,
-        decision.reserved_low,
-        decision.reserved_high
+        decision.retry,
+        decision.retry == RETRY_NO_TIME ? "no time" : $sformatf("%0d ns", retry_decode(decision.retry)),
+        decision.reserved_low
     );
   endfunction
 
