@@ -1,4 +1,4 @@
-// Bucket arithmetic of the reference model
+// Bucket and retry arithmetic of the reference model
 
 module ldn_ref_selftest_tb;
   import ldn_ref_pkg::*;
@@ -704,10 +704,374 @@ module ldn_ref_selftest_tb;
           "token grid judged by the ideal forms failed");
   endtask
 
+  // Retry checks: planted faults count their catches instead of failing
+  bit planting = 1'b0;
+  int unsigned catches;
+  request_t retry_request;
+
+  function automatic void expect_retry(input bit ok, input string what);
+    if (planting) begin
+      if (!ok) catches++;
+    end else begin
+      check(ok, what);
+    end
+  endfunction
+
+  // Take the promise failures that the model found as failed checks
+  function automatic void take_promises(ldn_ref_model model);
+    while (model.retry_failures.size() != 0) expect_retry(1'b0, model.retry_failures.pop_front());
+    model.ideal_ops.delete();
+  endfunction
+
+  function automatic policy_fields_t sliding_policy(input longint window, input int limit,
+                                                    input bit count_denied = 1'b0,
+                                                    input int action = ACTION_DENY);
+    policy_fields_t fields;
+    fields = '0;
+    fields.policy_type = TYPE_SLIDING;
+    fields.window = 42'(window);
+    fields.limit = 24'(limit);
+    fields.soft_mark = 24'(limit);
+    fields.count_denied = count_denied;
+    fields.action = 2'(action);
+    return fields;
+  endfunction
+
+  // Give tier t policy t + 1 with these fields, from a reset at time 0
+  task automatic retry_profile(ldn_ref_model model, input policy_fields_t fields[$]);
+    cls_entry_t entry;
+    model.reset();
+    entry = '0;
+    foreach (fields[tier]) begin
+      void'(model.policy_write(tier + 1, fields[tier]));
+      entry.profile.tier_enable[tier] = 1'b1;
+    end
+    entry.profile.policy0 = 12'd1;
+    entry.profile.policy1 = 12'd2;
+    entry.profile.policy2 = 12'd3;
+    void'(model.cls_write(2'd3, 12'd0, entry));
+  endtask
+
+  // First way of the hot key's row in one tier, and its key tag
+  function automatic int hot_row(ldn_ref_model model, input int tier, output logic [2:0] bank,
+                                 output logic [12:0] row, output logic [47:0] key_tag);
+    logic [63:0] h;
+    h = tier_hash(model.tier_seed[tier], model.templates[0], retry_request);
+    model.tier_address(tier, h, bank, row, key_tag);
+    return model.way_index(bank, row, 0);
+  endfunction
+
+  // Write one way of the hot key's row as a request of this policy at time t would have left it
+  task automatic place_way(ldn_ref_model model, input int tier, input int way, input int policy,
+                           input logic [63:0] t, input int curr, input int prev,
+                           input logic [47:0] key_flip = '0, input int epoch_back = 0);
+    logic [2:0] bank;
+    logic [12:0] row;
+    logic [47:0] key_tag;
+    logic [19:0] label;
+    logic [63:0] start;
+    way_t entry;
+    int base;
+    base = hot_row(model, tier, bank, row, key_tag);
+    model.window_at(policy, t, label, start);
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.key_tag = key_tag ^ key_flip;
+    entry.policy = 12'(policy);
+    entry.epoch = 20'(label - 20'(epoch_back));
+    entry.curr = 24'(curr);
+    entry.prev = 24'(prev);
+    entry.expiry = expiry_of(start - 64'(epoch_back) * 64'(model.policies[policy].window),
+                             model.policies[policy].window);
+    model.ways[tier][base+way] = entry;
+  endtask
+
+  function automatic int hot_base(ldn_ref_model model, input int tier);
+    logic [2:0] bank;
+    logic [12:0] row;
+    logic [47:0] key_tag;
+    return hot_row(model, tier, bank, row, key_tag);
+  endfunction
+
+  function automatic decision_t retry_call(ldn_ref_model model, input logic [63:0] ts,
+                                           input int cost, input int tag);
+    request_t request;
+    decision_t decision;
+    request = retry_request;
+    request.ts = ts;
+    request.cost = 16'(cost);
+    request.tag = 32'(tag);
+    decision = decision_t'(model.decide(320'(request), longint'(tag)));
+    take_promises(model);
+    return decision;
+  endfunction
+
+  // Decide one call and compare its verdict and retry field
+  task automatic expect_field(ldn_ref_model model, input string name, input logic [63:0] ts,
+                              input int cost, input logic [1:0] verdict, input logic [15:0] field);
+    decision_t decision;
+    decision = retry_call(model, ts, cost, 100);
+    expect_retry(decision.verdict == verdict && decision.retry == field, $sformatf(
+                 "%s: verdict %0d retry %h, expected %0d and %h",
+                 name,
+                 decision.verdict,
+                 decision.retry,
+                 verdict,
+                 field
+                 ));
+  endtask
+
+  task automatic expect_lane(input string name, input longint window, input int divisor,
+                             input int excess, input logic [127:0] expected,
+                             input retry_fault_e fault);
+    logic [127:0] lane;
+    lane = retry_lane(42'(window), 24'(divisor), 24'(excess), fault);
+    expect_retry(lane == expected, $sformatf(
+                 "%s: lane(W %0d, d %0d, a %0d) %0d, expected %0d",
+                 name,
+                 window,
+                 divisor,
+                 excess,
+                 lane,
+                 expected
+                 ));
+  endtask
+
+  // Encoder, lanes and whole decisions worked by hand from the definition
+  task automatic retry_hand_cases(ldn_ref_model model, input retry_fault_e fault);
+    policy_fields_t fields[$];
+    logic [127:0] values[8];
+    logic [15:0] fields_expected[8];
+    logic [63:0] t;
+    model.retry_fault = fault;
+
+    // Encoder: exact below 2,048 ns, then 10 bits rounded up
+    values = '{0, 1023, 1024, 2047, 2048, 2049, 4095, 1_000_000};
+    fields_expected = '{16'h0000, 16'h03FF, 16'h0400, 16'h07FF, 16'h0800, 16'h0801, 16'h0C00, 16'h2BA2};
+    foreach (values[i]) begin
+      expect_retry(retry_encode(values[i]) == fields_expected[i], $sformatf(
+                   "encode %0d: %h, expected %h", values[i], retry_encode(values[i]), fields_expected[i]));
+    end
+    expect_retry(retry_decode(16'h0801) == 2050 && retry_decode(16'h0C00) == 4096
+                     && retry_decode(16'h2BA2) == 1_000_448, "decode of 0801, 0C00 or 2BA2");
+    expect_retry(retry_encode(retry_decode(16'hFFFE)) == 16'hFFFE
+                     && retry_encode(retry_decode(16'hFFFE) + 1) == RETRY_NO_TIME,
+                 "largest field or the first wait beyond it");
+
+    // Lanes: A4, h = 0, and W 3,600 s with d = 3, where the reciprocal's last bit shows
+    expect_lane("A4", MS, 999_999, 600_000, 600_001, fault);
+    expect_lane("h = 0", MS, 5, 5, 1_006_250, fault);
+    expect_lane("A1 tier 0", 64'd1_000_000_000, 10, 5, 503_125_000, fault);
+    expect_lane("A1 tier 1", 64'd1_000_000_000, 8, 3, 378_906_250, fault);
+    expect_lane("W 3,600 s d 3 a 1", HOUR, 3, 1, 64'd1_237_499_999_928, fault);
+    expect_lane("W 3,600 s d 3 a 2", HOUR, 3, 2, 64'd2_437_499_999_859, fault);
+
+    // A4: first allowed at 600,001 ns, so the wait from e 500,000 is 100,001 ns
+    fields = '{sliding_policy(MS, 1_000_000)};
+    retry_profile(model, fields);
+    place_way(model, 0, 0, 1, 64'd1_500_000, 600_000, 999_999);
+    expect_field(model, "A4", 64'd1_500_000, 1, VERDICT_DENY, 16'h1E1B);
+
+    // The same call 10,000 ns late waits 110,001 ns from its own timestamp
+    expect_field(model, "A4 late by 10,000 ns", 64'd1_490_000, 1, VERDICT_DENY, 16'h1EB7);
+
+    // h = 0 with prev 5: the window start allows, 800,000 ns from e 200,000
+    fields = '{sliding_policy(MS, 10)};
+    retry_profile(model, fields);
+    place_way(model, 0, 0, 1, 64'd1_200_000, 9, 5);
+    expect_field(model, "h = 0", 64'd1_200_000, 1, VERDICT_DENY, 16'h2A1B);
+
+    // A1: the counting tier that allowed needs the longer wait, 603,125,000 ns
+    fields = '{sliding_policy(64'd1_000_000_000, 10, 1'b1), sliding_policy(64'd1_000_000_000, 10)};
+    retry_profile(model, fields);
+    place_way(model, 0, 0, 1, 64'd900_000_000, 5, 0);
+    place_way(model, 1, 0, 2, 64'd900_000_000, 8, 0);
+    expect_field(model, "A1", 64'd900_000_000, 5, VERDICT_DENY, 16'h507F);
+
+    // GCRA W 1 ms limit 3 B 2: the third call at e 100 waits for 1,024 units of drain
+    fields = '{bucket_policy(TYPE_GCRA, MS, 3, 2)};
+    retry_profile(model, fields);
+    expect_field(model, "GCRA first", 64'd1_000_100, 1, VERDICT_ALLOW, 16'h0000);
+    expect_field(model, "GCRA second", 64'd1_000_100, 1, VERDICT_ALLOW, 16'h0000);
+    expect_field(model, "GCRA third", 64'd1_000_100, 1, VERDICT_DENY, 16'h2516);
+    expect_field(model, "GCRA cost above B", 64'd1_000_100, 3, VERDICT_DENY, RETRY_NO_TIME);
+
+    // Token bucket W 1 ms limit 1000 B 1: a wait of 1,000 ns plus lateness at the field's steps
+    fields = '{bucket_policy(TYPE_TOKEN, MS, 1000, 1)};
+    retry_profile(model, fields);
+    expect_field(model, "token first", 64'd1_002_000, 1, VERDICT_ALLOW, 16'h0000);
+    expect_field(model, "token 23 ns late", 64'd1_001_977, 1, VERDICT_DENY, 16'h03FF);
+    expect_field(model, "token 24 ns late", 64'd1_001_976, 1, VERDICT_DENY, 16'h0400);
+    expect_field(model, "token 1,047 ns late", 64'd1_000_953, 1, VERDICT_DENY, 16'h07FF);
+    expect_field(model, "token 1,048 ns late", 64'd1_000_952, 1, VERDICT_DENY, 16'h0800);
+
+    // A5: four other keys of the policy in this window free at the start of window + 2
+    fields = '{sliding_policy(MS, 10)};
+    retry_profile(model, fields);
+    t = 64'd1_900_000;
+    for (int way = 0; way < NUM_WAYS; way++) place_way(model, 0, way, 1, t, 1, 0, 48'(way + 1));
+    expect_field(model, "A5 full set", t, 1, VERDICT_DENY, 16'h2C33);
+    expect_field(model, "full set, cost above limit", t, 11, VERDICT_DENY, RETRY_NO_TIME);
+
+    // Full set of another policy whose ways expire at coarse time 2, 197,152 ns on
+    retry_profile(model, fields);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      place_way(model, 0, way, 1, t, 1, 0, 48'(way + 1));
+      model.ways[0][hot_base(model, 0)+way].policy = 12'd7;
+      model.ways[0][hot_base(model, 0)+way].expiry = 26'd2 + 26'(way);
+    end
+    expect_field(model, "full set expiring", t, 1, VERDICT_DENY, 16'h2205);
+
+    // One way of the policy from the window before frees first, 100,000 ns on
+    retry_profile(model, fields);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      place_way(model, 0, way, 1, t, 1, 0, 48'(way + 1), way == 2);
+      if (way != 2) begin
+        model.ways[0][hot_base(model, 0)+way].policy = 12'd7;
+        model.ways[0][hot_base(model, 0)+way].expiry = 26'd3;
+      end
+    end
+    expect_field(model, "full set with a way one window old", t, 1, VERDICT_DENY, 16'h1E1B);
+
+    // Full set under allow and a tier with room add nothing, and a cost above the limit has no time
+    fields = '{sliding_policy(MS, 10, 1'b0, ACTION_ALLOW), sliding_policy(MS, 10), sliding_policy(MS, 10)};
+    retry_profile(model, fields);
+    for (int way = 0; way < NUM_WAYS; way++) place_way(model, 0, way, 1, t, 1, 0, 48'(way + 1));
+    place_way(model, 1, 0, 2, t, 10, 0);
+    place_way(model, 2, 0, 3, t, 2, 0);
+    expect_field(model, "full set under allow beside a full count", t, 1, VERDICT_DENY, 16'h2233);
+    expect_field(model, "cost above the limit", t, 11, VERDICT_DENY, RETRY_NO_TIME);
+    model.retry_fault = RETRY_FAULT_NONE;
+  endtask
+
+  // Reciprocal against 2^57 / dn at the ends of every octave and at random
+  task automatic retry_reciprocal_sweep(input retry_fault_e fault, input int samples);
+    logic [23:0] divisors[$];
+    int unsigned misses;
+    for (int k = 0; k < 24; k++) begin
+      divisors.push_back(24'(1 << k));
+      if (k > 0) divisors.push_back(24'((1 << k) - 1));
+      if (k > 1) divisors.push_back(24'((1 << k) + 1));
+    end
+    for (int i = 0; i < samples; i++) divisors.push_back(24'($urandom_range(24'hFF_FFFF, 1)));
+    misses = 0;
+    foreach (divisors[i]) begin
+      logic [127:0] recip;
+      logic [127:0] product;
+      int shift;
+      recip = retry_reciprocal(divisors[i], shift, fault);
+      product = recip * (128'(divisors[i]) << shift);
+      if (product > (128'd1 << 57) || product <= (128'd1 << 57) - (128'd1 << 25)) begin
+        misses++;
+        expect_retry(1'b0, $sformatf(
+                     "reciprocal of %0d: Y %0d, Y x dn %0d, expected in (2^57 - 2^25, 2^57]",
+                     divisors[i], recip, product));
+      end
+    end
+    if (!planting) $display("reciprocal sweep: %0d divisors, %0d outside the bracket", divisors.size(), misses);
+  endtask
+
+  // Random calls on one key through every enabled tier, each denied one checked by the model
+  task automatic retry_stream(ldn_ref_model model, input string name, input policy_fields_t fields[$],
+                              input int calls, input int spacing, input int cost_max,
+                              input int late_percent, input retry_fault_e fault,
+                              input int curr_start = 0, input int prev_start = 0);
+    logic [63:0] t;
+    longint unsigned denied;
+    longint unsigned checked;
+    longint unsigned replays;
+    model.retry_fault = fault;
+    retry_profile(model, fields);
+    checked = model.retry_checked;
+    replays = model.retry_replays;
+    denied = 0;
+    t = 64'd1_500_000;
+    if (curr_start != 0 || prev_start != 0) place_way(model, 0, 0, 1, t, curr_start, prev_start);
+    for (int i = 0; i < calls; i++) begin
+      logic [63:0] ts;
+      logic [63:0] late;
+      decision_t decision;
+      t = t + 64'($urandom_range(2 * spacing));
+      if ($urandom_range(499) == 0) t = t + 64'(fields[0].window);
+      ts = t;
+      late = 64'($urandom_range(3 * spacing));
+      if ($urandom_range(99) < late_percent && late < t) ts = t - late;
+      decision = retry_call(model, ts, $urandom_range(cost_max), i);
+      if (decision.verdict == VERDICT_DENY) denied++;
+      if (ts > t) t = ts;
+      if (model.now > t) t = model.now;
+    end
+    model.retry_fault = RETRY_FAULT_NONE;
+    if (!planting) begin
+      $display("retry stream %s: %0d calls, %0d denied, %0d checked, %0d replays, largest wait %0d ns",
+               name, calls, denied, model.retry_checked - checked, model.retry_replays - replays,
+               model.retry_max_wait);
+      check(denied != 0 && model.retry_checked != checked, {name, ": no denied call was checked"});
+    end
+  endtask
+
+  // Streams over every lane type, W from 1 ms to 3,600 s, with late timestamps
+  task automatic retry_streams(ldn_ref_model model, input retry_fault_e fault, input int calls);
+    retry_stream(model, "sliding W 1 ms", '{sliding_policy(MS, 1000)}, calls, 700, 3, 10, fault);
+    retry_stream(model, "sliding W 1 ms, count denied, from A4's counts",
+                 '{sliding_policy(MS, 1_000_000, 1'b1)}, calls, 30, 3, 10, fault, 600_000, 999_999);
+    retry_stream(model, "sliding W 3,600 s limit 3",
+                 '{sliding_policy(HOUR, 3)}, calls, 500_000_000, 2, 10, fault);
+    retry_stream(model, "sliding W 3,600 s near the largest counts",
+                 '{sliding_policy(HOUR, LIMIT_MAX - 3, 1'b1)}, calls, 200, 65535, 10, fault);
+    retry_stream(model, "three tiers, sliding and buckets",
+                 '{sliding_policy(MS, 300, 1'b1), bucket_policy(TYPE_GCRA, 64'd3_333_333, 777, 5),
+                   bucket_policy(TYPE_TOKEN, 64'd2_000_000, 300, 20, 1'b1)},
+                 calls, 10_000, 4, 10, fault);
+    retry_stream(model, "three tiers at W 3,600 s",
+                 '{bucket_policy(TYPE_GCRA, HOUR, LIMIT_MAX, 1000), sliding_policy(HOUR, 5000),
+                   sliding_policy(64'd7_000_000, 10, 1'b1)},
+                 calls, 1_000_000, 3, 10, fault);
+  endtask
+
+  // Every planted fault must fail at least one check
+  task automatic retry_faults(ldn_ref_model model);
+    retry_fault_e faults[4];
+    faults = '{RETRY_FAULT_RECIP_HIGH, RETRY_FAULT_NO_LATE, RETRY_FAULT_NO_NEXT_OFFSET,
+               RETRY_FAULT_NO_WINDOW_MIN};
+    foreach (faults[i]) begin
+      planting = 1'b1;
+      catches  = 0;
+      retry_hand_cases(model, faults[i]);
+      retry_reciprocal_sweep(faults[i], 2000);
+      retry_streams(model, faults[i], 500);
+      planting = 1'b0;
+      $display("planted retry fault %s: %0d checks failed", faults[i].name(), catches);
+      check(catches != 0, $sformatf("planted retry fault %s was not caught", faults[i].name()));
+    end
+  endtask
+
+  // Retry computation, its promises and its cover points
+  task automatic retry_cases();
+    ldn_ref_model model;
+    cover_e points[$];
+    model = new(3, 8192, 1'b0, 1'b0);
+    retry_request = '0;
+    retry_request.digest = 128'h1234;
+    retry_hand_cases(model, RETRY_FAULT_NONE);
+    $display("retry hand-worked cases done");
+    retry_reciprocal_sweep(RETRY_FAULT_NONE, 100_000);
+    retry_streams(model, RETRY_FAULT_NONE, STREAM_CALLS / 2);
+    points = '{COVER_RETRY_TIER_OFF, COVER_RETRY_FULL_PASS, COVER_RETRY_NO_TIME,
+               COVER_RETRY_FULL_WAIT, COVER_RETRY_CLEAR, COVER_RETRY_WITHIN,
+               COVER_RETRY_NEXT_WINDOW, COVER_RETRY_BUCKET, COVER_RETRY_LATE,
+               COVER_RETRY_JOIN_TIER0, COVER_RETRY_JOIN_TIER1, COVER_RETRY_JOIN_TIER2,
+               COVER_RETRY_1023, COVER_RETRY_1024, COVER_RETRY_2047, COVER_RETRY_2048};
+    foreach (points[i]) begin
+      check(model.hits[points[i]] != 0, $sformatf("cover point %s not hit", points[i].name()));
+    end
+    retry_faults(model);
+  endtask
+
   initial begin
     ldn_ref_model model;
     model = new(1, 8192, 1'b0, 1'b0);
-    $display("ldn_ref_selftest: bucket arithmetic of the reference model");
+    $display("ldn_ref_selftest: bucket and retry arithmetic of the reference model");
     hand_cases(model);
     ideal_cases();
     sweep_drains();
@@ -737,6 +1101,7 @@ module ldn_ref_selftest_tb;
     token_grid(model, MS, 3, 64'd7_000_000, 3000);
     token_grid(model, HOUR, 7, 64'd1_000, 300);
     token_grid(model, 64'd3_333_333, 777, 64'd12_345_678, STREAM_CALLS / 2);
+    retry_cases();
     $display(
         "ideal forms: %0d calls, GCRA level %.6f to %.6f calls from exact, %0d GCRA calls conforming less than 2^-10 above B",
         model.ideal.calls, model.ideal.excess_min[1], model.ideal.excess_max[1],
