@@ -1245,19 +1245,26 @@ package ldn_ref_pkg;
 
     // Restart every policy that the new time has left four windows behind
     function void apply_restarts(input logic [63:0] t);
+      if (t - now <= 3 * WINDOW_MIN) return;
+
+      // Restarts of policies that a replayed request does not use cannot change its verdict
+      if (probing) begin
+        foreach (probe_policies[policy]) restart_stale(policy, t);
+        return;
+      end
+      for (int policy = 0; policy < NUM_POLICIES; policy++) restart_stale(policy, t);
+    endfunction
+
+    function void restart_stale(input int policy, input logic [63:0] t);
       logic [19:0] label;
       logic [63:0] start;
-      if (t - now <= 3 * WINDOW_MIN) return;
-      for (int policy = 0; policy < NUM_POLICIES; policy++) begin
-        if (probing && !probe_policies.exists(policy)) continue;
-        window_at(policy, now, label, start);
-        if (t >= start + 4 * 64'(policies[policy].window)) begin
-          keep_policy(policy);
-          anchor_label[policy] = 20'(label + 20'd3);
-          anchor_start[policy] = t;
-          generation[policy]++;
-          hits[COVER_RESTART]++;
-        end
+      window_at(policy, now, label, start);
+      if (t >= start + 4 * 64'(policies[policy].window)) begin
+        keep_policy(policy);
+        anchor_label[policy] = 20'(label + 20'd3);
+        anchor_start[policy] = t;
+        generation[policy]++;
+        hits[COVER_RESTART]++;
       end
     endfunction
 
@@ -1826,8 +1833,7 @@ package ldn_ref_pkg;
         retry_failures.push_back({where, ": ts plus the retry is beyond 2^64, so it cannot be replayed"});
         return;
       end
-      // Restarts of policies that the request does not use cannot change its verdict, so the
-      // replay skips them to stay fast.
+      // Restart in the replay only the policies of the request, to keep it fast
       replay_request = request;
       replay_request.ts = request.ts + 64'(shown);
       probe_policies.delete();
