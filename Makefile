@@ -114,6 +114,7 @@ mutants:
 accuracy:
 	@python3 dv/accuracy/sliding_accuracy.py --seed 1
 	@python3 dv/accuracy/bucket_accuracy.py --seed 1
+	@python3 dv/accuracy/retry_accuracy.py --seed 1
 
 # Line and branch coverage and cover points of every registered test under Verilator
 COVERAGE_INVENTORIES := $(BUILDS:%=coverage-inventory-%)
