@@ -22,3 +22,4 @@ TEST.ldn_ctr_path_bank := dv/ctr_path/ldn_ctr_path_bank_test.f ldn_ctr_path_bank
 TEST.ldn_ctr_bank := dv/ctr_bank/ldn_ctr_bank_test.f ldn_ctr_bank_tb 1 2 3
 TEST.ldn_ctr_bank_8k := dv/ctr_bank/ldn_ctr_bank_8k_test.f ldn_ctr_bank_tb 1 2
 TEST.ldn_ref_selftest := dv/model/ldn_ref_selftest.f ldn_ref_selftest_tb 1 2
+TEST.ldn_ref_retry_full_allow := dv/model/ldn_ref_retry_full_allow.f ldn_ref_retry_full_allow_tb 1
