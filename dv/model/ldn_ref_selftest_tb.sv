@@ -821,6 +821,28 @@ module ldn_ref_selftest_tb;
                  ));
   endtask
 
+  // The call is denied 1 ns before the given time and allowed at it, with the tables kept
+  task automatic expect_first_allow(ldn_ref_model model, input string name, input logic [63:0] t,
+                                    input int cost);
+    decision_t earlier;
+    decision_t at;
+    model.journal_begin();
+    earlier = retry_call(model, t - 1, cost, 101);
+    model.journal_undo();
+    model.journal_begin();
+    at = retry_call(model, t, cost, 102);
+    model.journal_undo();
+    expect_retry(earlier.verdict == VERDICT_DENY && at.verdict != VERDICT_DENY, $sformatf(
+                 "%s: verdicts %0d at %0d and %0d at %0d, expected the first allow at %0d",
+                 name,
+                 earlier.verdict,
+                 t - 1,
+                 at.verdict,
+                 t,
+                 t
+                 ));
+  endtask
+
   task automatic expect_lane(input string name, input longint window, input int divisor,
                              input int excess, input logic [127:0] expected,
                              input retry_fault_e fault);
@@ -871,6 +893,7 @@ module ldn_ref_selftest_tb;
     retry_profile(model, fields);
     place_way(model, 0, 0, 1, 64'd1_500_000, 600_000, 999_999);
     expect_field(model, "A4", 64'd1_500_000, 1, VERDICT_DENY, 16'h1E1B);
+    expect_first_allow(model, "A4", 64'd1_600_001, 1);
 
     // The same call 10,000 ns late waits 110,001 ns from its own timestamp
     expect_field(model, "A4 late by 10,000 ns", 64'd1_490_000, 1, VERDICT_DENY, 16'h1EB7);
