@@ -1693,11 +1693,11 @@ package ldn_ref_pkg;
       wait_ns = '0;
       kind = RETRY_TIER_OFF;
       if (!info.on) return;
-      kind = RETRY_FULL_PASS;
-      if (info.full && (fields.action == ACTION_ALLOW || fields.action == ACTION_MARK)) return;
       kind = RETRY_NO_TIME_CASE;
       if (info.bucket && cost > 32'(fields.burst)) return;
       if (!info.bucket && cost > 32'(fields.limit)) return;
+      kind = RETRY_FULL_PASS;
+      if (info.full && (fields.action == ACTION_ALLOW || fields.action == ACTION_MARK)) return;
       if (info.full) begin
         kind = RETRY_FULL_WAIT;
         wait_ns = retry_full_wait(tier, info, t);

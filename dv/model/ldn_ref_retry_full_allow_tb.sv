@@ -61,12 +61,13 @@ module ldn_ref_retry_full_allow_tb;
     for (int way = 0; way < NUM_WAYS; way++) place_way(model, request, 0, way, 48'(way + 1), 0, 1, 0);
     place_way(model, request, 1, 0, '0, 1, 20, MS);
 
-    // Cost 11 at e 900,000: tier 1 waits 651,563 ns, and tier 0 adds nothing
+    // Cost 11 at e 900,000: tier 1 alone would wait 651,563 ns (field 28f9), but tier 0 would
+    // take a freed way by then and deny the cost above its limit, so the field is no time
     decision = decision_t'(model.decide(320'(request), 1));
-    check(decision.verdict == VERDICT_DENY && decision.retry == 16'h28F9, $sformatf(
-          "verdict %0d retry %h, expected 2 and 28f9", decision.verdict, decision.retry));
+    check(decision.verdict == VERDICT_DENY && decision.retry == 16'hFFFF, $sformatf(
+          "verdict %0d retry %h, expected 2 and ffff", decision.verdict, decision.retry));
 
-    // The model replays the call at ts + 651,776 ns, where tier 0 takes a freed way and denies
+    // Report any promise the model found broken
     while (model.retry_failures.size() != 0) check(1'b0, model.retry_failures.pop_front());
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "ldn_ref_retry_full_allow failed");
