@@ -1109,8 +1109,8 @@ module ldn_ref_selftest_tb;
     stream(model, TYPE_GCRA, HOUR, LIMIT_MAX, 1000, 1'b0, 50_000);
 
     // Near the end of an hour window the drain is largest
-    stream(model, TYPE_TOKEN, HOUR, 3_600_000, 1, 1'b0, 500_000, HOUR - 15_000_000_000);
-    stream(model, TYPE_GCRA, HOUR, 3_600_000, 2, 1'b0, 500_000, HOUR - 15_000_000_000);
+    stream(model, TYPE_TOKEN, HOUR, 3_600_000, 1, 1'b0, 500_000, HOUR - 64'd15_000_000_000);
+    stream(model, TYPE_GCRA, HOUR, 3_600_000, 2, 1'b0, 500_000, HOUR - 64'd15_000_000_000);
 
     // Bursts at one instant, on a grid mark and between marks
     burst_at_once(model, TYPE_GCRA, MS, 1000, 10, 64'd3_000_333);
@@ -1119,7 +1119,7 @@ module ldn_ref_selftest_tb;
     burst_at_once(model, TYPE_TOKEN, 64'd3_333_333, 3, 3, 64'd12_000_000);
     burst_at_once(model, TYPE_GCRA, MS, LIMIT_MAX, 65535, 64'd3_000_001);
 
-    token_grid(model, HOUR, 3_600_000, HOUR - 15_000_000_000, STREAM_CALLS / 2);
+    token_grid(model, HOUR, 3_600_000, HOUR - 64'd15_000_000_000, STREAM_CALLS / 2);
     token_grid(model, MS, 1000, 64'd7_000_000, STREAM_CALLS / 2);
     token_grid(model, MS, 3, 64'd7_000_000, 3000);
     token_grid(model, HOUR, 7, 64'd1_000, 300);

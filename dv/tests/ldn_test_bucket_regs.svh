@@ -431,8 +431,8 @@ class ldn_test_bucket_regs extends ldn_test_bucket_system;
     end
 
     env.note("every field at its widest on the last policy");
-    fields =
-        make_fields(24'hFF_FFFF, 24'hFF_FFFF, 3_600_000_000_000, 3, 1'b1, POLICY_GCRA, 24'hFF_FFFF);
+    fields = make_fields(24'hFF_FFFF, 24'hFF_FFFF, 64'd3_600_000_000_000, 3, 1'b1, POLICY_GCRA,
+                         24'hFF_FFFF);
     write_policy(LAST_POLICY, fields);
     expect_fields(LAST_POLICY, fields, "widest fields");
     env.write(REG_POL_CMD, 32'hFFFF_F000 | 32'(LAST_POLICY));
