@@ -1,0 +1,427 @@
+// Retry wait of one tier
+
+module ldn_retry_lane
+  import ldn_pkg::*;
+#(
+    parameter  int unsigned LATENCY = 14,
+    localparam int unsigned WAIT_W  = EXPIRY_W + EXPIRY_SHIFT
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        valid,
+    input  rt_lane_t                    lane,
+    input  logic     [EXPIRY_SHIFT-1:0] ts_fine,
+    output logic     [      WAIT_W-1:0] wait_ns,
+    output logic                        no_time
+);
+
+  // Stages after the lane registers
+  localparam int unsigned AT_SELECT = 2;
+  localparam int unsigned RECIP_LATENCY = 8;
+  localparam int unsigned AT_RECIP = AT_SELECT + RECIP_LATENCY - 1;
+  localparam int unsigned AT_PARTS = AT_RECIP + 1;
+  localparam int unsigned AT_ROWS = AT_PARTS + 1;
+  localparam int unsigned AT_SUM = AT_ROWS + 1;
+  localparam int unsigned AT_LANE = AT_SUM + 1;
+  localparam int unsigned STAGES = AT_LANE + 1;
+  localparam int unsigned AT_DRAIN = 5;
+  localparam int unsigned AT_OTHER = AT_DRAIN + 1;
+
+  // Headroom and the two numerators
+  localparam int unsigned HEAD_W = COUNT_W + 2;
+  localparam int unsigned NUMERATOR_W = COUNT_W + 3;
+  localparam int unsigned TWICE_W = WINDOW_W + 1;
+  localparam int unsigned LANE_W = WINDOW_W + 1;
+  localparam int unsigned ZEROS_W = $clog2(COUNT_W);
+  localparam int unsigned INV_W = 35;
+
+  // W x (32a + 1) in four 21 x 15 parts
+  localparam int unsigned K_W = COUNT_W + 5;
+  localparam int unsigned WK_W = WINDOW_W + K_W;
+  localparam int unsigned W_PART_W = WINDOW_W / 2;
+  localparam int unsigned K_LOW_W = 15;
+  localparam int unsigned K_HIGH_W = K_W - K_LOW_W;
+  localparam int unsigned WK_PART_W = W_PART_W + K_LOW_W;
+
+  // W x (32a + 1) x Y in six 24 x 18 parts
+  localparam int unsigned WK_PARTS = 3;
+  localparam int unsigned WK_SLICE_W = 24;
+  localparam int unsigned INV_LOW_W = 18;
+  localparam int unsigned INV_HIGH_W = INV_W - INV_LOW_W;
+  localparam int unsigned LANE_PART_W = WK_SLICE_W + INV_LOW_W;
+  localparam int unsigned LANE_ROW_W = WK_SLICE_W + INV_W;
+  localparam int unsigned LANE_PROD_W = WK_W + INV_W;
+  localparam int unsigned LANE_ONE = 62;
+  localparam int unsigned LANE_SHIFT_W = $clog2(LANE_ONE + 1);
+
+  // Bucket drain Nq x T in nine 12 x 11 parts, rounded up at the shift by z + 10
+  localparam int unsigned NEED_W = BKT_W + 2;
+  localparam int unsigned NEED_MAG_W = BKT_W + 1;
+  localparam int unsigned PARTS = 3;
+  localparam int unsigned NEED_PART_W = 12;
+  localparam int unsigned RATE_PART_W = 11;
+  localparam int unsigned DRAIN_PART_W = NEED_PART_W + RATE_PART_W;
+  localparam int unsigned DRAIN_ROW_W = NEED_PART_W + RATE_W;
+  localparam int unsigned DRAIN_SHIFT_W = RATE_SHIFT_W + 1;
+  localparam int unsigned DRAIN_SUM_W = 2 ** RATE_SHIFT_W + BKT_FRAC_W;
+
+  typedef logic signed [HEAD_W-1:0] head_t;
+  typedef logic signed [NUMERATOR_W-1:0] numerator_t;
+  typedef logic signed [NEED_W-1:0] need_t;
+
+  if (LATENCY != STAGES) begin : g_latency
+    $error("ldn_retry_lane: LATENCY must equal the %0d pipeline stages", STAGES);
+  end
+
+  // Kind of wait, decided on the lane registers
+  logic        [        AT_LANE:1] active_q;
+  logic        [         STAGES:1] no_time_q;
+  logic        [        AT_LANE:1] sliding_q;
+  logic        [       AT_DRAIN:1] bucket_way_q;
+  logic        [       AT_DRAIN:1] full_deny_q;
+  logic                            bucket;
+  logic                            deny;
+  logic                            over;
+  logic                            counts;
+
+  // Times within the window, carried to the last stage
+  logic        [     WINDOW_W-1:0] window_q      [           1:AT_DRAIN];
+  logic        [     WINDOW_W-1:0] elapsed_q     [             1:STAGES];
+  logic        [     WINDOW_W-1:0] left_q        [             1:STAGES];
+  logic        [      TWICE_W-1:0] left_next_q   [             1:STAGES];
+
+  // Sliding window head
+  head_t                           head_q;
+  numerator_t                      within_q;
+  logic        [      COUNT_W-1:0] next_q;
+  logic        [      COUNT_W-1:0] curr_q;
+  logic        [      COUNT_W-1:0] prev_q;
+  logic                            into_next;
+  logic        [      COUNT_W-1:0] divisor;
+  logic        [      COUNT_W-1:0] numerator;
+  logic        [ STAGES:AT_SELECT] clear_q;
+  logic        [ STAGES:AT_SELECT] next_window_q;
+
+  // Products of the sliding window lane
+  logic        [          K_W-1:0] k_q;
+  logic        [    WK_PART_W-1:0] wk_part_q     [                    2] [    2];
+  logic        [         WK_W-1:0] wk_q          [ AT_SELECT+2:AT_RECIP];
+  logic        [        INV_W-1:0] recip;
+  logic        [      ZEROS_W-1:0] zeros;
+  logic        [      ZEROS_W-1:0] zeros_q       [     AT_PARTS:AT_ROWS];
+  logic        [  LANE_PART_W-1:0] lane_part_q   [             WK_PARTS] [    2];
+  logic        [   LANE_ROW_W-1:0] lane_row      [             WK_PARTS];
+  logic        [   LANE_ROW_W-1:0] lane_row_q    [             WK_PARTS];
+  logic        [  LANE_PROD_W-1:0] lane_round_q;
+  logic        [  LANE_PROD_W-1:0] lane_sum;
+  logic        [  LANE_PROD_W-1:0] lane_sum_q;
+  logic        [ LANE_SHIFT_W-1:0] lane_shift_q;
+  logic        [  LANE_PROD_W-1:0] lane_full;
+  logic        [       LANE_W-1:0] lane_q;
+  logic                            lane_over_q;
+  logic signed [         LANE_W:0] lane_ahead;
+  logic        [         LANE_W:0] lane_after;
+  logic        [       WAIT_W-1:0] lane_wait;
+
+  // Bucket drain
+  need_t                           need_q;
+  logic        [       RATE_W-1:0] rate_q;
+  logic        [ RATE_SHIFT_W-1:0] rate_shift_q;
+  logic        [   NEED_MAG_W-1:0] need_mag;
+  logic        [ DRAIN_PART_W-1:0] drain_part_q  [                PARTS] [PARTS];
+  logic        [  DRAIN_ROW_W-1:0] drain_row     [                PARTS];
+  logic        [  DRAIN_ROW_W-1:0] drain_row_q   [                PARTS];
+  logic        [DRAIN_SHIFT_W-1:0] drain_shift_q [AT_SELECT:AT_SELECT+2];
+  logic        [  DRAIN_SUM_W-1:0] drain_round_q;
+  logic        [  DRAIN_SUM_W-1:0] drain_sum;
+  logic        [  DRAIN_SUM_W-1:0] drain_sum_q;
+  logic        [  DRAIN_SUM_W-1:0] drain_full;
+  logic        [      TWICE_W-1:0] drain_q;
+  logic                            drain_over_q;
+  logic        [      TWICE_W-1:0] drain_wait;
+
+  // Full set
+  logic        [       WAIT_W-1:0] coarse_q;
+  logic                            own_same_q;
+  logic                            own_next_q;
+  logic        [       WAIT_W-1:0] free_q        [   AT_SELECT:AT_DRAIN];
+
+  logic        [       WAIT_W-1:0] other_q       [     AT_OTHER:AT_LANE];
+  logic        [       WAIT_W-1:0] wait_q;
+
+  // Classify the tier
+  assign bucket = lane.ptype inside {PTYPE_TOKEN, PTYPE_GCRA};
+  assign deny   = !(lane.action inside {ACTION_ALLOW, ACTION_MARK});
+  assign over   = bucket ? (COUNT_W'(lane.cost) > lane.burst) : (COUNT_W'(lane.cost) > lane.limit);
+  assign counts = lane.has_way || (lane.full && deny);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_q <= '0;
+      no_time_q <= '0;
+      sliding_q <= '0;
+      bucket_way_q <= '0;
+      full_deny_q <= '0;
+    end else begin
+      active_q <= {active_q[AT_LANE-1:1], valid && lane.active};
+      no_time_q <= {no_time_q[STAGES-1:1], valid && lane.active && counts && over};
+      sliding_q <= {sliding_q[AT_LANE-1:1], lane.has_way && !bucket};
+      bucket_way_q <= {bucket_way_q[AT_DRAIN-1:1], lane.has_way && bucket};
+      full_deny_q <= {full_deny_q[AT_DRAIN-1:1], !lane.has_way && lane.full && deny};
+    end
+  end
+
+  // Take the time left in this window and to the end of the next
+  always_ff @(posedge clk) begin
+    window_q[1]  <= lane.window;
+    elapsed_q[1] <= lane.elapsed;
+    left_q[1]    <= lane.window - lane.elapsed;
+    left_next_q[1]   <= {lane.window, 1'b0} - TWICE_W'(lane.elapsed);
+    for (int s = 2; s <= STAGES; s++) begin
+      elapsed_q[s] <= elapsed_q[s-1];
+      left_q[s]    <= left_q[s-1];
+      left_next_q[s]   <= left_next_q[s-1];
+    end
+    for (int s = 2; s <= AT_DRAIN; s++) begin
+      window_q[s] <= window_q[s-1];
+    end
+  end
+
+  // Form the headroom and both numerators
+  always_ff @(posedge clk) begin
+    head_q <= head_t'(lane.limit) - head_t'(lane.cost) - head_t'(lane.curr);
+    within_q <= numerator_t'(lane.prev) + numerator_t'(lane.curr) + numerator_t'(lane.cost) -
+        numerator_t'(lane.limit);
+    next_q <= lane.curr + COUNT_W'(lane.cost) - lane.limit;
+    curr_q <= lane.curr;
+    prev_q <= lane.prev;
+  end
+
+  // Pick the divisor. A negative headroom waits for the next window, where curr' decays.
+  assign into_next = head_q < 0;
+  assign divisor   = into_next ? curr_q : prev_q;
+  assign numerator = into_next ? next_q : COUNT_W'(within_q);
+
+  always_ff @(posedge clk) begin
+    k_q <= {numerator, 5'b00001};
+    clear_q[AT_SELECT] <= (within_q <= 0);
+    next_window_q[AT_SELECT] <= into_next;
+    for (int s = AT_SELECT + 1; s <= STAGES; s++) begin
+      clear_q[s] <= clear_q[s-1];
+      next_window_q[s] <= next_window_q[s-1];
+    end
+  end
+
+  ldn_retry_recip #(
+      .LATENCY(RECIP_LATENCY)
+  ) u_recip (
+      .clk    (clk),
+      .divisor(divisor),
+      .recip  (recip),
+      .zeros  (zeros)
+  );
+
+  // Multiply W by 32a + 1 in parts
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 2; i++) begin
+      wk_part_q[i][0] <= WK_PART_W'(window_q[AT_SELECT][i*W_PART_W+:W_PART_W]) *
+          WK_PART_W'(k_q[K_LOW_W-1:0]);
+      wk_part_q[i][1] <= WK_PART_W'(window_q[AT_SELECT][i*W_PART_W+:W_PART_W]) *
+          WK_PART_W'(k_q[K_LOW_W+:K_HIGH_W]);
+    end
+  end
+
+  // Add the parts, then hold W x (32a + 1) until the reciprocal is out
+  always_ff @(posedge clk) begin
+    wk_q[AT_SELECT+2] <= WK_W'(wk_part_q[0][0]) + (WK_W'(wk_part_q[0][1]) << K_LOW_W) +
+        (WK_W'(wk_part_q[1][0]) << W_PART_W) + (WK_W'(wk_part_q[1][1]) << (W_PART_W + K_LOW_W));
+    for (int s = AT_SELECT + 3; s <= AT_RECIP; s++) begin
+      wk_q[s] <= wk_q[s-1];
+    end
+  end
+
+  // Multiply by the reciprocal in parts
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < WK_PARTS; i++) begin
+      lane_part_q[i][0] <= LANE_PART_W'(WK_SLICE_W'(wk_q[AT_RECIP] >> (i * WK_SLICE_W))) *
+          LANE_PART_W'(recip[INV_LOW_W-1:0]);
+      lane_part_q[i][1] <= LANE_PART_W'(WK_SLICE_W'(wk_q[AT_RECIP] >> (i * WK_SLICE_W))) *
+          LANE_PART_W'(recip[INV_LOW_W+:INV_HIGH_W]);
+    end
+    zeros_q[AT_PARTS] <= zeros;
+    zeros_q[AT_ROWS]  <= zeros_q[AT_PARTS];
+  end
+
+  // Add the parts of each slice, and form the round-up mask of the shift
+  always_comb begin
+    for (int i = 0; i < WK_PARTS; i++) begin
+      lane_row[i] = LANE_ROW_W'(lane_part_q[i][0]) + (LANE_ROW_W'(lane_part_q[i][1]) << INV_LOW_W);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane_row_q <= lane_row;
+    lane_round_q <= ~(LANE_PROD_W'('1) << (LANE_SHIFT_W'(LANE_ONE) - LANE_SHIFT_W'(zeros_q[AT_PARTS])));
+  end
+
+  // Add the rows and the mask, so that the shift below rounds up
+  always_comb begin
+    lane_sum = lane_round_q;
+    for (int i = 0; i < WK_PARTS; i++) begin
+      lane_sum += LANE_PROD_W'(lane_row_q[i]) << (i * WK_SLICE_W);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane_sum_q   <= lane_sum;
+    lane_shift_q <= LANE_SHIFT_W'(LANE_ONE) - LANE_SHIFT_W'(zeros_q[AT_ROWS]);
+  end
+
+  // Shift to nanoseconds. Bits above W's range are kept as one flag, so that the
+  // min with W holds for every input.
+  assign lane_full = lane_sum_q >> lane_shift_q;
+
+  always_ff @(posedge clk) begin
+    lane_q <= LANE_W'(lane_full);
+    lane_over_q <= |(lane_full >> LANE_W);
+  end
+
+  // Wait within this window, or into the next
+  assign lane_ahead = $signed({1'b0, lane_q}) - $signed((LANE_W + 1)'(elapsed_q[AT_LANE]));
+  assign lane_after = (LANE_W + 1)'(left_q[AT_LANE]) + (LANE_W + 1)'(lane_q);
+
+  always_comb begin
+    if (clear_q[AT_LANE]) begin
+      lane_wait = '0;
+    end else if (next_window_q[AT_LANE]) begin
+      if (lane_over_q || lane_after >= (LANE_W + 1)'(left_next_q[AT_LANE])) begin
+        lane_wait = WAIT_W'(left_next_q[AT_LANE]);
+      end else begin
+        lane_wait = WAIT_W'(lane_after);
+      end
+    end else if (lane_over_q || lane_ahead >= $signed((LANE_W + 1)'(left_q[AT_LANE]))) begin
+      lane_wait = WAIT_W'(left_q[AT_LANE]);
+    end else if (lane_ahead > 0) begin
+      lane_wait = WAIT_W'(lane_ahead);
+    end else begin
+      lane_wait = '0;
+    end
+  end
+
+  // Take the drain the bucket still needs
+  always_ff @(posedge clk) begin
+    need_q <= need_t'(lane.level) + (need_t'(lane.cost) <<< BKT_FRAC_W) -
+        (need_t'(lane.burst) <<< BKT_FRAC_W);
+    rate_q <= lane.rate;
+    rate_shift_q <= lane.rate_shift;
+  end
+
+  // Multiply a positive drain by the rate in parts
+  assign need_mag = (need_q < 0) ? '0 : NEED_MAG_W'(need_q);
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < PARTS; i++) begin
+      for (int j = 0; j < PARTS; j++) begin
+        drain_part_q[i][j] <= DRAIN_PART_W'(NEED_PART_W'(need_mag >> (i * NEED_PART_W))) *
+            DRAIN_PART_W'(RATE_PART_W'(rate_q >> (j * RATE_PART_W)));
+      end
+    end
+    drain_shift_q[AT_SELECT] <= DRAIN_SHIFT_W'(rate_shift_q) + DRAIN_SHIFT_W'(BKT_FRAC_W);
+    for (int s = AT_SELECT + 1; s <= AT_SELECT + 2; s++) begin
+      drain_shift_q[s] <= drain_shift_q[s-1];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < PARTS; i++) begin
+      drain_row[i] = '0;
+      for (int j = 0; j < PARTS; j++) begin
+        drain_row[i] += DRAIN_ROW_W'(drain_part_q[i][j]) << (j * RATE_PART_W);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    drain_row_q   <= drain_row;
+    drain_round_q <= ~(DRAIN_SUM_W'('1) << drain_shift_q[AT_SELECT]);
+  end
+
+  always_comb begin
+    drain_sum = drain_round_q;
+    for (int i = 0; i < PARTS; i++) begin
+      drain_sum += DRAIN_SUM_W'(drain_row_q[i]) << (i * NEED_PART_W);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    drain_sum_q <= drain_sum;
+  end
+
+  // Shift to nanoseconds, keeping the bits above 2W as one flag
+  assign drain_full = drain_sum_q >> drain_shift_q[AT_SELECT+2];
+
+  always_ff @(posedge clk) begin
+    drain_q <= TWICE_W'(drain_full);
+    drain_over_q <= |(drain_full >> TWICE_W);
+  end
+
+  // Stop at 2W, then take the elapsed time off
+  always_comb begin
+    if (drain_over_q || drain_q >= {window_q[AT_DRAIN], 1'b0}) begin
+      drain_wait = left_next_q[AT_DRAIN];
+    end else if (drain_q > TWICE_W'(elapsed_q[AT_DRAIN])) begin
+      drain_wait = drain_q - TWICE_W'(elapsed_q[AT_DRAIN]);
+    end else begin
+      drain_wait = '0;
+    end
+  end
+
+  // Take the time until a way of the full set frees
+  always_ff @(posedge clk) begin
+    coarse_q   <= {lane.free_dc, EXPIRY_SHIFT'(0)} - WAIT_W'(ts_fine);
+    own_same_q <= lane.own_same;
+    own_next_q <= lane.own_next;
+  end
+
+  always_ff @(posedge clk) begin
+    if (own_next_q && WAIT_W'(left_q[1]) < coarse_q) begin
+      free_q[AT_SELECT] <= WAIT_W'(left_q[1]);
+    end else if (own_same_q && WAIT_W'(left_next_q[1]) < coarse_q) begin
+      free_q[AT_SELECT] <= WAIT_W'(left_next_q[1]);
+    end else begin
+      free_q[AT_SELECT] <= coarse_q;
+    end
+    for (int s = AT_SELECT + 1; s <= AT_DRAIN; s++) begin
+      free_q[s] <= free_q[s-1];
+    end
+  end
+
+  // Pick the bucket or full set wait
+  always_ff @(posedge clk) begin
+    if (bucket_way_q[AT_DRAIN]) begin
+      other_q[AT_OTHER] <= WAIT_W'(drain_wait);
+    end else if (full_deny_q[AT_DRAIN]) begin
+      other_q[AT_OTHER] <= free_q[AT_DRAIN];
+    end else begin
+      other_q[AT_OTHER] <= '0;
+    end
+    for (int s = AT_OTHER + 1; s <= AT_LANE; s++) begin
+      other_q[s] <= other_q[s-1];
+    end
+  end
+
+  // Pick the tier's wait
+  always_ff @(posedge clk) begin
+    if (!active_q[AT_LANE]) begin
+      wait_q <= '0;
+    end else if (sliding_q[AT_LANE]) begin
+      wait_q <= lane_wait;
+    end else begin
+      wait_q <= other_q[AT_LANE];
+    end
+  end
+
+  assign wait_ns = wait_q;
+  assign no_time = no_time_q[STAGES];
+
+endmodule
