@@ -16,15 +16,18 @@ module ldn_retry_lane
 );
 
   // Stages after the lane registers
-  localparam int unsigned AT_SELECT = 2;
-  localparam int unsigned RECIP_LATENCY = 8;
-  localparam int unsigned AT_RECIP = AT_SELECT + RECIP_LATENCY - 1;
+  localparam int unsigned AT_INPUT = 1;
+  localparam int unsigned AT_HEAD = 2;
+  localparam int unsigned AT_SELECT = 3;
+  localparam int unsigned RECIP_LATENCY = 9;
+  localparam int unsigned AT_RECIP = AT_INPUT + RECIP_LATENCY - 1;
   localparam int unsigned AT_PARTS = AT_RECIP + 1;
   localparam int unsigned AT_ROWS = AT_PARTS + 1;
   localparam int unsigned AT_SUM = AT_ROWS + 1;
   localparam int unsigned AT_LANE = AT_SUM + 1;
   localparam int unsigned STAGES = AT_LANE + 1;
-  localparam int unsigned AT_DRAIN = 5;
+  localparam int unsigned AT_WK = AT_SELECT + 2;
+  localparam int unsigned AT_DRAIN = AT_SELECT + 3;
   localparam int unsigned AT_OTHER = AT_DRAIN + 1;
 
   // Headroom and the two numerators
@@ -35,20 +38,21 @@ module ldn_retry_lane
   localparam int unsigned ZEROS_W = $clog2(COUNT_W);
   localparam int unsigned INV_W = 35;
 
-  // W x (32a + 1) in four 21 x 15 parts
+  // W x (32a + 1) in six 14 x 15 parts
   localparam int unsigned K_W = COUNT_W + 5;
   localparam int unsigned WK_W = WINDOW_W + K_W;
-  localparam int unsigned W_PART_W = WINDOW_W / 2;
+  localparam int unsigned W_PARTS = 3;
+  localparam int unsigned W_PART_W = WINDOW_W / W_PARTS;
   localparam int unsigned K_LOW_W = 15;
   localparam int unsigned K_HIGH_W = K_W - K_LOW_W;
   localparam int unsigned WK_PART_W = W_PART_W + K_LOW_W;
 
-  // W x (32a + 1) x Y in six 24 x 18 parts
+  // W x (32a + 1) x Y in nine 24 x 12 parts
   localparam int unsigned WK_PARTS = 3;
   localparam int unsigned WK_SLICE_W = 24;
-  localparam int unsigned INV_LOW_W = 18;
-  localparam int unsigned INV_HIGH_W = INV_W - INV_LOW_W;
-  localparam int unsigned LANE_PART_W = WK_SLICE_W + INV_LOW_W;
+  localparam int unsigned INV_PARTS = 3;
+  localparam int unsigned INV_SLICE_W = 12;
+  localparam int unsigned LANE_PART_W = WK_SLICE_W + INV_SLICE_W;
   localparam int unsigned LANE_ROW_W = WK_SLICE_W + INV_W;
   localparam int unsigned LANE_PROD_W = WK_W + INV_W;
   localparam int unsigned LANE_ONE = 62;
@@ -73,43 +77,46 @@ module ldn_retry_lane
     $error("ldn_retry_lane: LATENCY must equal the %0d pipeline stages", STAGES);
   end
 
-  // Kind of wait, decided on the lane registers
-  logic        [        AT_LANE:1] active_q;
-  logic        [         STAGES:1] no_time_q;
-  logic        [        AT_LANE:1] sliding_q;
-  logic        [       AT_DRAIN:1] bucket_way_q;
-  logic        [       AT_DRAIN:1] full_deny_q;
+  // Lane registers, and the kind of wait
+  rt_lane_t                        in_q;
+  logic        [ EXPIRY_SHIFT-1:0] ts_fine_q;
+  logic                            valid_q;
+  logic        [  AT_LANE:AT_HEAD] active_q;
+  logic        [   STAGES:AT_HEAD] no_time_q;
+  logic        [  AT_LANE:AT_HEAD] sliding_q;
+  logic        [ AT_DRAIN:AT_HEAD] bucket_way_q;
+  logic        [ AT_DRAIN:AT_HEAD] full_deny_q;
   logic                            bucket;
   logic                            deny;
   logic                            over;
   logic                            counts;
 
-  // Times within the window, carried to the last stage
-  logic        [     WINDOW_W-1:0] window_q      [           1:AT_DRAIN];
-  logic        [     WINDOW_W-1:0] elapsed_q     [             1:STAGES];
-  logic        [     WINDOW_W-1:0] left_q        [             1:STAGES];
-  logic        [      TWICE_W-1:0] left_next_q   [             1:STAGES];
+  // Times within the window
+  logic        [     WINDOW_W-1:0] window_q      [     AT_HEAD:AT_DRAIN];
+  logic        [     WINDOW_W-1:0] elapsed_q     [       AT_HEAD:STAGES];
+  logic        [     WINDOW_W-1:0] left_q        [       AT_HEAD:STAGES];
+  logic        [      TWICE_W-1:0] left_next_q   [       AT_HEAD:STAGES];
 
-  // Sliding window head
+  // Sliding window headroom and divisor
   head_t                           head_q;
   numerator_t                      within_q;
   logic        [      COUNT_W-1:0] next_q;
-  logic        [      COUNT_W-1:0] curr_q;
-  logic        [      COUNT_W-1:0] prev_q;
   logic                            into_next;
-  logic        [      COUNT_W-1:0] divisor;
   logic        [      COUNT_W-1:0] numerator;
-  logic        [ STAGES:AT_SELECT] clear_q;
-  logic        [ STAGES:AT_SELECT] next_window_q;
+  logic        [AT_LANE:AT_SELECT] next_window_q;
+  logic        [AT_LANE:AT_SELECT] clear_q;
+
+  // Reciprocal of the divisor
+  logic        [        INV_W-1:0] recip;
+  logic        [      ZEROS_W-1:0] zeros;
 
   // Products of the sliding window lane
   logic        [          K_W-1:0] k_q;
-  logic        [    WK_PART_W-1:0] wk_part_q     [                    2] [    2];
-  logic        [         WK_W-1:0] wk_q          [ AT_SELECT+2:AT_RECIP];
-  logic        [        INV_W-1:0] recip;
-  logic        [      ZEROS_W-1:0] zeros;
+  logic        [    WK_PART_W-1:0] wk_part_q     [              W_PARTS] [        2];
+  logic        [         WK_W-1:0] wk_sum;
+  logic        [         WK_W-1:0] wk_q          [       AT_WK:AT_RECIP];
   logic        [      ZEROS_W-1:0] zeros_q       [     AT_PARTS:AT_ROWS];
-  logic        [  LANE_PART_W-1:0] lane_part_q   [             WK_PARTS] [    2];
+  logic        [  LANE_PART_W-1:0] lane_part_q   [             WK_PARTS] [INV_PARTS];
   logic        [   LANE_ROW_W-1:0] lane_row      [             WK_PARTS];
   logic        [   LANE_ROW_W-1:0] lane_row_q    [             WK_PARTS];
   logic        [  LANE_PROD_W-1:0] lane_round_q;
@@ -128,7 +135,7 @@ module ldn_retry_lane
   logic        [       RATE_W-1:0] rate_q;
   logic        [ RATE_SHIFT_W-1:0] rate_shift_q;
   logic        [   NEED_MAG_W-1:0] need_mag;
-  logic        [ DRAIN_PART_W-1:0] drain_part_q  [                PARTS] [PARTS];
+  logic        [ DRAIN_PART_W-1:0] drain_part_q  [                PARTS] [    PARTS];
   logic        [  DRAIN_ROW_W-1:0] drain_row     [                PARTS];
   logic        [  DRAIN_ROW_W-1:0] drain_row_q   [                PARTS];
   logic        [DRAIN_SHIFT_W-1:0] drain_shift_q [AT_SELECT:AT_SELECT+2];
@@ -149,81 +156,88 @@ module ldn_retry_lane
   logic        [       WAIT_W-1:0] other_q       [     AT_OTHER:AT_LANE];
   logic        [       WAIT_W-1:0] wait_q;
 
-  // Classify the tier
-  assign bucket = lane.ptype inside {PTYPE_TOKEN, PTYPE_GCRA};
-  assign deny   = !(lane.action inside {ACTION_ALLOW, ACTION_MARK});
-  assign over   = bucket ? (COUNT_W'(lane.cost) > lane.burst) : (COUNT_W'(lane.cost) > lane.limit);
-  assign counts = lane.has_way || (lane.full && deny);
+  // Take the lane registers in
+  always_ff @(posedge clk) begin
+    in_q <= lane;
+    ts_fine_q <= ts_fine;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active_q <= '0;
+      valid_q   <= 1'b0;
+      active_q  <= '0;
       no_time_q <= '0;
-      sliding_q <= '0;
-      bucket_way_q <= '0;
-      full_deny_q <= '0;
     end else begin
-      active_q <= {active_q[AT_LANE-1:1], valid && lane.active};
-      no_time_q <= {no_time_q[STAGES-1:1], valid && lane.active && counts && over};
-      sliding_q <= {sliding_q[AT_LANE-1:1], lane.has_way && !bucket};
-      bucket_way_q <= {bucket_way_q[AT_DRAIN-1:1], lane.has_way && bucket};
-      full_deny_q <= {full_deny_q[AT_DRAIN-1:1], !lane.has_way && lane.full && deny};
+      valid_q   <= valid;
+      active_q  <= {active_q[AT_LANE-1:AT_HEAD], valid_q && in_q.active};
+      no_time_q <= {no_time_q[STAGES-1:AT_HEAD], valid_q && in_q.active && counts && over};
     end
+  end
+
+  // Classify the tier
+  assign bucket = in_q.ptype inside {PTYPE_TOKEN, PTYPE_GCRA};
+  assign deny   = !(in_q.action inside {ACTION_ALLOW, ACTION_MARK});
+  assign over   = bucket ? (COUNT_W'(in_q.cost) > in_q.burst) : (COUNT_W'(in_q.cost) > in_q.limit);
+  assign counts = in_q.has_way || (in_q.full && deny);
+
+  always_ff @(posedge clk) begin
+    sliding_q <= {sliding_q[AT_LANE-1:AT_HEAD], in_q.has_way && !bucket};
+    bucket_way_q <= {bucket_way_q[AT_DRAIN-1:AT_HEAD], in_q.has_way && bucket};
+    full_deny_q <= {full_deny_q[AT_DRAIN-1:AT_HEAD], !in_q.has_way && in_q.full && deny};
   end
 
   // Take the time left in this window and to the end of the next
   always_ff @(posedge clk) begin
-    window_q[1]  <= lane.window;
-    elapsed_q[1] <= lane.elapsed;
-    left_q[1]    <= lane.window - lane.elapsed;
-    left_next_q[1]   <= {lane.window, 1'b0} - TWICE_W'(lane.elapsed);
-    for (int s = 2; s <= STAGES; s++) begin
-      elapsed_q[s] <= elapsed_q[s-1];
-      left_q[s]    <= left_q[s-1];
-      left_next_q[s]   <= left_next_q[s-1];
+    window_q[AT_HEAD] <= in_q.window;
+    elapsed_q[AT_HEAD] <= in_q.elapsed;
+    left_q[AT_HEAD] <= in_q.window - in_q.elapsed;
+    left_next_q[AT_HEAD] <= {in_q.window, 1'b0} - TWICE_W'(in_q.elapsed);
+    for (int s = AT_HEAD + 1; s <= STAGES; s++) begin
+      elapsed_q[s]   <= elapsed_q[s-1];
+      left_q[s]      <= left_q[s-1];
+      left_next_q[s] <= left_next_q[s-1];
     end
-    for (int s = 2; s <= AT_DRAIN; s++) begin
+    for (int s = AT_HEAD + 1; s <= AT_DRAIN; s++) begin
       window_q[s] <= window_q[s-1];
     end
   end
 
   // Form the headroom and both numerators
   always_ff @(posedge clk) begin
-    head_q <= head_t'(lane.limit) - head_t'(lane.cost) - head_t'(lane.curr);
-    within_q <= numerator_t'(lane.prev) + numerator_t'(lane.curr) + numerator_t'(lane.cost) -
-        numerator_t'(lane.limit);
-    next_q <= lane.curr + COUNT_W'(lane.cost) - lane.limit;
-    curr_q <= lane.curr;
-    prev_q <= lane.prev;
+    head_q <= head_t'(in_q.limit) - head_t'(in_q.cost) - head_t'(in_q.curr);
+    within_q <= numerator_t'(in_q.prev) + numerator_t'(in_q.curr) + numerator_t'(in_q.cost) -
+        numerator_t'(in_q.limit);
+    next_q <= in_q.curr + COUNT_W'(in_q.cost) - in_q.limit;
   end
 
-  // Pick the divisor. A negative headroom waits for the next window, where curr' decays.
+  // Pick the numerator. A negative headroom waits for the next window, where curr' decays.
   assign into_next = head_q < 0;
-  assign divisor   = into_next ? curr_q : prev_q;
   assign numerator = into_next ? next_q : COUNT_W'(within_q);
 
   always_ff @(posedge clk) begin
     k_q <= {numerator, 5'b00001};
     clear_q[AT_SELECT] <= (within_q <= 0);
     next_window_q[AT_SELECT] <= into_next;
-    for (int s = AT_SELECT + 1; s <= STAGES; s++) begin
-      clear_q[s] <= clear_q[s-1];
+    for (int s = AT_SELECT + 1; s <= AT_LANE; s++) begin
       next_window_q[s] <= next_window_q[s-1];
+      clear_q[s] <= clear_q[s-1];
     end
   end
 
+  // Invert both divisors, keeping one once the headroom's sign is known
   ldn_retry_recip #(
       .LATENCY(RECIP_LATENCY)
   ) u_recip (
       .clk    (clk),
-      .divisor(divisor),
+      .divisor({lane.curr, lane.prev}),
+      .pick   (into_next),
       .recip  (recip),
       .zeros  (zeros)
   );
 
   // Multiply W by 32a + 1 in parts
   always_ff @(posedge clk) begin
-    for (int i = 0; i < 2; i++) begin
+    for (int i = 0; i < W_PARTS; i++) begin
       wk_part_q[i][0] <= WK_PART_W'(window_q[AT_SELECT][i*W_PART_W+:W_PART_W]) *
           WK_PART_W'(k_q[K_LOW_W-1:0]);
       wk_part_q[i][1] <= WK_PART_W'(window_q[AT_SELECT][i*W_PART_W+:W_PART_W]) *
@@ -231,22 +245,30 @@ module ldn_retry_lane
     end
   end
 
-  // Add the parts, then hold W x (32a + 1) until the reciprocal is out
+  // Add the parts, then hold the product until the reciprocal is out
+  always_comb begin
+    wk_sum = '0;
+    for (int i = 0; i < W_PARTS; i++) begin
+      wk_sum += (WK_W'(wk_part_q[i][0]) << (i * W_PART_W)) +
+          (WK_W'(wk_part_q[i][1]) << (i * W_PART_W + K_LOW_W));
+    end
+  end
+
   always_ff @(posedge clk) begin
-    wk_q[AT_SELECT+2] <= WK_W'(wk_part_q[0][0]) + (WK_W'(wk_part_q[0][1]) << K_LOW_W) +
-        (WK_W'(wk_part_q[1][0]) << W_PART_W) + (WK_W'(wk_part_q[1][1]) << (W_PART_W + K_LOW_W));
-    for (int s = AT_SELECT + 3; s <= AT_RECIP; s++) begin
+    wk_q[AT_WK] <= wk_sum;
+    for (int s = AT_WK + 1; s <= AT_RECIP; s++) begin
       wk_q[s] <= wk_q[s-1];
     end
   end
 
   // Multiply by the reciprocal in parts
+
   always_ff @(posedge clk) begin
     for (int i = 0; i < WK_PARTS; i++) begin
-      lane_part_q[i][0] <= LANE_PART_W'(WK_SLICE_W'(wk_q[AT_RECIP] >> (i * WK_SLICE_W))) *
-          LANE_PART_W'(recip[INV_LOW_W-1:0]);
-      lane_part_q[i][1] <= LANE_PART_W'(WK_SLICE_W'(wk_q[AT_RECIP] >> (i * WK_SLICE_W))) *
-          LANE_PART_W'(recip[INV_LOW_W+:INV_HIGH_W]);
+      for (int j = 0; j < INV_PARTS; j++) begin
+        lane_part_q[i][j] <= LANE_PART_W'(WK_SLICE_W'(wk_q[AT_RECIP] >> (i * WK_SLICE_W))) *
+            LANE_PART_W'(INV_SLICE_W'(recip >> (j * INV_SLICE_W)));
+      end
     end
     zeros_q[AT_PARTS] <= zeros;
     zeros_q[AT_ROWS]  <= zeros_q[AT_PARTS];
@@ -255,13 +277,17 @@ module ldn_retry_lane
   // Add the parts of each slice, and form the round-up mask of the shift
   always_comb begin
     for (int i = 0; i < WK_PARTS; i++) begin
-      lane_row[i] = LANE_ROW_W'(lane_part_q[i][0]) + (LANE_ROW_W'(lane_part_q[i][1]) << INV_LOW_W);
+      lane_row[i] = '0;
+      for (int j = 0; j < INV_PARTS; j++) begin
+        lane_row[i] += LANE_ROW_W'(lane_part_q[i][j]) << (j * INV_SLICE_W);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     lane_row_q <= lane_row;
-    lane_round_q <= ~(LANE_PROD_W'('1) << (LANE_SHIFT_W'(LANE_ONE) - LANE_SHIFT_W'(zeros_q[AT_PARTS])));
+    lane_round_q <= ~(LANE_PROD_W'('1) << (LANE_SHIFT_W'(LANE_ONE) -
+        LANE_SHIFT_W'(zeros_q[AT_PARTS])));
   end
 
   // Add the rows and the mask, so that the shift below rounds up
@@ -310,10 +336,10 @@ module ldn_retry_lane
 
   // Take the drain the bucket still needs
   always_ff @(posedge clk) begin
-    need_q <= need_t'(lane.level) + (need_t'(lane.cost) <<< BKT_FRAC_W) -
-        (need_t'(lane.burst) <<< BKT_FRAC_W);
-    rate_q <= lane.rate;
-    rate_shift_q <= lane.rate_shift;
+    need_q <= need_t'(in_q.level) + (need_t'(in_q.cost) <<< BKT_FRAC_W) -
+        (need_t'(in_q.burst) <<< BKT_FRAC_W);
+    rate_q <= in_q.rate;
+    rate_shift_q <= in_q.rate_shift;
   end
 
   // Multiply a positive drain by the rate in parts
@@ -378,16 +404,16 @@ module ldn_retry_lane
 
   // Take the time until a way of the full set frees
   always_ff @(posedge clk) begin
-    coarse_q   <= {lane.free_dc, EXPIRY_SHIFT'(0)} - WAIT_W'(ts_fine);
-    own_same_q <= lane.own_same;
-    own_next_q <= lane.own_next;
+    coarse_q   <= {in_q.free_dc, EXPIRY_SHIFT'(0)} - WAIT_W'(ts_fine_q);
+    own_same_q <= in_q.own_same;
+    own_next_q <= in_q.own_next;
   end
 
   always_ff @(posedge clk) begin
-    if (own_next_q && WAIT_W'(left_q[1]) < coarse_q) begin
-      free_q[AT_SELECT] <= WAIT_W'(left_q[1]);
-    end else if (own_same_q && WAIT_W'(left_next_q[1]) < coarse_q) begin
-      free_q[AT_SELECT] <= WAIT_W'(left_next_q[1]);
+    if (own_next_q && WAIT_W'(left_q[AT_HEAD]) < coarse_q) begin
+      free_q[AT_SELECT] <= WAIT_W'(left_q[AT_HEAD]);
+    end else if (own_same_q && WAIT_W'(left_next_q[AT_HEAD]) < coarse_q) begin
+      free_q[AT_SELECT] <= WAIT_W'(left_next_q[AT_HEAD]);
     end else begin
       free_q[AT_SELECT] <= coarse_q;
     end

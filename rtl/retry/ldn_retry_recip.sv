@@ -3,36 +3,41 @@
 module ldn_retry_recip
   import ldn_pkg::*;
 #(
-    parameter  int unsigned LATENCY = 8,
+    parameter  int unsigned LATENCY = 9,
     localparam int unsigned ZEROS_W = $clog2(COUNT_W),
     localparam int unsigned INV_W   = 35
 ) (
-    input  logic               clk,
-    input  logic [COUNT_W-1:0] divisor,
-    output logic [  INV_W-1:0] recip,
-    output logic [ZEROS_W-1:0] zeros
+    input  logic                            clk,
+    input  logic [        1:0][COUNT_W-1:0] divisor,
+    input  logic                            pick,
+    output logic [  INV_W-1:0]              recip,
+    output logic [ZEROS_W-1:0]              zeros
 );
 
-  localparam int unsigned STAGES = 8;
+  localparam int unsigned STAGES = 9;
+  localparam int unsigned AT_PICK = 3;
   localparam int unsigned INDEX_W = 8;
-  localparam int unsigned Y0_W = 10;
   localparam int unsigned INDEX_LSB = COUNT_W - 1 - INDEX_W;
+  localparam int unsigned NORM_HALF_W = COUNT_W / 2;
 
-  // First step: seed x 2^33 is near one, and 2^33 - divisor x seed stays in 26 signed bits
+  // First step. The seed times 2^33 is near one, so 2^33 - divisor x seed is held in 26
+  // signed bits, which is exact over every divisor.
+  localparam int unsigned Y0_W = 10;
+  localparam int unsigned Y0_PART_W = NORM_HALF_W + Y0_W;
   localparam int unsigned Y0_ONE = 33;
-  localparam int unsigned Y0_PROD_W = COUNT_W + Y0_W;
   localparam int unsigned ERROR0_W = 26;
-  localparam int unsigned STEP0_W = Y0_W + 1 + ERROR0_W;
+  localparam int unsigned STEP0_W = Y0_ONE + Y0_W + 1;
   localparam int unsigned STEP0_SHIFT = 23;
-  localparam int unsigned STEP0_GAIN = Y0_ONE - STEP0_SHIFT;
 
-  // Second step: y1 x 2^43 is near one, and 2^43 - divisor x y1 stays in [0, 2^27)
+  // Second step. y1 times 2^43 is near one, and 2^43 - divisor x y1 lies in [0, 2^27).
   localparam int unsigned Y1_W = 20;
-  localparam int unsigned Y1_LOW_W = Y1_W / 2;
-  localparam int unsigned Y1_PROD_W = COUNT_W + Y1_W;
+  localparam int unsigned Y1_HALF_W = Y1_W / 2;
+  localparam int unsigned Y1_PART_W = NORM_HALF_W + Y1_HALF_W;
   localparam int unsigned Y1_ONE = 43;
   localparam int unsigned ERROR1_W = 27;
-  localparam int unsigned ERROR1_LOW_W = 14;
+  localparam int unsigned ERROR1_PARTS = 3;
+  localparam int unsigned ERROR1_PART_W = ERROR1_W / ERROR1_PARTS;
+  localparam int unsigned FIX_PART_W = Y1_W + ERROR1_PART_W;
   localparam int unsigned STEP1_SHIFT = 29;
   localparam int unsigned STEP1_W = Y1_ONE + Y1_W;
 
@@ -40,21 +45,30 @@ module ldn_retry_recip
     $error("ldn_retry_recip: LATENCY must equal the %0d pipeline stages", STAGES);
   end
 
-  logic        [          ZEROS_W-1:0] zeros_q   [STAGES];
-  logic        [          COUNT_W-1:0] norm_q    [     4];
-  logic        [             Y0_W-1:0] seed_q    [     2];
-  logic signed [         ERROR0_W-1:0] error0_q;
-  logic        [             Y1_W-1:0] y1_q      [     4];
-  logic        [        Y1_PROD_W-1:0] y1_prod_q [     2];
-  logic        [         ERROR1_W-1:0] error1_q;
-  logic        [Y1_W+ERROR1_LOW_W-1:0] fix_prod_q[     2];
-  logic        [            INV_W-1:0] recip_q;
+  // Both divisors up to the pick
+  logic        [           1:0][ZEROS_W-1:0] lead;
+  logic        [           1:0][ZEROS_W-1:0] lead_q;
+  logic        [           1:0][ZEROS_W-1:0] lead_dly_q;
+  logic        [           1:0][COUNT_W-1:0] norm_q;
+  logic        [           1:0][COUNT_W-1:0] norm_dly_q;
+  logic        [           1:0][   Y0_W-1:0] seed_both_q;
 
-  logic        [          ZEROS_W-1:0] lead;
-  logic        [          Y0_PROD_W:0] seed_prod;
-  logic signed [          STEP0_W-1:0] step0;
-  logic        [          Y1_PROD_W:0] y1_prod;
-  logic        [          STEP1_W-1:0] step1;
+  // The picked divisor
+  logic        [   ZEROS_W-1:0]              zeros_q     [     AT_PICK:STAGES];
+  logic        [   COUNT_W-1:0]              norm_pick_q [  AT_PICK:AT_PICK+3];
+  logic        [      Y0_W-1:0]              seed_q      [  AT_PICK:AT_PICK+2];
+  logic        [ Y0_PART_W-1:0]              seed_part_q [                  2];
+  logic signed [  ERROR0_W-1:0]              error0_q;
+  logic        [      Y1_W-1:0]              y1_q        [AT_PICK+2:AT_PICK+5];
+  logic        [ Y1_PART_W-1:0]              y1_part_q   [                  2] [2];
+  logic        [  ERROR1_W-1:0]              error1_q;
+  logic        [FIX_PART_W-1:0]              fix_part_q  [       ERROR1_PARTS];
+  logic        [     INV_W-1:0]              recip_q;
+
+  logic        [      Y0_ONE:0]              seed_prod;
+  logic signed [   STEP0_W-1:0]              step0;
+  logic        [      Y1_ONE:0]              y1_prod;
+  logic        [   STEP1_W-1:0]              step1;
 
   // Seed table, written by gen_recip_table.py
   function automatic logic [Y0_W-1:0] seed_of(input logic [INDEX_W-1:0] index);
@@ -318,70 +332,107 @@ module ldn_retry_recip
     endcase
   endfunction
 
-  // Count leading zeros
+  // Count leading zeros of both divisors
   always_comb begin
-    lead = ZEROS_W'(COUNT_W - 1);
-    for (int i = 0; i < COUNT_W; i++) begin
-      if (divisor[i]) lead = ZEROS_W'(COUNT_W - 1 - i);
+    for (int k = 0; k < 2; k++) begin
+      lead[k] = ZEROS_W'(COUNT_W - 1);
+      for (int i = 0; i < COUNT_W; i++) begin
+        if (divisor[k][i]) lead[k] = ZEROS_W'(COUNT_W - 1 - i);
+      end
     end
   end
 
-  // Normalize the divisor
+  // Normalize both divisors
   always_ff @(posedge clk) begin
-    zeros_q[0] <= lead;
-    norm_q[0]  <= divisor << lead;
+    for (int k = 0; k < 2; k++) begin
+      lead_q[k] <= lead[k];
+      norm_q[k] <= divisor[k] << lead[k];
+    end
   end
 
-  // Look up the seed
+  // Look up both seeds
   always_ff @(posedge clk) begin
-    seed_q[0] <= seed_of(norm_q[0][INDEX_LSB+:INDEX_W]);
-    norm_q[1] <= norm_q[0];
+    for (int k = 0; k < 2; k++) begin
+      seed_both_q[k] <= seed_of(norm_q[k][INDEX_LSB+:INDEX_W]);
+    end
+    lead_dly_q <= lead_q;
+    norm_dly_q <= norm_q;
+  end
+
+  // Keep the picked divisor, and multiply it by its seed in halves
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 2; i++) begin
+      seed_part_q[i] <= Y0_PART_W'(norm_dly_q[pick][i*NORM_HALF_W+:NORM_HALF_W]) *
+          Y0_PART_W'(seed_both_q[pick]);
+    end
+    seed_q[AT_PICK] <= seed_both_q[pick];
+    norm_pick_q[AT_PICK] <= norm_dly_q[pick];
+    zeros_q[AT_PICK] <= lead_dly_q[pick];
   end
 
   // Take the seed's error
-  assign seed_prod = (Y0_PROD_W + 1)'(norm_q[1]) * (Y0_PROD_W + 1)'(seed_q[0]);
+  assign seed_prod = (Y0_ONE + 1)'(seed_part_q[0]) + ((Y0_ONE + 1)'(seed_part_q[1]) << NORM_HALF_W);
 
   always_ff @(posedge clk) begin
-    error0_q  <= ERROR0_W'(((Y0_PROD_W + 1)'(1) << Y0_ONE) - seed_prod);
-    seed_q[1] <= seed_q[0];
-    norm_q[2] <= norm_q[1];
+    error0_q <= ERROR0_W'(((Y0_ONE + 1)'(1) << Y0_ONE) - seed_prod);
+    seed_q[AT_PICK+1] <= seed_q[AT_PICK];
+    norm_pick_q[AT_PICK+1] <= norm_pick_q[AT_PICK];
   end
 
-  // Newton step to 20 fraction bits
-  assign step0 = $signed({1'b0, seed_q[1]}) * STEP0_W'(error0_q);
+  // Newton step to 20 fraction bits, as floor((seed x 2^33 + seed x error) / 2^23)
+  assign step0 = $signed(
+      {1'b0, seed_q[AT_PICK+1], Y0_ONE'(0)}
+  ) + $signed(
+      {1'b0, seed_q[AT_PICK+1]}
+  ) * STEP0_W'(error0_q);
 
   always_ff @(posedge clk) begin
-    y1_q[0]   <= (Y1_W'(seed_q[1]) << STEP0_GAIN) + Y1_W'(step0 >>> STEP0_SHIFT);
-    norm_q[3] <= norm_q[2];
+    y1_q[AT_PICK+2] <= Y1_W'(step0 >>> STEP0_SHIFT);
+    norm_pick_q[AT_PICK+2] <= norm_pick_q[AT_PICK+1];
   end
 
-  // Multiply the divisor by y1 in two parts
+  // Multiply the divisor by y1 in four parts
   always_ff @(posedge clk) begin
-    y1_prod_q[0] <= Y1_PROD_W'(norm_q[3]) * Y1_PROD_W'(y1_q[0][Y1_LOW_W-1:0]);
-    y1_prod_q[1] <= Y1_PROD_W'(norm_q[3]) * Y1_PROD_W'(y1_q[0][Y1_W-1:Y1_LOW_W]);
-    y1_q[1] <= y1_q[0];
+    for (int i = 0; i < 2; i++) begin
+      for (int j = 0; j < 2; j++) begin
+        y1_part_q[i][j] <= Y1_PART_W'(norm_pick_q[AT_PICK+2][i*NORM_HALF_W+:NORM_HALF_W]) *
+            Y1_PART_W'(y1_q[AT_PICK+2][j*Y1_HALF_W+:Y1_HALF_W]);
+      end
+    end
+    y1_q[AT_PICK+3] <= y1_q[AT_PICK+2];
   end
 
   // Take the error of y1
-  assign y1_prod = (Y1_PROD_W + 1)'(y1_prod_q[0]) + ((Y1_PROD_W + 1)'(y1_prod_q[1]) << Y1_LOW_W);
-
-  always_ff @(posedge clk) begin
-    error1_q <= ERROR1_W'(((Y1_PROD_W + 1)'(1) << Y1_ONE) - y1_prod);
-    y1_q[2]  <= y1_q[1];
+  always_comb begin
+    y1_prod = '0;
+    for (int i = 0; i < 2; i++) begin
+      for (int j = 0; j < 2; j++) begin
+        y1_prod += (Y1_ONE + 1)'(y1_part_q[i][j]) << (i * NORM_HALF_W + j * Y1_HALF_W);
+      end
+    end
   end
 
-  // Multiply y1 by its error in two parts
   always_ff @(posedge clk) begin
-    fix_prod_q[0] <= (Y1_W + ERROR1_LOW_W)'(y1_q[2]) *
-        (Y1_W + ERROR1_LOW_W)'(error1_q[ERROR1_LOW_W-1:0]);
-    fix_prod_q[1] <= (Y1_W + ERROR1_LOW_W)'(y1_q[2]) *
-        (Y1_W + ERROR1_LOW_W)'(error1_q[ERROR1_W-1:ERROR1_LOW_W]);
-    y1_q[3] <= y1_q[2];
+    error1_q <= ERROR1_W'(((Y1_ONE + 1)'(1) << Y1_ONE) - y1_prod);
+    y1_q[AT_PICK+4] <= y1_q[AT_PICK+3];
   end
 
-  // Newton step to 34 fraction bits
-  assign step1 = (STEP1_W'(y1_q[3]) << Y1_ONE) + STEP1_W'(fix_prod_q[0]) +
-      (STEP1_W'(fix_prod_q[1]) << ERROR1_LOW_W);
+  // Multiply y1 by its error in three parts
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < ERROR1_PARTS; k++) begin
+      fix_part_q[k] <= FIX_PART_W'(y1_q[AT_PICK+4]) *
+          FIX_PART_W'(error1_q[k*ERROR1_PART_W+:ERROR1_PART_W]);
+    end
+    y1_q[AT_PICK+5] <= y1_q[AT_PICK+4];
+  end
+
+  // Newton step to 34 fraction bits, as floor((y1 x 2^43 + y1 x error) / 2^29)
+  always_comb begin
+    step1 = STEP1_W'(y1_q[AT_PICK+5]) << Y1_ONE;
+    for (int k = 0; k < ERROR1_PARTS; k++) begin
+      step1 += STEP1_W'(fix_part_q[k]) << (k * ERROR1_PART_W);
+    end
+  end
 
   always_ff @(posedge clk) begin
     recip_q <= INV_W'(step1 >> STEP1_SHIFT);
@@ -389,12 +440,12 @@ module ldn_retry_recip
 
   // Carry the leading zeros
   always_ff @(posedge clk) begin
-    for (int s = 1; s < STAGES; s++) begin
+    for (int s = AT_PICK + 1; s <= STAGES; s++) begin
       zeros_q[s] <= zeros_q[s-1];
     end
   end
 
   assign recip = recip_q;
-  assign zeros = zeros_q[STAGES-1];
+  assign zeros = zeros_q[STAGES];
 
 endmodule
