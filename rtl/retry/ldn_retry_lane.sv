@@ -58,7 +58,8 @@ module ldn_retry_lane
   localparam int unsigned LANE_ONE = 62;
   localparam int unsigned LANE_SHIFT_W = $clog2(LANE_ONE + 1);
 
-  // Bucket drain Nq x T in nine 12 x 11 parts, rounded up at the shift by z + 10
+  // Bucket drain Nq x T in nine 12 x 11 parts. The policy's rate shift already holds z + 10,
+  // the shift of a level in units of 2^-10, as in the reset time.
   localparam int unsigned NEED_W = BKT_W + 2;
   localparam int unsigned NEED_MAG_W = BKT_W + 1;
   localparam int unsigned PARTS = 3;
@@ -66,8 +67,7 @@ module ldn_retry_lane
   localparam int unsigned RATE_PART_W = 11;
   localparam int unsigned DRAIN_PART_W = NEED_PART_W + RATE_PART_W;
   localparam int unsigned DRAIN_ROW_W = NEED_PART_W + RATE_W;
-  localparam int unsigned DRAIN_SHIFT_W = RATE_SHIFT_W + 1;
-  localparam int unsigned DRAIN_SUM_W = 2 ** RATE_SHIFT_W + BKT_FRAC_W;
+  localparam int unsigned DRAIN_SUM_W = NEED_MAG_W + RATE_W + 1;
 
   typedef logic signed [HEAD_W-1:0] head_t;
   typedef logic signed [NUMERATOR_W-1:0] numerator_t;
@@ -138,7 +138,7 @@ module ldn_retry_lane
   logic        [ DRAIN_PART_W-1:0] drain_part_q  [                PARTS] [    PARTS];
   logic        [  DRAIN_ROW_W-1:0] drain_row     [                PARTS];
   logic        [  DRAIN_ROW_W-1:0] drain_row_q   [                PARTS];
-  logic        [DRAIN_SHIFT_W-1:0] drain_shift_q [AT_SELECT:AT_SELECT+2];
+  logic        [ RATE_SHIFT_W-1:0] drain_shift_q [AT_SELECT:AT_SELECT+2];
   logic        [  DRAIN_SUM_W-1:0] drain_round_q;
   logic        [  DRAIN_SUM_W-1:0] drain_sum;
   logic        [  DRAIN_SUM_W-1:0] drain_sum_q;
@@ -352,7 +352,7 @@ module ldn_retry_lane
             DRAIN_PART_W'(RATE_PART_W'(rate_q >> (j * RATE_PART_W)));
       end
     end
-    drain_shift_q[AT_SELECT] <= DRAIN_SHIFT_W'(rate_shift_q) + DRAIN_SHIFT_W'(BKT_FRAC_W);
+    drain_shift_q[AT_SELECT] <= rate_shift_q;
     for (int s = AT_SELECT + 1; s <= AT_SELECT + 2; s++) begin
       drain_shift_q[s] <= drain_shift_q[s-1];
     end

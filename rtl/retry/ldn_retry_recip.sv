@@ -55,11 +55,12 @@ module ldn_retry_recip
 
   // The picked divisor
   logic        [   ZEROS_W-1:0]              zeros_q     [     AT_PICK:STAGES];
-  logic        [   COUNT_W-1:0]              norm_pick_q [  AT_PICK:AT_PICK+3];
-  logic        [      Y0_W-1:0]              seed_q      [  AT_PICK:AT_PICK+2];
+  logic        [   COUNT_W-1:0]              norm_pick_q [  AT_PICK:AT_PICK+2];
+  logic        [      Y0_W-1:0]              seed_q      [  AT_PICK:AT_PICK+1];
   logic        [ Y0_PART_W-1:0]              seed_part_q [                  2];
   logic signed [  ERROR0_W-1:0]              error0_q;
-  logic        [      Y1_W-1:0]              y1_q        [AT_PICK+2:AT_PICK+5];
+  logic        [      Y1_W-1:0]              y1_q;
+  logic        [      Y1_W-1:0]              y1_dly_q    [AT_PICK+3:AT_PICK+5];
   logic        [ Y1_PART_W-1:0]              y1_part_q   [                  2] [2];
   logic        [  ERROR1_W-1:0]              error1_q;
   logic        [FIX_PART_W-1:0]              fix_part_q  [       ERROR1_PARTS];
@@ -359,15 +360,12 @@ module ldn_retry_recip
     norm_dly_q <= norm_q;
   end
 
-  // Keep the picked divisor, and multiply it by its seed in halves
+  // Multiply the picked divisor by its seed in halves
   always_ff @(posedge clk) begin
     for (int i = 0; i < 2; i++) begin
       seed_part_q[i] <= Y0_PART_W'(norm_dly_q[pick][i*NORM_HALF_W+:NORM_HALF_W]) *
           Y0_PART_W'(seed_both_q[pick]);
     end
-    seed_q[AT_PICK] <= seed_both_q[pick];
-    norm_pick_q[AT_PICK] <= norm_dly_q[pick];
-    zeros_q[AT_PICK] <= lead_dly_q[pick];
   end
 
   // Take the seed's error
@@ -375,8 +373,6 @@ module ldn_retry_recip
 
   always_ff @(posedge clk) begin
     error0_q <= ERROR0_W'(((Y0_ONE + 1)'(1) << Y0_ONE) - seed_prod);
-    seed_q[AT_PICK+1] <= seed_q[AT_PICK];
-    norm_pick_q[AT_PICK+1] <= norm_pick_q[AT_PICK];
   end
 
   // Newton step to 20 fraction bits, as floor((seed x 2^33 + seed x error) / 2^23)
@@ -387,8 +383,7 @@ module ldn_retry_recip
   ) * STEP0_W'(error0_q);
 
   always_ff @(posedge clk) begin
-    y1_q[AT_PICK+2] <= Y1_W'(step0 >>> STEP0_SHIFT);
-    norm_pick_q[AT_PICK+2] <= norm_pick_q[AT_PICK+1];
+    y1_q <= Y1_W'(step0 >>> STEP0_SHIFT);
   end
 
   // Multiply the divisor by y1 in four parts
@@ -396,10 +391,9 @@ module ldn_retry_recip
     for (int i = 0; i < 2; i++) begin
       for (int j = 0; j < 2; j++) begin
         y1_part_q[i][j] <= Y1_PART_W'(norm_pick_q[AT_PICK+2][i*NORM_HALF_W+:NORM_HALF_W]) *
-            Y1_PART_W'(y1_q[AT_PICK+2][j*Y1_HALF_W+:Y1_HALF_W]);
+            Y1_PART_W'(y1_q[j*Y1_HALF_W+:Y1_HALF_W]);
       end
     end
-    y1_q[AT_PICK+3] <= y1_q[AT_PICK+2];
   end
 
   // Take the error of y1
@@ -414,21 +408,19 @@ module ldn_retry_recip
 
   always_ff @(posedge clk) begin
     error1_q <= ERROR1_W'(((Y1_ONE + 1)'(1) << Y1_ONE) - y1_prod);
-    y1_q[AT_PICK+4] <= y1_q[AT_PICK+3];
   end
 
   // Multiply y1 by its error in three parts
   always_ff @(posedge clk) begin
     for (int k = 0; k < ERROR1_PARTS; k++) begin
-      fix_part_q[k] <= FIX_PART_W'(y1_q[AT_PICK+4]) *
+      fix_part_q[k] <= FIX_PART_W'(y1_dly_q[AT_PICK+4]) *
           FIX_PART_W'(error1_q[k*ERROR1_PART_W+:ERROR1_PART_W]);
     end
-    y1_q[AT_PICK+5] <= y1_q[AT_PICK+4];
   end
 
   // Newton step to 34 fraction bits, as floor((y1 x 2^43 + y1 x error) / 2^29)
   always_comb begin
-    step1 = STEP1_W'(y1_q[AT_PICK+5]) << Y1_ONE;
+    step1 = STEP1_W'(y1_dly_q[AT_PICK+5]) << Y1_ONE;
     for (int k = 0; k < ERROR1_PARTS; k++) begin
       step1 += STEP1_W'(fix_part_q[k]) << (k * ERROR1_PART_W);
     end
@@ -438,8 +430,19 @@ module ldn_retry_recip
     recip_q <= INV_W'(step1 >> STEP1_SHIFT);
   end
 
-  // Carry the leading zeros
+  // Carry the picked divisor, its seed, y1 and the leading zeros
   always_ff @(posedge clk) begin
+    norm_pick_q[AT_PICK] <= norm_dly_q[pick];
+    seed_q[AT_PICK] <= seed_both_q[pick];
+    zeros_q[AT_PICK] <= lead_dly_q[pick];
+    for (int s = AT_PICK + 1; s <= AT_PICK + 2; s++) begin
+      norm_pick_q[s] <= norm_pick_q[s-1];
+    end
+    seed_q[AT_PICK+1]   <= seed_q[AT_PICK];
+    y1_dly_q[AT_PICK+3] <= y1_q;
+    for (int s = AT_PICK + 4; s <= AT_PICK + 5; s++) begin
+      y1_dly_q[s] <= y1_dly_q[s-1];
+    end
     for (int s = AT_PICK + 1; s <= STAGES; s++) begin
       zeros_q[s] <= zeros_q[s-1];
     end
