@@ -156,7 +156,8 @@ module ldn_retry_lane
   logic        [       WAIT_W-1:0] other_q       [     AT_OTHER:AT_LANE];
   logic        [       WAIT_W-1:0] wait_q;
 
-  // Take the lane registers in
+  // Register the lane fields again before any arithmetic. The unit's input budget leaves
+  // too little of the cycle for the wide adds of the headroom and the window ends.
   always_ff @(posedge clk) begin
     in_q <= lane;
     ts_fine_q <= ts_fine;
