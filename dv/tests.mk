@@ -22,3 +22,5 @@ TEST.ldn_ctr_path_bank := dv/ctr_path/ldn_ctr_path_bank_test.f ldn_ctr_path_bank
 TEST.ldn_ctr_bank := dv/ctr_bank/ldn_ctr_bank_test.f ldn_ctr_bank_tb 1 2 3
 TEST.ldn_ctr_bank_8k := dv/ctr_bank/ldn_ctr_bank_8k_test.f ldn_ctr_bank_tb 1 2
 TEST.ldn_ref_selftest := dv/model/ldn_ref_selftest.f ldn_ref_selftest_tb 1 2
+TEST.ldn_retry_recip := dv/retry/ldn_retry_recip_test.f ldn_retry_recip_tb 1
+TEST.ldn_retry := dv/retry/ldn_retry_test.f ldn_retry_tb 1 2 3
