@@ -503,6 +503,32 @@ module ldn_retry_tb;
           ));
   endfunction
 
+  // Check the reference encoding on the worked values of the field
+  function automatic void check_worked_codes();
+    longint unsigned values[8] = '{0, 1023, 1024, 2047, 2048, 2049, 4095, 1_000_000};
+    logic [RETRY_W-1:0] codes[8] = '{
+        16'h0000,
+        16'h03FF,
+        16'h0400,
+        16'h07FF,
+        16'h0800,
+        16'h0801,
+        16'h0C00,
+        16'h2BA2
+    };
+    foreach (values[i]) begin
+      check(encode(wide_t'(values[i])) == codes[i], $sformatf(
+            "reference code of %0d is %h, the field gives %h",
+            values[i],
+            encode(
+                wide_t'(values[i])
+            ),
+            codes[i]
+            ));
+    end
+    check(decode(16'h0801) == 2050 && decode(16'h2BA2) == 1_000_448, "reference decoding");
+  endfunction
+
   // Check what leaves, and drive one slot with the verdict six stages behind it
   function automatic void present(input slot_t slot);
     int count;
@@ -651,6 +677,7 @@ module ldn_retry_tb;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
+    check_worked_codes();
     plan_encoding();
     plan_full_sets();
     plan_window_corners();
