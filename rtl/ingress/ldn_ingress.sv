@@ -64,6 +64,7 @@ module ldn_ingress
   logic                                              s1_newer;
   logic                                              s1_late;
   logic        [         TS_W-1:0]                   s1_ts_eff;
+  logic        [         TS_W-1:0]                   s1_late_ns;
 
   // Stages 2 to 5
   logic                                              front_valid  [         2:FRONT_LAST];
@@ -171,9 +172,10 @@ module ldn_ingress
   end
 
   // Clamp the timestamp to now and advance now
-  assign s1_newer  = (s1.ts > now);
-  assign s1_late   = s1.beat && (s1.ts < now);
+  assign s1_newer = (s1.ts > now);
+  assign s1_late = s1.beat && (s1.ts < now);
   assign s1_ts_eff = (s1.beat && s1_newer) ? s1.ts : now;
+  assign s1_late_ns = s1_late ? now - s1.ts : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -212,6 +214,7 @@ module ldn_ingress
         tag: s1.tag,
         ts_eff: s1_ts_eff,
         late_ts: s1_late,
+        late_ns: s1_late_ns,
         cost: s1.cost,
         stat_policy: s1.stat_policy
     };
