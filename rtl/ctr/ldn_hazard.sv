@@ -57,21 +57,27 @@ module ldn_hazard
     logic label_same;
     logic label_next;
     logic expired;
+    logic own_same;
+    logic own_next;
+    logic [EXPIRY_W-1:0] expiry_left;
     choice_t choice;
   } pair_t;
 
   typedef struct packed {
-    logic               valid;
-    logic               match;
-    logic               free;
-    logic               live_expired;
-    logic               label_same;
-    logic               label_next;
-    logic               expired;
-    logic [COUNT_W-1:0] curr;
-    logic [COUNT_W-1:0] prev;
-    logic               event_sent;
-    logic [EPOCH_W-1:0] epoch;
+    logic                valid;
+    logic                match;
+    logic                free;
+    logic                live_expired;
+    logic                label_same;
+    logic                label_next;
+    logic                expired;
+    logic                own_same;
+    logic                own_next;
+    logic [EXPIRY_W-1:0] expiry_left;
+    logic [COUNT_W-1:0]  curr;
+    logic [COUNT_W-1:0]  prev;
+    logic                event_sent;
+    logic [EPOCH_W-1:0]  epoch;
   } row_way_t;
 
   typedef struct packed {
@@ -79,6 +85,19 @@ module ldn_hazard
     logic                 entry;
     logic [WAY_IDX_W-1:0] way;
   } writer_t;
+
+  // Coarse time to a way's expiry, and whether it is a live way of the slot's own policy
+  // in the slot's window or the one before
+  typedef struct packed {
+    logic [EXPIRY_W-1:0] left;
+    logic                own_same;
+    logic                own_next;
+  } way_expiry_t;
+
+  typedef struct packed {
+    logic        written;
+    way_expiry_t expiry;
+  } far_writer_t;
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [BKT_W:0] level_t;
@@ -116,6 +135,13 @@ module ldn_hazard
   row_way_t    [  NUM_WAYS-1:0]           row_q;
 
   writer_t     [      WINDOW:1]           writer_q;
+  far_writer_t [  NUM_WAYS-1:0]           far_writer_d;
+  far_writer_t [  NUM_WAYS-1:0]           far_writer_q;
+  way_expiry_t [  NUM_WAYS-1:0]           way_expiry;
+  logic        [  EXPIRY_W-1:0]           near_left      [2];
+  logic        [  EXPIRY_W-1:0]           free_left;
+  logic                                   any_own_same;
+  logic                                   any_own_next;
   chain_t      [        PEND:1]           chain_q;
 
   level_t      [    LANDED-1:0]           landed_curr_q;
@@ -163,6 +189,9 @@ module ldn_hazard
   logic        [ ROW_W_MAX-1:0]           out_row;
   logic                                   out_wr_clear;
   logic        [   EPOCH_W-1:0]           out_epoch;
+  logic        [  EXPIRY_W-1:0]           out_free_dc;
+  logic                                   out_own_same;
+  logic                                   out_own_next;
 
   // Test expiry against the coarse time, within half the wrap
   function automatic logic is_expired(input logic [EXPIRY_W-1:0] now_coarse,
@@ -263,6 +292,9 @@ module ldn_hazard
       pair_d[k].label_same = (label_diff == '0);
       pair_d[k].label_next = (label_diff == LABEL_NEXT);
       pair_d[k].expired = is_expired(key_q[KEY_ROW].now_coarse, key_q[KEY_ROW+k].expiry);
+      pair_d[k].own_same = pair_d[k].same_policy && pair_d[k].label_same && !pair_d[k].expired;
+      pair_d[k].own_next = pair_d[k].same_policy && pair_d[k].label_next && !pair_d[k].expired;
+      pair_d[k].expiry_left = key_q[KEY_ROW+k].expiry - key_q[KEY_ROW].now_coarse;
 
       // Choose the chains from slot k a stage ahead of the way select
       pair_d[k].choice = choose(
@@ -293,6 +325,9 @@ module ldn_hazard
       row_d[w].free = !way_data.valid || row_d[w].expired ||
           (own_policy && !row_d[w].label_same && !row_d[w].label_next);
       row_d[w].live_expired = way_data.valid && row_d[w].expired;
+      row_d[w].own_same = own_policy && row_d[w].label_same && !row_d[w].expired;
+      row_d[w].own_next = own_policy && row_d[w].label_next && !row_d[w].expired;
+      row_d[w].expiry_left = way_data.expiry - key_q[KEY_ROW].now_coarse;
       row_d[w].curr = way_data.entry.curr;
       row_d[w].prev = way_data.entry.prev;
       row_d[w].event_sent = way_data.event_sent;
@@ -300,9 +335,31 @@ module ldn_hazard
     end
   end
 
+  // Find the youngest writer of each way among the slots two to six ahead. This is done a
+  // stage early, from the writers as they stand one stage younger, to keep the expiry
+  // select off the way select loop.
+  always_comb begin
+    logic taken;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      taken = 1'b0;
+      far_writer_d[w] = '0;
+      for (int k = 2; k <= WINDOW; k++) begin
+        if (!taken && writer_q[k-1].wr_en && pair_d[k].same_row &&
+            (writer_q[k-1].way == WAY_IDX_W'(w))) begin
+          far_writer_d[w].written = 1'b1;
+          far_writer_d[w].expiry.left = pair_d[k].expiry_left;
+          far_writer_d[w].expiry.own_same = writer_q[k-1].entry && pair_d[k].own_same;
+          far_writer_d[w].expiry.own_next = writer_q[k-1].entry && pair_d[k].own_next;
+          taken = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     pair_q <= pair_d;
-    row_q  <= row_d;
+    row_q <= row_d;
+    far_writer_q <= far_writer_d;
   end
 
   // Land the committed counts a cycle after the commit. Keep the landing register apart
@@ -421,6 +478,42 @@ module ldn_hazard
     end
   end
 
+  // Take each way's expiry from the slot just ahead, a slot further ahead or the row
+  always_comb begin
+    any_own_same = 1'b0;
+    any_own_next = 1'b0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (writes_way[w][1]) begin
+        way_expiry[w] = '{
+            left: pair_q[1].expiry_left,
+            own_same: writer_q[1].entry && pair_q[1].own_same,
+            own_next: writer_q[1].entry && pair_q[1].own_next
+        };
+      end else if (far_writer_q[w].written) begin
+        way_expiry[w] = far_writer_q[w].expiry;
+      end else begin
+        way_expiry[w] = '{
+            left: row_q[w].expiry_left,
+            own_same: row_q[w].own_same,
+            own_next: row_q[w].own_next
+        };
+      end
+      any_own_same = any_own_same || way_expiry[w].own_same;
+      any_own_next = any_own_next || way_expiry[w].own_next;
+    end
+  end
+
+  // Take the nearest expiry of the row, in pairs of ways
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      near_left[p] = way_expiry[2*p].left;
+      if (way_expiry[2*p+1].left < way_expiry[2*p].left) begin
+        near_left[p] = way_expiry[2*p+1].left;
+      end
+    end
+    free_left = (near_left[1] < near_left[0]) ? near_left[1] : near_left[0];
+  end
+
   // Take the matching way, or else the lowest free one
   always_comb begin
     hit = 1'b0;
@@ -514,6 +607,9 @@ module ldn_hazard
     out_row <= me_row;
     out_wr_clear <= wr_clear;
     out_epoch <= state.epoch;
+    out_free_dc <= free_left;
+    out_own_same <= any_own_same;
+    out_own_next <= any_own_next;
   end
 
   assign hz.has_way = out_has_way;
@@ -525,6 +621,9 @@ module ldn_hazard
   assign hz.wr_en = writer_q[1].wr_en;
   assign hz.wr_clear = out_wr_clear;
   assign hz.epoch = out_epoch;
+  assign hz.free_dc = out_free_dc;
+  assign hz.own_same = out_own_same;
+  assign hz.own_next = out_own_next;
 
   // Take the base from the slot five ahead when it is pending, since its count has landed
   assign curr_landed = chain_q[1].curr.pend[PEND-1];
