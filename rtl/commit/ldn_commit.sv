@@ -12,6 +12,7 @@ module ldn_commit
           ldn_ip_if.commit          ip     [NUM_TIERS],
           ldn_ctr_wr_if.committer   wr     [NUM_TIERS],
           ldn_dec_if.source         dec,
+          ldn_rt_if.commit          rt,
           ldn_evt_if.source         records,
           ldn_stat_if.source        stats,
           ldn_ctl_rsp_if.ctr_source ctl_rsp
@@ -20,6 +21,7 @@ module ldn_commit
   localparam int unsigned STAGE_LAST = STAGE_DECISION - 1;
   localparam int unsigned STAGES = STAGE_LAST - STAGE_TIER;
   localparam int unsigned AT_LAST = STAGES - 1;
+  localparam int unsigned AT_LANE = STAGE_LANE - STAGE_TIER - 1;
   localparam logic [TIER_IDX_W-1:0] NO_TIER = '1;
 
   typedef struct packed {
@@ -27,6 +29,7 @@ module ldn_commit
     logic [REQ_TAG_W-1:0]    tag;
     logic [TS_W-1:0]         ts_eff;
     logic                    late_ts;
+    logic [TS_W-1:0]         late_ns;
     logic [POLICY_IDX_W-1:0] stat_policy;
   } slot_pipe_t;
 
@@ -48,6 +51,8 @@ module ldn_commit
   logic         [   NUM_TIERS-1:0][POLICY_IDX_W-1:0] policy;
   logic         [   NUM_TIERS-1:0][RESET_TIME_W-1:0] reset_left;
   ctr_result_t  [   NUM_TIERS-1:0]                   ctr;
+  rt_lane_t     [   NUM_TIERS-1:0]                   lane;
+  logic                                              lane_valid_q;
 
   // Tiers joined after commit
   logic         [   NUM_TIERS-1:0]                   lowest;
@@ -83,6 +88,7 @@ module ldn_commit
     slot_in.tag = fe.slot.tag;
     slot_in.ts_eff = fe.slot.ts_eff;
     slot_in.late_ts = fe.slot.late_ts;
+    slot_in.late_ns = fe.slot.late_ns;
     slot_in.stat_policy = fe.slot.stat_policy;
   end
 
@@ -120,7 +126,8 @@ module ldn_commit
         .update_en   (update_en[t]),
         .policy      (policy[t]),
         .reset_left  (reset_left[t]),
-        .ctr         (ctr[t])
+        .ctr         (ctr[t]),
+        .lane        (lane[t])
     );
   end
 
@@ -200,7 +207,7 @@ module ldn_commit
   end
 
   always_ff @(posedge clk) begin
-    dec_beat_q.reserved <= '0;
+    dec_beat_q.retry <= '0;
     dec_beat_q.reset_ns <= reset_ns;
     dec_beat_q.remaining <= any_ranked_q ? least_q : COUNT_MAX;
     dec_beat_q.flags.reserved <= '0;
@@ -225,7 +232,26 @@ module ldn_commit
   end
 
   assign dec.valid = dec_valid_q;
-  assign dec.beat = dec_beat_q;
+  assign dec.beat  = dec_beat_q;
+
+  // Hand the request's lanes to the retry unit a stage after the commit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_valid_q <= 1'b0;
+    end else begin
+      lane_valid_q <= valid_q[AT_LANE-1] && (slot_q[AT_LANE-1].op == OP_REQUEST);
+    end
+  end
+
+  always_comb begin
+    rt.valid = lane_valid_q;
+    rt.late_ns = slot_q[AT_LANE].late_ns;
+    rt.ts_fine = slot_q[AT_LANE].ts_eff[EXPIRY_SHIFT-1:0];
+    rt.lane = '0;
+    for (int t = 0; t < NUM_TIERS; t++) begin
+      rt.lane[t] = lane[t];
+    end
+  end
 
   assign records.slot = slot_out_q;
   assign records.valid = record_valid_q;

@@ -23,7 +23,8 @@ module ldn_commit_tier
     output logic                                      update_en,
     output logic                   [POLICY_IDX_W-1:0] policy,
     output logic                   [RESET_TIME_W-1:0] reset_left,
-    output ctr_result_t                               ctr
+    output ctr_result_t                               ctr,
+    output rt_lane_t                                  lane
 );
 
   localparam int unsigned STAGE_HAZARD_OUT = STAGE_TIER + CTR_RD_LATENCY + 2;
@@ -36,6 +37,9 @@ module ldn_commit_tier
   localparam int unsigned HZ_COMMIT = HZ_EARLY + 1;
   localparam int unsigned HZ_LAST = HZ_STAGES - 1;
   localparam int unsigned POST = STAGE_LAST - STAGE_COMMIT;
+  localparam int unsigned AT_LANE = STAGE_LANE - STAGE_TIER - 1;
+  localparam int unsigned HZ_LANE = STAGE_LANE - STAGE_HAZARD_OUT - 1;
+  localparam int unsigned POST_LANE = STAGE_LANE - STAGE_COMMIT - 1;
   localparam int unsigned RANK_DELAY = STAGE_LAST - STAGE_COMMIT - 4;
   localparam int unsigned PEND = 4;
   localparam int unsigned DONE_CURR = PEND - 1;
@@ -84,6 +88,7 @@ module ldn_commit_tier
     step_t [1:0]                lower_step;
     logic [RATE_W-1:0]          rate;
     logic [RATE_SHIFT_W-1:0]    rate_shift;
+    logic [WINDOW_W-1:0]        window;
     logic [WINDOW_W-1:0]        elapsed;
   } tier_pipe_t;
 
@@ -101,6 +106,9 @@ module ldn_commit_tier
     logic [PEND-1:0]      curr_pend;
     logic                 event_base;
     logic                 prev_pend;
+    logic [EXPIRY_W-1:0]  free_dc;
+    logic                 own_same;
+    logic                 own_next;
   } hz_pipe_t;
 
   typedef struct packed {
@@ -113,6 +121,7 @@ module ldn_commit_tier
 
   typedef struct packed {
     logic                     active;
+    logic                     full;
     logic                     fits;
     logic                     record;
     logic [COUNT_W-1:0]       curr_sel;
@@ -250,6 +259,7 @@ module ldn_commit_tier
     tier_in.lower_step = '0;
     tier_in.rate = fe.tier[TIER].pol.rate;
     tier_in.rate_shift = fe.tier[TIER].pol.rate_shift;
+    tier_in.window = fe.tier[TIER].pol.cfg.window;
     tier_in.elapsed = '0;
   end
 
@@ -307,6 +317,9 @@ module ldn_commit_tier
     hz_in.curr_pend = hz.curr_pend;
     hz_in.event_base = hz.event_base;
     hz_in.prev_pend = hz.prev_pend[0];
+    hz_in.free_dc = hz.free_dc;
+    hz_in.own_same = hz.own_same;
+    hz_in.own_next = hz.own_next;
   end
 
   always_ff @(posedge clk) begin
@@ -425,6 +438,7 @@ module ldn_commit_tier
 
   always_comb begin
     done.active = active;
+    done.full = active && !hz_q[HZ_COMMIT].has_way;
     done.fits = fits;
     done.record = own_deny && !event_sel;
     done.curr_sel = curr_sel;
@@ -671,5 +685,27 @@ module ldn_commit_tier
   assign policy = tier_q[AT_LAST].policy;
   assign reset_left = reset_left_q;
   assign ctr = ctr_q;
+
+  // Hand the retry lane the state after the commit
+  always_comb begin
+    lane.active = post_q[POST_LANE].active;
+    lane.has_way = hz_q[HZ_LANE].has_way;
+    lane.full = post_q[POST_LANE].full;
+    lane.ptype = tier_q[AT_LANE].ptype;
+    lane.action = tier_q[AT_LANE].action;
+    lane.cost = tier_q[AT_LANE].cost;
+    lane.limit = tier_q[AT_LANE].limit;
+    lane.burst = tier_q[AT_LANE].burst;
+    lane.window = tier_q[AT_LANE].window;
+    lane.elapsed = tier_q[AT_LANE].elapsed;
+    lane.rate = tier_q[AT_LANE].rate;
+    lane.rate_shift = tier_q[AT_LANE].rate_shift;
+    lane.curr = post_q[POST_LANE].curr_new;
+    lane.prev = post_q[POST_LANE].prev_sel;
+    lane.level = post_q[POST_LANE].level_new;
+    lane.free_dc = hz_q[HZ_LANE].free_dc;
+    lane.own_same = hz_q[HZ_LANE].own_same;
+    lane.own_next = hz_q[HZ_LANE].own_next;
+  end
 
 endmodule

@@ -17,17 +17,20 @@ module ldn_ctr_path
           ldn_ctl_rsp_if.ctr_source ctl_rsp
 );
 
-  // The hazard window and the product pipeline are laid out for these stages
+  // The hazard window, the product pipeline and the retry lanes are laid out for these stages
   if (NUM_TIERS < 1 || NUM_TIERS > MAX_TIERS) begin : g_bad_tiers
     $error("ldn_ctr_path: NUM_TIERS must be 1 to MAX_TIERS");
   end
   if (STAGE_COMMIT - STAGE_TIER != 8 || STAGE_DECISION - STAGE_COMMIT != 7 ||
-      CTR_RD_LATENCY != 3) begin : g_bad_stages
-    $error("ldn_ctr_path: the path needs commit and decision 8 and 15 stages in, row latency 3");
+      STAGE_LANE - STAGE_COMMIT != 1 || STAGE_BEAT - STAGE_DECISION != 12 ||
+      DECISION_LATENCY != STAGE_BEAT + 1 || CTR_RD_LATENCY != 3) begin : g_bad_stages
+    $error("ldn_ctr_path: needs commit, lanes, decision, beat 8, 9, 15, 27 in, row latency 3");
   end
 
   ldn_hz_if hz[NUM_TIERS] ();
   ldn_ip_if ip[NUM_TIERS] ();
+  ldn_rt_if rt ();
+  ldn_dec_if verdict ();
 
   for (genvar t = 0; t < NUM_TIERS; t++) begin : g_tier
     ldn_hazard #(
@@ -61,10 +64,21 @@ module ldn_ctr_path
       .hz     (hz),
       .ip     (ip),
       .wr     (wr),
-      .dec    (dec),
+      .dec    (verdict),
+      .rt     (rt),
       .records(records),
       .stats  (stats),
       .ctl_rsp(ctl_rsp)
+  );
+
+  ldn_retry #(
+      .NUM_TIERS(NUM_TIERS)
+  ) u_retry (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rt     (rt),
+      .verdict(verdict),
+      .dec    (dec)
   );
 
 endmodule
