@@ -831,12 +831,12 @@ Global
    * - ``0x004``
      - ``VERSION``
      - RO
-     - ``0x00010001``, with [31:16] the major and [15:0] the minor version.
+     - ``0x00010002``, with [31:16] the major and [15:0] the minor version.
    * - ``0x008``
      - ``CONFIG``
      - RO
-     - [1:0] tiers, [8] events present, [9] statistics present, [20:16]
-       log2 of ``CTR_ENTRIES``.
+     - [1:0] tiers, [8] events present, [9] statistics present, [10]
+       retry-after field present, [20:16] log2 of ``CTR_ENTRIES``.
    * - ``0x010``
      - ``CTRL``
      - RW

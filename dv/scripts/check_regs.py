@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Register header and testbench map against the specification
+# Register header, testbench map and register file against the specification
 
 import re
 import sys
@@ -9,6 +9,7 @@ ROOT = Path(__file__).resolve().parents[2]
 SPEC = ROOT / "doc/interface.rst"
 HEADER = ROOT / "include/ldn_regs.h"
 PACKAGE = ROOT / "dv/tb/ldn_regs_pkg.sv"
+REGISTER_FILE = [ROOT / "rtl/csr/ldn_csr_pkg.sv", ROOT / "rtl/csr/ldn_csr_global.sv"]
 
 WINDOWS = {"Global": ("", "GLOBAL", "GLOBAL"), "Ingress": ("ING_", "INGRESS", "INGRESS"),
            "Classification": ("CLS_", "CLASSIFY", "CLS"), "Policies": ("POL_", "POLICY", "POL"),
@@ -121,6 +122,16 @@ def read_package():
     return values
 
 
+# Constant values and field positions of the register file in the RTL
+def read_register_file():
+    values = {}
+    for path in REGISTER_FILE:
+        for name, body in re.findall(r"localparam\s+(?:logic\s*\[[^\]]*\]|int unsigned)\s+(\w+)\s*=\s*"
+                                     r"(\d+'[hdbHDB][0-9A-Fa-f_]+|\d+);", path.read_text()):
+            values[name] = int(re.sub(r"\d+'([hdbHDB])([0-9A-Fa-f_]+)", verilog_number, body))
+    return values
+
+
 def header_address(plain, calls, prefix, label, index):
     for name in ("LDN_" + prefix + label, "LDN_" + label):
         if name in plain and not index:
@@ -170,6 +181,7 @@ def main():
     tables, bases = read_spec()
     plain, calls = read_header()
     values = read_package()
+    register_file = read_register_file()
     checked = 0
     print(f"read {sum(map(len, tables.values()))} register rows of {len(tables)} windows")
 
@@ -254,12 +266,21 @@ def main():
             continue
         wanted = int(found[1], 0)
         for where, value in (("header " + str(header_name), plain.get(header_name)),
-                             ("package " + str(package_name), values.get(package_name))):
-            if where.endswith("None"):
+                             ("package " + str(package_name), values.get(package_name)),
+                             ("RTL " + str(package_name), register_file.get(package_name, "absent"))):
+            if where.endswith("None") or value == "absent":
                 continue
             checked += 1
             if value != wanted:
                 fail(f"{label or 'code'} {where} is {value}, specification {wanted}")
+
+    # Compare the configuration bits of the register file with the specification
+    config_lows = {low for _, low in spec_ranges("CONFIG", spec_fields.get("CONFIG", ""))}
+    for key, value in register_file.items():
+        if re.fullmatch(r"CONFIG_\w+_(BIT|LSB)", key):
+            checked += 1
+            if value not in config_lows:
+                fail(f"RTL {key} = {value}, specification CONFIG field lows {sorted(config_lows)}")
 
     print(f"{checked} comparisons, {len(errors)} mismatches")
     return 1 if errors else 0

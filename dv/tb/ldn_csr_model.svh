@@ -434,8 +434,9 @@ class ldn_csr_model;
             config_value[1:0] = 2'(model.num_tiers);
             config_value[CONFIG_EVENTS_BIT] = model.events_present;
             config_value[CONFIG_STATS_BIT] = model.stats_present;
+            config_value[CONFIG_RETRY_BIT] = 1'b1;
             config_value[20:16] = 5'(floor_log2(64'(model.ctr_entries)));
-            return okay(config_value, 32'h001F_0303);
+            return okay(config_value, 32'h001F_0703);
           end
           REG_CTRL: return okay(32'(ctrl_enable), 32'h1);
           REG_STATUS: return okay(32'(init_seen), 32'(init_seen));

@@ -22,11 +22,12 @@ package ldn_regs_pkg;
   localparam logic [15:0] REG_IRQ_ENABLE = WIN_GLOBAL + 16'h01C;
 
   localparam logic [31:0] ID_VALUE = 32'h4C44_4E52;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
 
   localparam int CONFIG_TIERS_LSB = 0;
   localparam int CONFIG_EVENTS_BIT = 8;
   localparam int CONFIG_STATS_BIT = 9;
+  localparam int CONFIG_RETRY_BIT = 10;
   localparam int CONFIG_LOG2_ENTRIES_LSB = 16;
 
   localparam int CTRL_ENABLE_BIT = 0;
