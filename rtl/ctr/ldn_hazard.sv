@@ -57,9 +57,6 @@ module ldn_hazard
     logic label_same;
     logic label_next;
     logic expired;
-    logic own_same;
-    logic own_next;
-    logic [EXPIRY_W-1:0] expiry_left;
     choice_t choice;
   } pair_t;
 
@@ -71,9 +68,8 @@ module ldn_hazard
     logic                label_same;
     logic                label_next;
     logic                expired;
-    logic                own_same;
-    logic                own_next;
-    logic [EXPIRY_W-1:0] expiry_left;
+    logic                own_policy;
+    logic [EXPIRY_W-1:0] expiry;
     logic [COUNT_W-1:0]  curr;
     logic [COUNT_W-1:0]  prev;
     logic                event_sent;
@@ -86,18 +82,13 @@ module ldn_hazard
     logic [WAY_IDX_W-1:0] way;
   } writer_t;
 
-  // Coarse time to a way's expiry, and whether it is a live way of the slot's own policy
-  // in the slot's window or the one before
+  // Expiry of a way, and whether it is a live way of the slot's own policy in the slot's
+  // window or the one before
   typedef struct packed {
-    logic [EXPIRY_W-1:0] left;
+    logic [EXPIRY_W-1:0] expiry;
     logic                own_same;
     logic                own_next;
   } way_expiry_t;
-
-  typedef struct packed {
-    logic        written;
-    way_expiry_t expiry;
-  } far_writer_t;
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [BKT_W:0] level_t;
@@ -135,11 +126,12 @@ module ldn_hazard
   row_way_t    [  NUM_WAYS-1:0]           row_q;
 
   writer_t     [      WINDOW:1]           writer_q;
-  far_writer_t [  NUM_WAYS-1:0]           far_writer_d;
-  far_writer_t [  NUM_WAYS-1:0]           far_writer_q;
+  logic        [  NUM_WAYS-1:0][WINDOW:2] far_writer_d;
+  logic        [  NUM_WAYS-1:0][WINDOW:2] far_writer_q;
+  way_expiry_t [      WINDOW:1]           writer_expiry;
   way_expiry_t [  NUM_WAYS-1:0]           way_expiry;
-  logic        [  EXPIRY_W-1:0]           near_left      [2];
-  logic        [  EXPIRY_W-1:0]           free_left;
+  logic        [  EXPIRY_W-1:0]           near_expiry     [2];
+  logic        [  EXPIRY_W-1:0]           free_expiry;
   logic                                   any_own_same;
   logic                                   any_own_next;
   chain_t      [        PEND:1]           chain_q;
@@ -189,7 +181,7 @@ module ldn_hazard
   logic        [ ROW_W_MAX-1:0]           out_row;
   logic                                   out_wr_clear;
   logic        [   EPOCH_W-1:0]           out_epoch;
-  logic        [  EXPIRY_W-1:0]           out_free_dc;
+  logic        [  EXPIRY_W-1:0]           out_free_expiry;
   logic                                   out_own_same;
   logic                                   out_own_next;
 
@@ -292,9 +284,6 @@ module ldn_hazard
       pair_d[k].label_same = (label_diff == '0);
       pair_d[k].label_next = (label_diff == LABEL_NEXT);
       pair_d[k].expired = is_expired(key_q[KEY_ROW].now_coarse, key_q[KEY_ROW+k].expiry);
-      pair_d[k].own_same = pair_d[k].same_policy && pair_d[k].label_same && !pair_d[k].expired;
-      pair_d[k].own_next = pair_d[k].same_policy && pair_d[k].label_next && !pair_d[k].expired;
-      pair_d[k].expiry_left = key_q[KEY_ROW+k].expiry - key_q[KEY_ROW].now_coarse;
 
       // Choose the chains from slot k a stage ahead of the way select
       pair_d[k].choice = choose(
@@ -325,9 +314,8 @@ module ldn_hazard
       row_d[w].free = !way_data.valid || row_d[w].expired ||
           (own_policy && !row_d[w].label_same && !row_d[w].label_next);
       row_d[w].live_expired = way_data.valid && row_d[w].expired;
-      row_d[w].own_same = own_policy && row_d[w].label_same && !row_d[w].expired;
-      row_d[w].own_next = own_policy && row_d[w].label_next && !row_d[w].expired;
-      row_d[w].expiry_left = way_data.expiry - key_q[KEY_ROW].now_coarse;
+      row_d[w].own_policy = own_policy;
+      row_d[w].expiry = way_data.expiry;
       row_d[w].curr = way_data.entry.curr;
       row_d[w].prev = way_data.entry.prev;
       row_d[w].event_sent = way_data.event_sent;
@@ -336,22 +324,16 @@ module ldn_hazard
   end
 
   // Find the youngest writer of each way among the slots two to six ahead. This is done a
-  // stage early, from the writers as they stand one stage younger, to keep the expiry
-  // select off the way select loop.
+  // stage early, from the writers as they stand one stage younger, so that the expiry
+  // select stays off the way select loop.
   always_comb begin
     logic taken;
     for (int w = 0; w < NUM_WAYS; w++) begin
       taken = 1'b0;
-      far_writer_d[w] = '0;
       for (int k = 2; k <= WINDOW; k++) begin
-        if (!taken && writer_q[k-1].wr_en && pair_d[k].same_row &&
-            (writer_q[k-1].way == WAY_IDX_W'(w))) begin
-          far_writer_d[w].written = 1'b1;
-          far_writer_d[w].expiry.left = pair_d[k].expiry_left;
-          far_writer_d[w].expiry.own_same = writer_q[k-1].entry && pair_d[k].own_same;
-          far_writer_d[w].expiry.own_next = writer_q[k-1].entry && pair_d[k].own_next;
-          taken = 1'b1;
-        end
+        far_writer_d[w][k] = !taken && writer_q[k-1].wr_en && pair_d[k].same_row &&
+            (writer_q[k-1].way == WAY_IDX_W'(w));
+        taken = taken || far_writer_d[w][k];
       end
     end
   end
@@ -480,22 +462,35 @@ module ldn_hazard
 
   // Take each way's expiry from the slot just ahead, a slot further ahead or the row
   always_comb begin
+    for (int k = 1; k <= WINDOW; k++) begin
+      writer_expiry[k].expiry = key_q[KEY_HAZARD+k].expiry;
+      writer_expiry[k].own_same = writer_q[k].entry && pair_q[k].same_policy &&
+          pair_q[k].label_same && !pair_q[k].expired;
+      writer_expiry[k].own_next = writer_q[k].entry && pair_q[k].same_policy &&
+          pair_q[k].label_next && !pair_q[k].expired;
+    end
+  end
+
+  always_comb begin
+    way_expiry_t far;
     any_own_same = 1'b0;
     any_own_next = 1'b0;
     for (int w = 0; w < NUM_WAYS; w++) begin
+      far = '0;
+      for (int k = 2; k <= WINDOW; k++) begin
+        if (far_writer_q[w][k]) begin
+          far = far | writer_expiry[k];
+        end
+      end
       if (writes_way[w][1]) begin
-        way_expiry[w] = '{
-            left: pair_q[1].expiry_left,
-            own_same: writer_q[1].entry && pair_q[1].own_same,
-            own_next: writer_q[1].entry && pair_q[1].own_next
-        };
-      end else if (far_writer_q[w].written) begin
-        way_expiry[w] = far_writer_q[w].expiry;
+        way_expiry[w] = writer_expiry[1];
+      end else if (far_writer_q[w] != '0) begin
+        way_expiry[w] = far;
       end else begin
         way_expiry[w] = '{
-            left: row_q[w].expiry_left,
-            own_same: row_q[w].own_same,
-            own_next: row_q[w].own_next
+            expiry: row_q[w].expiry,
+            own_same: row_q[w].own_policy && row_q[w].label_same && !row_q[w].expired,
+            own_next: row_q[w].own_policy && row_q[w].label_next && !row_q[w].expired
         };
       end
       any_own_same = any_own_same || way_expiry[w].own_same;
@@ -503,15 +498,17 @@ module ldn_hazard
     end
   end
 
-  // Take the nearest expiry of the row, in pairs of ways
+  // Take the soonest expiry of the row, in pairs of ways. Every way of a full set is live,
+  // so its expiry lies within half the wrap after now and the sign of a difference orders
+  // two of them. The time left is taken after the register.
   always_comb begin
+    logic [EXPIRY_W-1:0] diff;
     for (int p = 0; p < 2; p++) begin
-      near_left[p] = way_expiry[2*p].left;
-      if (way_expiry[2*p+1].left < way_expiry[2*p].left) begin
-        near_left[p] = way_expiry[2*p+1].left;
-      end
+      diff = way_expiry[2*p+1].expiry - way_expiry[2*p].expiry;
+      near_expiry[p] = diff[EXPIRY_W-1] ? way_expiry[2*p+1].expiry : way_expiry[2*p].expiry;
     end
-    free_left = (near_left[1] < near_left[0]) ? near_left[1] : near_left[0];
+    diff = near_expiry[1] - near_expiry[0];
+    free_expiry = diff[EXPIRY_W-1] ? near_expiry[1] : near_expiry[0];
   end
 
   // Take the matching way, or else the lowest free one
@@ -607,7 +604,7 @@ module ldn_hazard
     out_row <= me_row;
     out_wr_clear <= wr_clear;
     out_epoch <= state.epoch;
-    out_free_dc <= free_left;
+    out_free_expiry <= free_expiry;
     out_own_same <= any_own_same;
     out_own_next <= any_own_next;
   end
@@ -621,7 +618,7 @@ module ldn_hazard
   assign hz.wr_en = writer_q[1].wr_en;
   assign hz.wr_clear = out_wr_clear;
   assign hz.epoch = out_epoch;
-  assign hz.free_dc = out_free_dc;
+  assign hz.free_dc = out_free_expiry - key_q[KEY_HAZARD+1].now_coarse;
   assign hz.own_same = out_own_same;
   assign hz.own_next = out_own_next;
 
