@@ -232,7 +232,7 @@ module ldn_commit
   end
 
   assign dec.valid = dec_valid_q;
-  assign dec.beat  = dec_beat_q;
+  assign dec.beat = dec_beat_q;
 
   // Hand the request's lanes to the retry unit a stage after the commit
   always_ff @(posedge clk) begin
@@ -250,6 +250,7 @@ module ldn_commit
     rt.lane = '0;
     for (int t = 0; t < NUM_TIERS; t++) begin
       rt.lane[t] = lane[t];
+      rt.lane[t].active = lane[t].active && lane_valid_q;
     end
   end
 

@@ -686,7 +686,9 @@ module ldn_commit_tier
   assign reset_left = reset_left_q;
   assign ctr = ctr_q;
 
-  // Hand the retry lane the state after the commit
+  // Hand the retry lane the state after the commit. The counts come from the way write, to
+  // add no load to the registers that close the commit loop, and a bucket level lies across
+  // its two count fields there.
   always_comb begin
     lane.active = post_q[POST_LANE].active;
     lane.has_way = hz_q[HZ_LANE].has_way;
@@ -700,9 +702,9 @@ module ldn_commit_tier
     lane.elapsed = tier_q[AT_LANE].elapsed;
     lane.rate = tier_q[AT_LANE].rate;
     lane.rate_shift = tier_q[AT_LANE].rate_shift;
-    lane.curr = post_q[POST_LANE].curr_new;
-    lane.prev = post_q[POST_LANE].prev_sel;
-    lane.level = post_q[POST_LANE].level_new;
+    lane.curr = wr_q.data.entry.curr;
+    lane.prev = wr_q.data.entry.prev;
+    lane.level = BKT_W'({wr_q.data.entry.prev, wr_q.data.entry.curr});
     lane.free_dc = hz_q[HZ_LANE].free_dc;
     lane.own_same = hz_q[HZ_LANE].own_same;
     lane.own_next = hz_q[HZ_LANE].own_next;
