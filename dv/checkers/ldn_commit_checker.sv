@@ -16,12 +16,15 @@ module ldn_commit_checker
     input logic      [NUM_TIERS-1:0] records_valid,
     input logic                      stats_valid,
     input logic      [NUM_TIERS-1:0] stats_update_en,
-    input logic                      ctr_valid
+    input logic                      ctr_valid,
+    input logic                      lane_valid,
+    input logic      [MAX_TIERS-1:0] lane_active
 );
 
   `include "ldn_checks_off.svh"
 
   localparam int unsigned LATENCY = STAGE_DECISION - STAGE_TIER;
+  localparam int unsigned LANE_LATENCY = STAGE_LANE - STAGE_TIER;
 
   logic        [REQ_TAG_W-1:0] tags        [$];
   logic        [REQ_TAG_W-1:0] oldest_tag;
@@ -60,6 +63,20 @@ module ldn_commit_checker
   assert property (@(posedge clk) disable iff (checks_off || !settled) ctr_valid == $past(
       fe_valid && (fe_op inside {OP_CTR_READ, OP_CTR_CLEAR}), LATENCY
   ));
+
+  // Every request hands its lanes to the retry unit a stage after the commit
+  a_lane_latency :
+  assert property (@(posedge clk) disable iff (checks_off || !settled) lane_valid == $past(
+      fe_valid && (fe_op == OP_REQUEST), LANE_LATENCY
+  ));
+  a_lane_in_slot :
+  assert property (@(posedge clk) disable iff (checks_off) (lane_active != '0) |-> lane_valid);
+  a_lane_tiers :
+  assert property (@(posedge clk) disable iff (checks_off) (lane_active >> NUM_TIERS) == '0);
+
+  // The retry unit fills the retry field, so the commit leaves it zero
+  a_retry_zero :
+  assert property (@(posedge clk) disable iff (checks_off) dec_valid |-> dec_beat.retry == '0);
 
   // Decisions leave in slot order
   a_decision_order :
@@ -106,5 +123,7 @@ bind ldn_commit ldn_commit_checker #(
     .records_valid  (records.valid),
     .stats_valid    (stats.valid),
     .stats_update_en(stats.update_en),
-    .ctr_valid      (ctl_rsp.ctr_valid)
+    .ctr_valid      (ctl_rsp.ctr_valid),
+    .lane_valid     (rt.valid),
+    .lane_active    ({rt.lane[2].active, rt.lane[1].active, rt.lane[0].active})
 );

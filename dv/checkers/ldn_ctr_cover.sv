@@ -15,6 +15,10 @@ module ldn_ctr_cover
   localparam int unsigned ROW_KEY_W = BANK_W + ROW_W_MAX;
   localparam int unsigned ADDR_W = ROW_KEY_W + WAY_IDX_W;
 
+  // Writes closer than the counter path's own depth came from slots in flight together.
+  // The retry stages behind the commit do not count.
+  localparam int unsigned IN_FLIGHT = STAGE_DECISION + 1;
+
   typedef struct {
     ctr_way_t        data;
     longint unsigned cycle;
@@ -60,7 +64,7 @@ module ldn_ctr_cover
     row_hazard = 1'b0;
     if (write && wr.data.valid) begin
       old = shadow.exists(addr) ? shadow[addr].data : '0;
-      recent = shadow.exists(addr) && (cycle - shadow[addr].cycle < DECISION_LATENCY);
+      recent = shadow.exists(addr) && (cycle - shadow[addr].cycle < IN_FLIGHT);
       same_key = old.valid && old.entry.key_tag == wr.data.entry.key_tag &&
           old.entry.policy == wr.data.entry.policy;
       step = wr.data.entry.epoch - old.entry.epoch;
@@ -96,7 +100,7 @@ module ldn_ctr_cover
       // Writes of requests still in flight together
       key_hazard = same_key && recent;
       row_hazard = !recent && row_written.exists(row_key) &&
-          (cycle - row_written[row_key] < DECISION_LATENCY);
+          (cycle - row_written[row_key] < IN_FLIGHT);
     end
   end
 

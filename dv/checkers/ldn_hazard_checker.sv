@@ -33,7 +33,16 @@ module ldn_hazard_checker
     input logic [     PEND-1:0] curr_pend,
     input logic                 event_base,
     input logic [  COUNT_W-1:0] prev_base,
-    input logic [     PEND-1:0] prev_pend
+    input logic [     PEND-1:0] prev_pend,
+
+    // Way expiries as the overlay picks them, and what they come from
+    input logic [NUM_WAYS-1:0][WINDOW:1] youngest,
+    input logic [WINDOW:1][EXPIRY_W+1:0] writer_expiry,
+    input logic [NUM_WAYS-1:0][EXPIRY_W+1:0] row_expiry,
+    input logic [NUM_WAYS-1:0][EXPIRY_W+1:0] way_expiry,
+    input logic [EXPIRY_W-1:0] me_now,
+    input logic out_has_way,
+    input logic [EXPIRY_W-1:0] free_dc
 );
 
   `include "ldn_checks_off.svh"
@@ -53,6 +62,23 @@ module ldn_hazard_checker
   assign out_bucket_request = out_request && out_bucket;
   assign out_own_label = (curr_base[BKT_W] == out_label_bit);
   assign out_zero = (curr_base[BKT_W-1:0] == '0) && (curr_pend == '0) && !event_base;
+
+  // Take each way from its youngest writer or the row, and the nearest expiry as defined
+  logic [NUM_WAYS-1:0][EXPIRY_W+1:0] expected_expiry;
+  logic [EXPIRY_W-1:0] least_left;
+
+  always_comb begin
+    logic [EXPIRY_W-1:0] left;
+    least_left = '1;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      expected_expiry[w] = row_expiry[w];
+      for (int k = WINDOW; k >= 1; k--) begin
+        if (youngest[w][k]) expected_expiry[w] = writer_expiry[k];
+      end
+      left = way_expiry[w][EXPIRY_W+1:2] - me_now;
+      if (left < least_left) least_left = left;
+    end
+  end
 
   // Bank read contract
   a_row_returns :
@@ -119,6 +145,21 @@ module ldn_hazard_checker
   assert property (@(posedge clk) disable iff (checks_off)
       out_bucket_request && !out_fresh && (curr_pend == '0) && out_own_label |-> out_zero);
 
+  // The expiry select made a stage early agrees with the youngest writer
+  a_way_expiry_source :
+  assert property (@(posedge clk) disable iff (checks_off)
+      request || control |-> way_expiry == expected_expiry);
+
+  // A full set reports its nearest expiry, which is live
+  a_full_nearest_expiry :
+  assert property (@(posedge clk) disable iff (checks_off)
+      out_request && !out_has_way |-> free_dc == $past(
+      least_left
+  ));
+  a_full_expiry_live :
+  assert property (@(posedge clk) disable iff (checks_off)
+      out_request && !out_has_way |-> free_dc != '0 && free_dc <= (EXPIRY_W'(1) << (EXPIRY_W - 1)));
+
   c_full :
   cover property (@(posedge clk) disable iff (checks_off) request && !has_way);
   c_alloc :
@@ -173,5 +214,25 @@ bind ldn_hazard ldn_hazard_checker #(
     .curr_pend(hz.curr_pend),
     .event_base(hz.event_base),
     .prev_base(hz.prev_base),
-    .prev_pend(hz.prev_pend)
+    .prev_pend(hz.prev_pend),
+    .youngest(youngest),
+    .writer_expiry(writer_expiry),
+    .row_expiry({
+      row_q[3].expiry,
+      row_q[3].own_policy && row_q[3].label_same && !row_q[3].expired,
+      row_q[3].own_policy && row_q[3].label_next && !row_q[3].expired,
+      row_q[2].expiry,
+      row_q[2].own_policy && row_q[2].label_same && !row_q[2].expired,
+      row_q[2].own_policy && row_q[2].label_next && !row_q[2].expired,
+      row_q[1].expiry,
+      row_q[1].own_policy && row_q[1].label_same && !row_q[1].expired,
+      row_q[1].own_policy && row_q[1].label_next && !row_q[1].expired,
+      row_q[0].expiry,
+      row_q[0].own_policy && row_q[0].label_same && !row_q[0].expired,
+      row_q[0].own_policy && row_q[0].label_next && !row_q[0].expired
+    }),
+    .way_expiry(way_expiry),
+    .me_now(key_q[KEY_HAZARD].now_coarse),
+    .out_has_way(hz.has_way),
+    .free_dc(hz.free_dc)
 );

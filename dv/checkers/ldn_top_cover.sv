@@ -256,7 +256,7 @@ module ldn_top_cover
   c_cost_above_limit :
   cover property (@(posedge clk) disable iff (!rst_n) fe_request && above_limit);
 
-  // Requests of the last IN_FLIGHT slots, by their tier-0 key, still short of their decision
+  // Requests of the last IN_FLIGHT slots, by their tier-0 key, still short of the commit's outputs
   typedef struct packed {
     logic                    valid;
     logic [BANK_W-1:0]       bank;
