@@ -8,6 +8,7 @@ module ldn_commit_bucket_tb;
   localparam int unsigned HZ_DELAY = CTR_RD_LATENCY + 2;
   localparam int unsigned IP_DELAY = STAGE_COMMIT - STAGE_TIER;
   localparam int unsigned WRITE_DELAY = IP_DELAY + 1;
+  localparam int unsigned LANE_DELAY = STAGE_LANE - STAGE_TIER;
   localparam int unsigned OUT_DELAY = STAGE_DECISION - STAGE_TIER;
   localparam int unsigned SPACING = 20;
   localparam longint unsigned CALL = 1024;
@@ -59,6 +60,7 @@ module ldn_commit_bucket_tb;
   case_t at_hz[longint];
   case_t at_ip[longint];
   case_t at_write[longint];
+  case_t at_lane[longint];
   case_t at_out[longint];
 
   ldn_fe_if #(.NUM_TIERS(NUM_TIERS)) fe ();
@@ -66,6 +68,7 @@ module ldn_commit_bucket_tb;
   ldn_ip_if ip[NUM_TIERS] ();
   ldn_ctr_wr_if wr[NUM_TIERS] ();
   ldn_dec_if dec ();
+  ldn_rt_if rt ();
   ldn_evt_if #(.NUM_TIERS(NUM_TIERS)) records ();
   ldn_stat_if #(.NUM_TIERS(NUM_TIERS)) stats ();
   ldn_ctl_rsp_if #(.NUM_TIERS(NUM_TIERS)) ctl_rsp ();
@@ -82,6 +85,7 @@ module ldn_commit_bucket_tb;
       .ip     (ip),
       .wr     (wr),
       .dec    (dec),
+      .rt     (rt),
       .records(records),
       .stats  (stats),
       .ctl_rsp(ctl_rsp)
@@ -104,6 +108,20 @@ module ldn_commit_bucket_tb;
     return cmp_t'(value);
   endfunction
 
+  // Slot time, lateness and full-set fields of a case, made up from its start cycle so that
+  // each case carries its own values through to the lane
+  function automatic logic [TS_W-1:0] time_of(input case_t c);
+    return TS_W'(64'h0000_1234_5678_9abc) + TS_W'(c.at) * TS_W'(1_048_583);
+  endfunction
+
+  function automatic logic [TS_W-1:0] late_of(input case_t c);
+    return (c.at % 3 == 0) ? (TS_W'(c.at) << 33) + TS_W'(5) : '0;
+  endfunction
+
+  function automatic logic [EXPIRY_W-1:0] free_dc_of(input case_t c);
+    return EXPIRY_W'(c.at * 40_503 + 1);
+  endfunction
+
   // Drive the front end, the hazard result and the interpolation values of each slot
   always @(negedge clk) begin
     case_t  c;
@@ -118,6 +136,9 @@ module ldn_commit_bucket_tb;
       fe.valid = 1'b1;
       fe.slot.op = c.op;
       fe.slot.tag = next_tag;
+      fe.slot.ts_eff = time_of(c);
+      fe.slot.late_ts = (late_of(c) != '0);
+      fe.slot.late_ns = late_of(c);
       fe.slot.cost = c.cost;
       fe.tier[0].en = 1'b1;
       fe.tier[0].policy = POLICY_IDX_W'(7);
@@ -151,6 +172,9 @@ module ldn_commit_bucket_tb;
     hz[0].event_base = 1'b0;
     hz[0].prev_base = '0;
     hz[0].prev_pend = '0;
+    hz[0].free_dc = '0;
+    hz[0].own_same = 1'b0;
+    hz[0].own_next = 1'b0;
     if (at_hz.exists(cycle)) begin
       c = at_hz[cycle];
       hz[0].has_way = 1'b1;
@@ -161,6 +185,9 @@ module ldn_commit_bucket_tb;
       hz[0].curr_base = {c.source, BKT_W'(c.level)};
       hz[0].curr_pend[0] = c.forward;
       hz[0].event_base = c.event_base;
+      hz[0].free_dc = free_dc_of(c);
+      hz[0].own_same = c.at[0];
+      hz[0].own_next = c.at[1];
     end
 
     ip[0].head_a = '0;
@@ -220,11 +247,16 @@ module ldn_commit_bucket_tb;
         check(wr[0].wr_valid && !wr[0].wr_en, {c.name, ": nothing written"});
       end
     end
+    if (rst_n && at_lane.exists(cycle)) begin
+      c = at_lane[cycle];
+      check_lane(c);
+    end
     if (rst_n && at_out.exists(cycle)) begin
       c = at_out[cycle];
       $display("[%0t]   %s: checked, %0d checks failed so far", $time, c.name, failed);
       if (c.op == OP_REQUEST) begin
         check(dec.valid, {c.name, ": decision"});
+        check(dec.beat.retry == '0, {c.name, ": retry field not zero at the commit"});
         check(dec.beat.verdict == c.verdict, $sformatf(
               "%s: verdict %s, expected %s", c.name, dec.beat.verdict.name(), c.verdict.name()));
         check(dec.beat.remaining == c.remaining, $sformatf(
@@ -251,12 +283,51 @@ module ldn_commit_bucket_tb;
     cycle <= cycle + 1;
   end
 
+  // Compare the retry lane with the case. Every field of the lane is compared but prev,
+  // which the retry unit reads only for a sliding window.
+  function automatic void check_lane(input case_t c);
+    rt_lane_t expected;
+    rt_lane_t lane;
+    check(rt.valid == (c.op == OP_REQUEST), {c.name, ": lane valid"});
+    if (c.op != OP_REQUEST) return;
+    check(rt.late_ns == late_of(c), $sformatf(
+          "%s: lane late_ns %0d, expected %0d", c.name, rt.late_ns, late_of(c)));
+    check(rt.ts_fine == time_of(c) % (TS_W'(1) << EXPIRY_SHIFT), {c.name, ": lane ts_fine"});
+    for (int t = NUM_TIERS; t < MAX_TIERS; t++) begin
+      check(!rt.lane[t].active, $sformatf("%s: lane of tier %0d active", c.name, t));
+    end
+    expected = '{
+        active: 1'b1,
+        has_way: 1'b1,
+        full: 1'b0,
+        ptype: PTYPE_TOKEN,
+        action: ACTION_DENY,
+        cost: c.cost,
+        limit: LIMIT,
+        burst: BURST,
+        window: WINDOW,
+        elapsed: c.elapsed,
+        rate: RATE,
+        rate_shift: RATE_SHIFT,
+        curr: COUNT_W'(c.level_new),
+        prev: '0,
+        level: BKT_W'(c.level_new),
+        free_dc: free_dc_of(c),
+        own_same: c.at[0],
+        own_next: c.at[1]
+    };
+    lane = rt.lane[0];
+    lane.prev = '0;
+    check(lane == expected, $sformatf("%s: lane %p, expected %p", c.name, lane, expected));
+  endfunction
+
   // Place one slot at the front end and its values at the later stages
   function automatic void plan(input case_t c);
     at_fe[c.at] = c;
     at_hz[c.at+HZ_DELAY] = c;
     at_ip[c.at+IP_DELAY] = c;
     at_write[c.at+WRITE_DELAY] = c;
+    at_lane[c.at+LANE_DELAY] = c;
     at_out[c.at+OUT_DELAY] = c;
   endfunction
 

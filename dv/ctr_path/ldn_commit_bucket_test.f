@@ -8,6 +8,7 @@
 ../../rtl/if/ldn_ctl_rsp_if.sv
 ../../rtl/if/ldn_hz_if.sv
 ../../rtl/if/ldn_ip_if.sv
+../../rtl/if/ldn_rt_if.sv
 ../../rtl/commit/ldn_commit_tier.sv
 ../../rtl/commit/ldn_commit.sv
 +incdir+../checkers

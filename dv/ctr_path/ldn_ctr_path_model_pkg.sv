@@ -28,6 +28,10 @@ package ldn_ctr_path_model_pkg;
     stat_update_t            update[MAX_TIERS];
     logic                    ctr_valid;
     ctr_result_t             ctr[MAX_TIERS];
+    logic [TS_W-1:0]         late_ns;
+    logic [EXPIRY_SHIFT-1:0] ts_fine;
+    rt_lane_t                lane[MAX_TIERS];
+    logic                    no_time;
     // Intermediate values for directed checks
     logic [COUNT_W-1:0]      est_curr[MAX_TIERS];
     logic [COUNT_W-1:0]      est_prev[MAX_TIERS];
@@ -71,6 +75,16 @@ package ldn_ctr_path_model_pkg;
     logic [EXPIRY_W-1:0] diff;
     diff = now_coarse - expiry;
     return diff < (EXPIRY_W'(1) << (EXPIRY_W - 1));
+  endfunction
+
+  // Decoded retry field in ns, or all ones for no time
+  function automatic wide_t retry_ns(input logic [RETRY_W-1:0] retry);
+    logic [ RETRY_EXP_W-1:0] exponent;
+    logic [RETRY_FRAC_W-1:0] fraction;
+    {exponent, fraction} = retry;
+    if (retry == RETRY_NO_TIME) return '1;
+    if (exponent == '0) return wide_t'(fraction);
+    return (wide_t'(1024) + wide_t'(fraction)) << (exponent - 1);
   endfunction
 
   class ctr_path_model;
@@ -138,10 +152,13 @@ package ldn_ctr_path_model_pkg;
         e.est_curr[t] = '0;
         e.est_prev[t] = '0;
         e.fraction[t] = '0;
+        e.lane[t] = '0;
       end
       e.op = item.slot.op;
       e.read_policy = item.slot.stat_policy;
       e.dec_valid = (item.slot.op == OP_REQUEST);
+      e.late_ns = item.slot.late_ns;
+      e.ts_fine = item.slot.ts_eff[EXPIRY_SHIFT-1:0];
       e.ctr_valid = (item.slot.op inside {OP_CTR_READ, OP_CTR_CLEAR});
       cost = item.slot.cost;
 
@@ -257,6 +274,43 @@ package ldn_ctr_path_model_pkg;
         allowed = allowed && tier_ok[t];
       end
 
+      // Lane fields as the retry unit takes them, from the rows before this slot's write
+      e.no_time = 1'b0;
+      for (int t = 0; t < num_tiers; t++) begin
+        if (!used[t]) continue;
+        tr = item.tier[t];
+        e.lane[t].active = 1'b1;
+        e.lane[t].has_way = has_way[t];
+        e.lane[t].full = !has_way[t];
+        e.lane[t].ptype = tr.pol.cfg.ptype;
+        e.lane[t].action = tr.pol.cfg.action;
+        e.lane[t].cost = cost;
+        e.lane[t].limit = tr.pol.cfg.limit;
+        e.lane[t].burst = tr.pol.cfg.burst;
+        e.lane[t].window = tr.pol.cfg.window;
+        e.lane[t].elapsed = tr.elapsed;
+        e.lane[t].rate = tr.pol.rate;
+        e.lane[t].rate_shift = tr.pol.rate_shift;
+        e.lane[t].prev = prev[t];
+        e.lane[t].free_dc = '1;
+        for (int w = 0; w < NUM_WAYS; w++) begin
+          way_data = get_way(t, tr.bank, tr.row, w);
+          label_diff = tr.label - way_data.entry.epoch;
+          expired = is_expired(tr.now_coarse, way_data.expiry);
+          if (EXPIRY_W'(way_data.expiry - tr.now_coarse) < e.lane[t].free_dc) begin
+            e.lane[t].free_dc = way_data.expiry - tr.now_coarse;
+          end
+          if (way_data.valid && !expired && way_data.entry.policy == tr.policy) begin
+            if (label_diff == 0) e.lane[t].own_same = 1'b1;
+            if (label_diff == 1) e.lane[t].own_next = 1'b1;
+          end
+        end
+        if ((has_way[t] || tr.pol.cfg.action == ACTION_DENY) &&
+            (COUNT_W'(cost) > tr.pol.cfg.limit)) begin
+          e.no_time = 1'b1;
+        end
+      end
+
       // Count, mark and record
       any_denied = 1'b0;
       any_marked = 1'b0;
@@ -294,6 +348,7 @@ package ldn_ctr_path_model_pkg;
                 ts: item.slot.ts_eff
             };
           end
+          e.lane[t].curr = next_curr;
           way_data = '0;
           way_data.valid = 1'b1;
           way_data.expiry = tr.expiry;

@@ -93,6 +93,7 @@ function automatic slot_item_t empty_item(input op_e op, input logic [TS_W-1:0] 
   next_tag++;
   item.slot.ts_eff = ts;
   item.slot.late_ts = 1'b0;
+  item.slot.late_ns = '0;
   item.slot.cost = COST_W'($urandom());
   item.slot.stat_policy = POLICY_IDX_W'($urandom());
   for (int t = 0; t < MAX_TIERS; t++) begin
@@ -122,6 +123,7 @@ function automatic void push_request(input key_t keys[MAX_TIERS],
   item = empty_item(OP_REQUEST, ts);
   item.slot.cost = cost;
   item.slot.late_ts = ($urandom_range(9) == 0);
+  if (item.slot.late_ts) item.slot.late_ns = (TS_W'($urandom_range(255)) << 32) + TS_W'($urandom()) + 1;
   for (int t = 0; t < NUM_TIERS; t++) begin
     if (enable[t]) item.tier[t] = tier_at(t, keys[t], ts);
   end
@@ -210,8 +212,9 @@ endtask
 // Play the plan and wait until every slot has left
 task automatic run_plan();
   wait (plan.size() == 0);
-  repeat (OUT_DELAY + 4) @(negedge clk);
-  check(write_q.size() == 0 && out_q.size() == 0, "slots still expected after the plan");
+  repeat (BEAT_DELAY + 4) @(negedge clk);
+  check(write_q.size() == 0 && out_q.size() == 0 && lane_q.size() == 0 && beat_q.size() == 0,
+        "slots still expected after the plan");
   $display("[%0t]   done, %0d checks passed, %0d failed so far", $time, passed, failed);
 endtask
 
@@ -835,6 +838,8 @@ initial begin
   scenario_random(REAL_BANK ? 20000 : 50000);
   $display("decisions %0d: allow %0d, mark %0d, deny %0d", decisions_seen, verdicts_seen[0],
            verdicts_seen[1], verdicts_seen[2]);
+  $display("lanes of full sets checked: %0d, decisions that break the retry rule: %0d",
+           full_lanes_seen, retry_failed);
   $display("cycles held by the banks: %0d", hold_cycles);
   $display("%0d passed, %0d failed", passed, failed);
   if (failed != 0) $fatal(1, "counter path test failed");

@@ -9,6 +9,8 @@ module ldn_ctr_path_tb #(
   import ldn_ctr_path_model_pkg::*;
 
   localparam int unsigned OUT_DELAY = STAGE_DECISION - STAGE_TIER + 1;
+  localparam int unsigned LANE_DELAY = STAGE_LANE - STAGE_TIER + 1;
+  localparam int unsigned BEAT_DELAY = STAGE_BEAT - STAGE_TIER + 1;
   localparam int unsigned WRITE_DELAY = STAGE_COMMIT + 2 - STAGE_TIER;
   localparam int unsigned FRAC_DELAY = STAGE_TIER + CTR_RD_LATENCY + 2 - STAGE_TIER + 1;
   localparam logic [WINDOW_W-1:0] MS = WINDOW_W'(64'd1_000_000);
@@ -53,6 +55,8 @@ module ldn_ctr_path_tb #(
   plan_t plan[$];
   pending_t write_q[$];
   pending_t out_q[$];
+  pending_t lane_q[$];
+  pending_t beat_q[$];
   slot_item_t history[longint];
 
   // Tallies reported at the end
@@ -60,6 +64,8 @@ module ldn_ctr_path_tb #(
   int unsigned decisions_seen = 0;
   int unsigned hold_cycles = 0;
   int unsigned verdicts_seen[3];
+  int unsigned full_lanes_seen = 0;
+  int unsigned retry_failed = 0;
   longint unsigned accuracy_samples = 0;
   real accuracy_worst = 0.0;
   logic accuracy_on = 1'b0;
@@ -107,6 +113,69 @@ module ldn_ctr_path_tb #(
         $error("edge %0d: %s", edge_no, what);
       end
     end
+  endfunction
+
+  // Name the lane fields that differ
+  function automatic string lane_diff(input rt_lane_t lane, input rt_lane_t expected);
+    string text;
+    text = "";
+    if (lane.active !== expected.active) begin
+      text = {text, $sformatf(" active %b (expected %b)", lane.active, expected.active)};
+    end
+    if (lane.has_way !== expected.has_way) begin
+      text = {text, $sformatf(" has_way %b (expected %b)", lane.has_way, expected.has_way)};
+    end
+    if (lane.full !== expected.full) begin
+      text = {text, $sformatf(" full %b (expected %b)", lane.full, expected.full)};
+    end
+    if (lane.ptype !== expected.ptype) begin
+      text = {text, $sformatf(" ptype %0d (expected %0d)", lane.ptype, expected.ptype)};
+    end
+    if (lane.action !== expected.action) begin
+      text = {text, $sformatf(" action %0d (expected %0d)", lane.action, expected.action)};
+    end
+    if (lane.cost !== expected.cost) begin
+      text = {text, $sformatf(" cost %0d (expected %0d)", lane.cost, expected.cost)};
+    end
+    if (lane.limit !== expected.limit) begin
+      text = {text, $sformatf(" limit %0d (expected %0d)", lane.limit, expected.limit)};
+    end
+    if (lane.burst !== expected.burst) begin
+      text = {text, $sformatf(" burst %0d (expected %0d)", lane.burst, expected.burst)};
+    end
+    if (lane.window !== expected.window) begin
+      text = {text, $sformatf(" window %0d (expected %0d)", lane.window, expected.window)};
+    end
+    if (lane.elapsed !== expected.elapsed) begin
+      text = {text, $sformatf(" elapsed %0d (expected %0d)", lane.elapsed, expected.elapsed)};
+    end
+    if (lane.rate !== expected.rate) begin
+      text = {text, $sformatf(" rate %0d (expected %0d)", lane.rate, expected.rate)};
+    end
+    if (lane.rate_shift !== expected.rate_shift) begin
+      text = {
+        text, $sformatf(" rate_shift %0d (expected %0d)", lane.rate_shift, expected.rate_shift)
+      };
+    end
+    if (lane.curr !== expected.curr) begin
+      text = {text, $sformatf(" curr %0d (expected %0d)", lane.curr, expected.curr)};
+    end
+    if (lane.prev !== expected.prev) begin
+      text = {text, $sformatf(" prev %0d (expected %0d)", lane.prev, expected.prev)};
+    end
+    if (lane.level !== expected.level) begin
+      text = {text, $sformatf(" level %0d (expected %0d)", lane.level, expected.level)};
+    end
+    if (lane.free_dc !== expected.free_dc) begin
+      text = {text, $sformatf(" free_dc %0d (expected %0d)", lane.free_dc, expected.free_dc)};
+    end
+    if (lane.own_same !== expected.own_same) begin
+      text = {text, $sformatf(" own_same %b (expected %b)", lane.own_same, expected.own_same)};
+    end
+    if (lane.own_next !== expected.own_next) begin
+      text = {text, $sformatf(" own_next %b (expected %b)", lane.own_next, expected.own_next)};
+    end
+    return text;
   endfunction
 
   // Bank model: a row returns three cycles after its read with every earlier write applied
@@ -199,6 +268,8 @@ module ldn_ctr_path_tb #(
     if (!rst_n) begin
       write_q.delete();
       out_q.delete();
+      lane_q.delete();
+      beat_q.delete();
       history.delete();
     end
     if (reset_cycles != 0) begin
@@ -224,6 +295,8 @@ module ldn_ctr_path_tb #(
       exp = model.step(next.item);
       write_q.push_back('{edge_no: edge_no + WRITE_DELAY, exp: exp});
       out_q.push_back('{edge_no: edge_no + OUT_DELAY, exp: exp});
+      lane_q.push_back('{edge_no: edge_no + LANE_DELAY, exp: exp});
+      beat_q.push_back('{edge_no: edge_no + BEAT_DELAY, exp: exp});
       history[edge_no] = next.item;
     end else begin
       fe.slot <= 'x;
@@ -271,32 +344,12 @@ module ldn_ctr_path_tb #(
     end
   end
 
-  // Check decisions, records, statistics and counter results at the decision stage
+  // Check records, statistics and counter results at the decision stage
   always @(posedge clk) begin
     pending_t p;
     if (rst_n) begin
       if (out_q.size() != 0 && out_q[0].edge_no == edge_no) begin
         p = out_q.pop_front();
-        check(dec.valid === p.exp.dec_valid, $sformatf(
-              "decision valid %b, expected %b", dec.valid, p.exp.dec_valid));
-        if (p.exp.dec_valid && dec.valid === 1'b1) begin
-          decisions_seen++;
-          verdicts_seen[p.exp.dec.verdict]++;
-          check(dec.beat === p.exp.dec, $sformatf(
-                "decision tag %0h: verdict %0d tier %0d rem %0d reset %0d full %b, expected verdict %0d tier %0d rem %0d reset %0d full %b",
-                dec.beat.tag,
-                dec.beat.verdict,
-                dec.beat.tier,
-                dec.beat.remaining,
-                dec.beat.reset_ns,
-                dec.beat.flags.table_full,
-                p.exp.dec.verdict,
-                p.exp.dec.tier,
-                p.exp.dec.remaining,
-                p.exp.dec.reset_ns,
-                p.exp.dec.flags.table_full
-                ));
-        end
         check(records.slot === 1'b1, "no record slot strobe");
         check(stats.valid === 1'b1, "no statistics strobe");
         check(stats.op === p.exp.op, "statistics op");
@@ -333,9 +386,117 @@ module ldn_ctr_path_tb #(
         end
       end else begin
         check(
-            dec.valid === 1'b0 && records.slot === 1'b0 && stats.valid === 1'b0 &&
-                  ctl_rsp.ctr_valid === 1'b0 && records.valid === '0 && stats.update_en === '0,
+            records.slot === 1'b0 && stats.valid === 1'b0 && ctl_rsp.ctr_valid === 1'b0 &&
+                  records.valid === '0 && stats.update_en === '0,
             "output strobe with no slot");
+      end
+    end
+  end
+
+  // Check the lanes handed to the retry unit a stage after the commit. The bench compares
+  // every field that the retry unit reads in the lane's case: of a tier with a way, curr and
+  // prev; of a full set, free_dc, own_same and own_next. It leaves out the other case's
+  // fields and level, which is the bucket level and which this model, made of sliding
+  // windows only, does not form. Of an inactive lane it compares active alone.
+  always @(posedge clk) begin
+    pending_t p;
+    rt_lane_t lane;
+    rt_lane_t expected;
+    if (rst_n) begin
+      if (lane_q.size() != 0 && lane_q[0].edge_no == edge_no) begin
+        p = lane_q.pop_front();
+        check(u_dut.rt.valid === p.exp.dec_valid, $sformatf(
+              "lane valid %b, expected %b", u_dut.rt.valid, p.exp.dec_valid));
+        if (p.exp.dec_valid) begin
+          check(u_dut.rt.late_ns === p.exp.late_ns, $sformatf(
+                "lane late_ns %0d, expected %0d", u_dut.rt.late_ns, p.exp.late_ns));
+          check(u_dut.rt.ts_fine === p.exp.ts_fine, $sformatf(
+                "lane ts_fine %h, expected %h", u_dut.rt.ts_fine, p.exp.ts_fine));
+          for (int t = 0; t < MAX_TIERS; t++) begin
+            lane = u_dut.rt.lane[t];
+            expected = p.exp.lane[t];
+            if (!expected.active) begin
+              check(lane.active === 1'b0, $sformatf("tier %0d: lane active, expected idle", t));
+              continue;
+            end
+            lane.level = '0;
+            expected.level = '0;
+            if (expected.has_way) begin
+              {lane.free_dc, lane.own_same, lane.own_next} = '0;
+              {expected.free_dc, expected.own_same, expected.own_next} = '0;
+            end else begin
+              full_lanes_seen++;
+              {lane.curr, lane.prev} = '0;
+              {expected.curr, expected.prev} = '0;
+            end
+            check(lane === expected, $sformatf(
+                  "tier %0d: lane differs in%s", t, lane_diff(lane, expected)));
+          end
+        end
+      end else begin
+        check(u_dut.rt.valid === 1'b0, "lane valid with no slot");
+      end
+    end
+  end
+
+  // Check decisions where they leave the retry unit. Every field but retry is compared with
+  // the model. The model does not compute retry, so it is held to the rule that the field
+  // must obey: zero for allow and mark, all ones for a denial by a tier that no wait can
+  // satisfy, and otherwise a value that decodes to at least one ns and at least late_ns
+  // without saturating (late_ns stays far below 2^56 here).
+  always @(posedge clk) begin
+    pending_t p;
+    dec_beat_t beat;
+    dec_beat_t expected;
+    wide_t wait_ns;
+    bit retry_ok;
+    if (rst_n) begin
+      if (beat_q.size() != 0 && beat_q[0].edge_no == edge_no) begin
+        p = beat_q.pop_front();
+        check(dec.valid === p.exp.dec_valid, $sformatf(
+              "decision valid %b, expected %b", dec.valid, p.exp.dec_valid));
+        if (p.exp.dec_valid && dec.valid === 1'b1) begin
+          decisions_seen++;
+          verdicts_seen[p.exp.dec.verdict]++;
+          beat = dec.beat;
+          beat.retry = '0;
+          expected = p.exp.dec;
+          expected.retry = '0;
+          check(beat === expected, $sformatf(
+                "decision tag %0h: verdict %0d tier %0d rem %0d reset %0d full %b, expected verdict %0d tier %0d rem %0d reset %0d full %b",
+                dec.beat.tag,
+                dec.beat.verdict,
+                dec.beat.tier,
+                dec.beat.remaining,
+                dec.beat.reset_ns,
+                dec.beat.flags.table_full,
+                p.exp.dec.verdict,
+                p.exp.dec.tier,
+                p.exp.dec.remaining,
+                p.exp.dec.reset_ns,
+                p.exp.dec.flags.table_full
+                ));
+          wait_ns = retry_ns(dec.beat.retry);
+          if (p.exp.dec.verdict != VERDICT_DENY) begin
+            retry_ok = (dec.beat.retry === '0);
+          end else if (p.exp.no_time) begin
+            retry_ok = (dec.beat.retry === RETRY_NO_TIME);
+          end else begin
+            retry_ok = !$isunknown(dec.beat.retry) && dec.beat.retry != RETRY_NO_TIME &&
+                wait_ns >= 1 && wait_ns >= wide_t'(p.exp.late_ns);
+          end
+          if (!retry_ok) retry_failed++;
+          check(retry_ok, $sformatf(
+                "decision tag %0h: verdict %0d no_time %b late_ns %0d, retry %h breaks its rule",
+                dec.beat.tag,
+                p.exp.dec.verdict,
+                p.exp.no_time,
+                p.exp.late_ns,
+                dec.beat.retry
+                ));
+        end
+      end else begin
+        check(dec.valid === 1'b0, "decision with no slot");
       end
     end
   end

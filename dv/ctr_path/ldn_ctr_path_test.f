@@ -11,10 +11,15 @@
 ../../rtl/if/ldn_resv_if.sv
 ../../rtl/if/ldn_hz_if.sv
 ../../rtl/if/ldn_ip_if.sv
+../../rtl/if/ldn_rt_if.sv
 ../../rtl/ctr/ldn_hazard.sv
 ../../rtl/ctr/ldn_interp.sv
 ../../rtl/commit/ldn_commit_tier.sv
 ../../rtl/commit/ldn_commit.sv
+../../rtl/retry/ldn_retry_recip.sv
+../../rtl/retry/ldn_retry_lane.sv
+../../rtl/retry/ldn_retry_encode.sv
+../../rtl/retry/ldn_retry.sv
 ../../rtl/ctr/ldn_ctr_path.sv
 +incdir+../checkers
 ../checkers/ldn_hazard_checker.sv

@@ -27,6 +27,7 @@ module ldn_ingress_tb #(
     logic [31:0]                tag;
     logic [63:0]                ts_eff;
     bit                         late;
+    logic [63:0]                late_ns;
     logic [15:0]                cost;
     logic [11:0]                stat_policy;
     bit                         scrub;
@@ -236,6 +237,7 @@ module ldn_ingress_tb #(
     s.scrub = (op == OP_SCRUB);
     s.late = (op == OP_REQUEST) && (ts < now_m);
     s.ts_eff = (op == OP_REQUEST && ts > now_m) ? ts : now_m;
+    s.late_ns = s.late ? now_m - ts : '0;
     s.cost = p.cost_per_call ? 16'd1 : cost;
     s.stat_policy = stat_policy;
     for (int t = 0; t < NUM_TIERS; t++) begin
@@ -419,17 +421,19 @@ module ldn_ingress_tb #(
         check(fe.valid, "no output at stage 12");
         check(
             fe.slot.op == s.op && fe.slot.ts_eff == s.ts_eff && fe.slot.late_ts == s.late &&
-              fe.slot.tag == s.tag,
+              fe.slot.late_ns == s.late_ns && fe.slot.tag == s.tag,
             $sformatf(
-            "slot: op %0d tag %h ts_eff %0d late %b, expected op %0d tag %h ts_eff %0d late %b",
+            "slot: op %0d tag %h ts_eff %0d late %b %0d ns, expected op %0d tag %h ts_eff %0d late %b %0d ns",
             fe.slot.op,
             fe.slot.tag,
             fe.slot.ts_eff,
             fe.slot.late_ts,
+            fe.slot.late_ns,
             s.op,
             s.tag,
             s.ts_eff,
-            s.late
+            s.late,
+            s.late_ns
             ));
         for (int t = 0; t < NUM_TIERS; t++) begin
           check(fe.tier[t].en == s.en[t], $sformatf(
