@@ -5,6 +5,7 @@
 ../../rtl/if/ldn_scrub_if.sv
 ../../rtl/if/ldn_hz_if.sv
 ../../rtl/if/ldn_ip_if.sv
+../../rtl/if/ldn_rt_if.sv
 ../../rtl/if/ldn_dec_if.sv
 ../../rtl/if/ldn_evt_if.sv
 ../../rtl/if/ldn_stat_if.sv
@@ -13,6 +14,10 @@
 ../../rtl/ctr/ldn_interp.sv
 ../../rtl/commit/ldn_commit_tier.sv
 ../../rtl/commit/ldn_commit.sv
+../../rtl/retry/ldn_retry_recip.sv
+../../rtl/retry/ldn_retry_lane.sv
+../../rtl/retry/ldn_retry_encode.sv
+../../rtl/retry/ldn_retry.sv
 ../../rtl/ctr/ldn_ctr_path.sv
 ldn_ctr_path_formal_bank.sv
 ldn_ctr_path_bucket_formal.sv

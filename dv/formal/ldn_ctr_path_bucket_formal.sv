@@ -119,6 +119,14 @@ module ldn_ctr_path_bucket_formal
       .ctl_rsp(ctl_rsp)
   );
 
+  // Read the commit's beat at the decision stage. The retry unit passes it on 12 stages
+  // later with the retry field added, which this proof does not cover.
+  logic      verdict_valid;
+  dec_beat_t verdict_beat;
+
+  assign verdict_valid = u_dut.verdict.valid;
+  assign verdict_beat  = u_dut.verdict.beat;
+
   // Model the bank
   ldn_ctr_path_formal_bank #(
       .TABLE_ROWS(TABLE_ROWS)
@@ -264,7 +272,7 @@ module ldn_ctr_path_bucket_formal
   ctr_way_t               written;
 
   assign decided = rst_n && valid_q[DECISION_DELAY-1] && at_decision.request &&
-      at_decision.key == track_key && !dec.beat.flags.table_full;
+      at_decision.key == track_key && !verdict_beat.flags.table_full;
   assign cleared = rst_n && valid_q[DECISION_DELAY-1] && at_decision.clear &&
       at_decision.key == track_key && ctl_rsp.ctr_valid && ctl_rsp.ctr[0].hit;
   assign read_back = rst_n && valid_q[DECISION_DELAY-1] && at_decision.read &&
@@ -349,7 +357,7 @@ module ldn_ctr_path_bucket_formal
   // The tier denies exactly the calls that do not conform
   a_conforms :
   assert property (@(posedge clk) !started || !decided ||
-      (dec.beat.verdict == VERDICT_DENY) == !conforms);
+      (verdict_beat.verdict == VERDICT_DENY) == !conforms);
 
   // A counter read returns the stored level and label
   a_level_read :
@@ -359,8 +367,8 @@ module ldn_ctr_path_bucket_formal
 
   // A request writes a way exactly when its decision reports no full set
   a_full_without_write :
-  assert property (@(posedge clk) !started || !rst_n || !dec.valid ||
-      written_q[WRITE_STAGES-1] == !dec.beat.flags.table_full);
+  assert property (@(posedge clk) !started || !rst_n || !verdict_valid ||
+      written_q[WRITE_STAGES-1] == !verdict_beat.flags.table_full);
 
   // Reach requests back to back, a pair across a window step, each branch of the update,
   // and a GCRA pick that carries into the whole calls of the drain

@@ -97,6 +97,14 @@ module ldn_ctr_path_count_formal
       .ctl_rsp(ctl_rsp)
   );
 
+  // Read the commit's beat at the decision stage. The retry unit passes it on 12 stages
+  // later with the retry field added, which this proof does not cover.
+  logic      verdict_valid;
+  dec_beat_t verdict_beat;
+
+  assign verdict_valid = u_dut.verdict.valid;
+  assign verdict_beat  = u_dut.verdict.beat;
+
   // Model the bank
   ldn_ctr_path_formal_bank #(
       .TABLE_ROWS(TABLE_ROWS)
@@ -187,7 +195,7 @@ module ldn_ctr_path_count_formal
       at_decision.key == track_key;
   assign cleared = rst_n && valid_q[DECISION_DELAY-1] && at_decision.clear &&
       at_decision.key == track_key && ctl_rsp.ctr_valid && ctl_rsp.ctr[0].hit;
-  assign counted = !dec.beat.flags.table_full && (dec.beat.verdict != VERDICT_DENY || count_denied);
+  assign counted = !verdict_beat.flags.table_full && (verdict_beat.verdict != VERDICT_DENY || count_denied);
   assign base = (tracked_seen && at_decision.label == tracked_label) ? tracked_sum : '0;
   assign sum_next = (COUNT_W + 1)'(base) + (COUNT_W + 1)'(counted ? at_decision.cost : '0);
   assign expected = sum_next[COUNT_W] ? COUNT_MAX : sum_next[COUNT_W-1:0];
@@ -215,8 +223,8 @@ module ldn_ctr_path_count_formal
 
   // A request writes a way exactly when its decision reports no full set
   a_full_without_write :
-  assert property (@(posedge clk) !started || !rst_n || !dec.valid ||
-      written_q[DECISION_DELAY-WRITE_DELAY-1] == !dec.beat.flags.table_full);
+  assert property (@(posedge clk) !started || !rst_n || !verdict_valid ||
+      written_q[DECISION_DELAY-WRITE_DELAY-1] == !verdict_beat.flags.table_full);
 
   // Reach a count built by requests back to back and one across a window step
   c_back_to_back :
@@ -229,6 +237,6 @@ module ldn_ctr_path_count_formal
   c_cleared :
   cover property (@(posedge clk) started && cleared && tracked_sum != '0);
   c_full :
-  cover property (@(posedge clk) started && rst_n && dec.valid && dec.beat.flags.table_full);
+  cover property (@(posedge clk) started && rst_n && verdict_valid && verdict_beat.flags.table_full);
 
 endmodule

@@ -9,7 +9,7 @@ timeout 900
 prove: mode prove
 prove: depth 18
 cover: mode cover
-cover: depth 22
+cover: depth 32
 
 [engines]
 smtbmc yices
