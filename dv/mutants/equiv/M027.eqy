@@ -13,8 +13,8 @@ memory_map
 opt_clean
 
 [gate]
-!sed -i "171s/if (reported\[t\])/if ((t < NUM_TIERS) ? reported[t] : 1'b0)/" rtl/commit/ldn_commit.sv
-!sed -n 171p rtl/commit/ldn_commit.sv | grep -qF "(t < NUM_TIERS) ? reported[t] : 1'b0"
+!sed -i "178s/if (reported\[t\])/if ((t < NUM_TIERS) ? reported[t] : 1'b0)/" rtl/commit/ldn_commit.sv
+!sed -n 178p rtl/commit/ldn_commit.sv | grep -qF "(t < NUM_TIERS) ? reported[t] : 1'b0"
 read_slang -F rtl/ldn_core.f --top ldn_commit --allow-toplevel-iface-ports --keep-hierarchy
 blackbox ldn_commit_tier*
 prep -top ldn_commit
