@@ -113,14 +113,13 @@ package ldn_retry_ref_pkg;
     deny = !(lane.action inside {ACTION_ALLOW, ACTION_MARK});
     over = is_bucket(lane.ptype) ? cost > wide_t'(lane.burst) : cost > wide_t'(lane.limit);
 
-    // Disabled tier, or a full set that lets the call through
+    // Disabled tier, a cost above the cap, or a full set that lets the call through
     if (!lane.active) return result;
-    if (!lane.has_way && !(lane.full && deny)) return result;
-
     if (over) begin
       result.no_time = 1'b1;
       return result;
     end
+    if (!lane.has_way && !(lane.full && deny)) return result;
 
     // Full set under deny: the first way to free with time alone
     if (!lane.has_way) begin

@@ -89,7 +89,6 @@ module ldn_retry_lane
   logic                            bucket;
   logic                            deny;
   logic                            over;
-  logic                            counts;
 
   // Times within the window
   logic        [     WINDOW_W-1:0] window_q      [     AT_HEAD:AT_DRAIN];
@@ -171,7 +170,7 @@ module ldn_retry_lane
     end else begin
       valid_q   <= valid;
       active_q  <= {active_q[AT_LANE-1:AT_HEAD], valid_q && in_q.active};
-      no_time_q <= {no_time_q[STAGES-1:AT_HEAD], valid_q && in_q.active && counts && over};
+      no_time_q <= {no_time_q[STAGES-1:AT_HEAD], valid_q && in_q.active && over};
     end
   end
 
@@ -179,7 +178,6 @@ module ldn_retry_lane
   assign bucket = in_q.ptype inside {PTYPE_TOKEN, PTYPE_GCRA};
   assign deny   = !(in_q.action inside {ACTION_ALLOW, ACTION_MARK});
   assign over   = bucket ? (COUNT_W'(in_q.cost) > in_q.burst) : (COUNT_W'(in_q.cost) > in_q.limit);
-  assign counts = in_q.has_way || (in_q.full && deny);
 
   always_ff @(posedge clk) begin
     sliding_q <= {sliding_q[AT_LANE-1:AT_HEAD], in_q.has_way && !bucket};
