@@ -158,20 +158,51 @@ Decision beat
      - Nanoseconds until the reported tier's window ends, or for a bucket
        policy with an entry until its bucket is full.
    * - 127:112
-     - reserved
-     - Zero.
+     - ``retry``
+     - Wait after ``ts`` until a denied request would be allowed (see
+       `Retry-after`_), 0 when allowed or marked.
 
 Flow control and latency
 ------------------------
 
 A request is accepted in a cycle in which ``s_req_tvalid`` and
 ``s_req_tready`` are both high. Its decision is presented on ``m_dec``
-exactly ``DECISION_LATENCY`` cycles later (28 cycles) when the decision queue
-is empty, which holds whenever ``m_dec_tready`` has been high. Decisions
-leave in acceptance order. Nothing behind the handshake waits, so every
-stall is a cycle with ``s_req_tready`` low. The decision queue holds 64
-decisions, and the block holds ``s_req_tready`` low while the decisions in
-flight and queued would not fit.
+exactly ``DECISION_LATENCY`` cycles later (40 cycles) when the decision queue
+is empty, which holds whenever ``m_dec_tready`` has been high. The latency is
+the same for every request and every policy type. Decisions leave in
+acceptance order. Nothing behind the handshake waits, so every stall is a
+cycle with ``s_req_tready`` low. The decision queue holds 64 decisions, and
+the block holds ``s_req_tready`` low while the decisions in flight and queued
+would not fit.
+
+Stage ``k`` of a request accepted in cycle ``a`` is cycle ``a + k``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0 to 12
+     - Handshake, ``ts_eff``, classification, tier keys, policy lookup,
+       labels and elapsed time.
+   * - 12 to 19
+     - Counter row read, tag compare, weight and products of the estimate.
+   * - 13 to 20
+     - Exact drain compare of bucket tiers.
+   * - 20
+     - Commit of every tier (``STAGE_COMMIT``).
+   * - 21 to 27
+     - Way write, remaining quota, reset time and verdict. Exhaustion
+       records, statistics updates and counter results leave the counter
+       path at stage 27 (``STAGE_DECISION``).
+   * - 21 to 38
+     - Retry lanes of every tier, their join and the encoding of ``retry``.
+   * - 39
+     - Decision beat with ``retry`` into the decision queue (``STAGE_BEAT``).
+
+Exhaustion records, statistics updates and counter results keep their
+timing relative to acceptance, so they leave the counter path 12 cycles
+ahead of the decision beat of the same slot.
 
 ``s_req_tready`` is the AND of a registered term, the open ports (see
 `Reset and initialization`_) and the time gate. The time gate is
