@@ -654,6 +654,310 @@ denied, and otherwise the lowest-numbered tier with the smallest
 reset time when it is a bucket tier with a way, and 0 when no tier is
 reported.
 
+Retry-after
+~~~~~~~~~~~
+
+``retry`` tells the client of a denied request when to try again. It is the
+wait after the request's timestamp ``ts`` at which the same request, with the
+same cost on the same keys and policies, would be allowed by every enabled
+tier, if no other request reached the rows of its keys in between and no
+table or policy changed. The wait counts from ``ts`` and not from ``ts_eff``,
+so for a late request it includes ``now - ts``, and you can add it to the
+timestamp you sent. Allowed and marked decisions carry 0.
+
+Each enabled tier gives a wait, and the largest is reported. On a denied
+request every enabled tier takes part, also a tier that allowed, because with
+``count_denied`` set it has counted the denied call and may no longer allow
+the same call. A tier works on its state after the request has been decided
+and committed, with these values:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - Value
+   * - ``c``
+     - Cost the tier used (the request's ``cost``, or 1 when the profile
+       counts per call).
+   * - ``W``, ``limit``, ``B``, ``action``
+     - From the tier's policy.
+   * - ``e``
+     - ``elapsed`` of the request in its window, ``0 <= e < W``.
+   * - ``t``, ``late``
+     - ``t = ts_eff`` and ``late = ts_eff - ts``, which is 0 unless the
+       request is late.
+   * - ``curr'``, ``prev``
+     - Sliding window: the count after the request as written (saturated),
+       and the previous count that the request used after the roll.
+   * - ``h``
+     - Sliding window: ``limit - c - curr'``, signed.
+   * - ``Uq'``
+     - Bucket: ``U'`` in units of 2^-10 as written, in the frame of the
+       request's window (the value that the reset time uses).
+   * - ``T``, ``z``
+     - Bucket: rate and rate shift of the policy (see `Policy fields of a
+       bucket`_).
+
+Every division below is an exact division of integers, and ``ceil`` and
+``floor`` are exact. A tier gives no wait, a wait ``wait_t`` in nanoseconds
+after ``t``, or no time, from the first row below that applies to it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tier
+     - Result
+   * - Not enabled
+     - No wait.
+   * - Full set, action allow or mark
+     - No wait.
+   * - Sliding window with ``c > limit``, or bucket with ``c > B``
+     - No time. The request can never be allowed.
+   * - Full set, action deny
+     - ``wait_f`` of `Full set`_.
+   * - Sliding window with a way
+     - The wait of `Sliding window`_.
+   * - Bucket with a way
+     - The wait of `Bucket`_.
+
+Sliding window
+^^^^^^^^^^^^^^
+
+The tier allows once its estimate has fallen far enough. With ``d`` and
+``a`` as below, while ``0 <= h < prev`` the real-valued estimate
+``curr' + prev x (1 - x / W)`` reaches ``limit - c`` at ``x = W x a / d`` in
+the request's own window. When ``h < 0``, only the next window can allow the
+call, once ``curr'``, then its previous count, has decayed to ``limit - c``.
+Both cases use the lane ``lane(W, d, a)``, which exceeds ``W x a / d`` by a
+small margin:
+
+.. code-block:: text
+
+   h >= prev:        wait = 0
+
+   0 <= h < prev:    d = prev,   a = prev - h
+                     e_r  = min(W, lane(W, d, a))
+                     wait = max(0, e_r - e)
+
+   h < 0:            d = curr',  a = curr' - (limit - c)
+                     e_r  = min(W, lane(W, d, a))
+                     wait = (W - e) + e_r
+
+   lane(W, d, a) = ceil(W x (32a + 1) x Y / 2^(62 - lz))
+
+In both lane cases ``1 <= a <= d``, in the second because ``c <= limit``.
+``e_r = W`` stands for the start of the next window, or of the window after
+it.
+
+``Y`` is a reciprocal of ``d`` with 34 fraction bits after normalization,
+defined exactly as:
+
+.. code-block:: text
+
+   lz = number of leading zeros of d as a 24-bit value      (0 to 23)
+   dn = d x 2^lz                                            (2^23 <= dn < 2^24)
+   i  = floor(dn / 2^15) - 256                              (0 to 255)
+   y0 = floor(2^19 / (2i + 513))
+   y1 = floor(y0 x (2^34 - dn x y0) / 2^23)
+   Y  = floor(y1 x (2^44 - dn x y1) / 2^29)
+
+``y0`` is ``1 / z`` at the midpoint of the seed's interval, with
+``z = dn / 2^23`` and 10 fraction bits, and ``y1`` and ``Y`` are Newton steps
+with 20 and 34 fraction bits. For every one of the 2^23 values of ``dn``,
+both bracketed differences are positive, ``Y <= 2^34``, and
+
+.. code-block:: text
+
+   Y x dn <= 2^57        and        Y x dn > 2^57 x (1 - 2^-32)
+
+The unit testbench of the reciprocal checks these bounds for every ``dn``
+(``make test-verilator-ldn_retry``). With ``K = 32a + 1 < 2^29`` the product
+``W x K x Y`` stays below 2^106.
+
+Bucket
+^^^^^^
+
+A bucket tier waits until its drain has taken the level down to ``B - c``.
+``Nq`` is the drain that the call still needs, in units of 2^-10:
+
+.. code-block:: text
+
+   Nq   = Uq' + (c - B) x 2^10                          (signed)
+   e_b  = 0                                 when Nq <= 0
+        = ceil(Nq x T / 2^(z + 10))         otherwise
+   wait = max(0, min(e_b, 2W) - e)
+
+``e_b`` counts from the start of the request's window and holds across the
+boundary. In the next window the level becomes ``U' - limit`` and the frame
+moves by ``W``, and from two windows on ``U = 0``, where ``c <= B`` conforms.
+
+Full set
+^^^^^^^^
+
+A tier with a full set under action deny waits until a way of its row frees
+with time alone. The request then allocates that way at zero and is allowed,
+because ``c <= limit`` (or ``c <= B``). With ``c(t)`` the coarse time of
+`Counter tables`_:
+
+.. code-block:: text
+
+   dc     = min over the four ways of ((expiry_w - c(t)) mod 2^26)
+   wait_f = min( dc x 2^20 - (t mod 2^20),
+                 W - e     when a live way of the request's policy has label difference 1,
+                 2W - e    when a live way of the request's policy has label difference 0 )
+
+Each way's expiry, policy and epoch are those that every earlier request has
+left in it. Every way of a full set is live, so
+``(expiry_w - c(t)) mod 2^26`` lies in ``[1, 2^25]`` and the way is expired
+from ``t + dc x 2^20 - (t mod 2^20)`` on, which makes ``wait_f`` at least 1.
+A live way of the request's policy has label difference 0 or 1, and it is
+free from the start of window ``epoch + 2``, which is
+``(2 - difference) x W - e`` after ``t``.
+
+Join and encoding
+^^^^^^^^^^^^^^^^^
+
+.. code-block:: text
+
+   no_time = an enabled tier gives no time
+   v       = late + max over the enabled tiers of wait_t            (below 2^65)
+
+   retry   = 0x0000       when the verdict is allow or mark
+           = 0xFFFF       when the request is denied and no_time
+           = enc(v)       otherwise
+
+The field is ``{exp[5:0], frac[9:0]}``. It decodes to ``frac`` nanoseconds
+when ``exp`` is 0 and to ``(1024 + frac) x 2^(exp - 1)`` nanoseconds
+otherwise, and all ones means no time. ``enc(v)`` rounds up:
+
+.. code-block:: text
+
+   v < 2048:     enc(v) = v
+   v >= 2048:    L    = floor(log2(v))                        (11 or more)
+                 exp  = L - 9
+                 m    = ceil(v / 2^(L - 10))                  (1024 to 2048)
+                 when m = 2048, exp = exp + 1 and m = 1024
+                 frac = m - 1024
+                 when exp > 63, or exp = 63 and frac = 1023, enc(v) = 0xFFFF
+
+The decoded value is at least ``v`` and below ``v x (1 + 2^-10)``, and equals
+``v`` below 2,048 ns. Because ``v`` is below 2^65, ``exp`` is at most 56, and
+a denied request that has a time never reads all ones.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``v`` (ns)
+     - ``retry``
+     - Decoded (ns)
+   * - 0
+     - ``0x0000``
+     - 0
+   * - 1,023
+     - ``0x03FF``
+     - 1,023
+   * - 1,024
+     - ``0x0400``
+     - 1,024
+   * - 2,047
+     - ``0x07FF``
+     - 2,047
+   * - 2,048
+     - ``0x0800``
+     - 2,048
+   * - 2,049
+     - ``0x0801``
+     - 2,050
+   * - 4,095
+     - ``0x0C00``
+     - 4,096
+   * - 1,000,000
+     - ``0x2BA2``
+     - 1,000,448
+   * - Largest finite value
+     - ``0xFFFE``
+     - 2046 x 2^62 = 9,435,509,593,702,435,651,584
+   * - No time
+     - ``0xFFFF``
+     - None
+
+``CONFIG`` bit 10 (``RETRY``) is set when the block fills the field, from
+version 1.2 (``0x00010002``). Earlier versions leave bits 127:112 zero.
+
+Accuracy
+^^^^^^^^
+
+The wait is never early by the design's own decisions. A request presented
+at ``ts`` plus the decoded ``retry``, with no other request on the rows of its
+keys in between and no table or policy changed, is allowed. Every tier that
+allows at a time also allows at every later time, so the rounding up of the
+field keeps this.
+
+The one exception is a tier whose set is full under action allow or mark
+while ``c > limit`` (or ``c > B`` for a bucket). It allows the request by its
+action and adds no wait, but once a way of its row frees, the same request
+allocates that way and the tier denies it on its own compare. A replay after
+that time is denied.
+
+For a sliding-window tier, the estimate of `The estimate`_ gives, at every
+elapsed ``x``, ``pw / 2^32 <= est - curr < prev x (1 - x / W) + 1/64``. The
+tier allows when ``ceil(pw / 2^32) <= h``, so it allows at every ``x`` with
+``prev x (1 - x / W) <= h - 1/64``, that is from ``x = W x (a + 1/64) / d``
+on. The lane is ``ceil(t_comp)`` with
+``t_comp = W x (a + 1/32) x Y x 2^(lz - 57)``, and the bounds on ``Y`` give
+
+.. code-block:: text
+
+   W (a + 1/64) / d  <=  W (a + 1/32) (1 - 2^-32) / d  <  t_comp  <=  W (a + 1/32) / d
+
+The first inequality holds because ``(a + 1/32) x 2^-32 < 1/64`` for
+``a < 2^24``. The lane is therefore never below the time at which the tier
+allows. Where ``min`` takes ``W``, the next window starts with ``curr = 0``
+and ``prev = curr' <= limit - c``, and the tier allows. The case ``h < 0`` is
+the same in the next window, with ``prev`` replaced by ``curr'``, ``curr`` by
+0 and the frame moved by ``W``. There ``e_r = W`` is the start of the window
+after, where the way rolls to zero.
+
+For a bucket tier, ``T = ceil(W x 2^z / limit)`` is not below
+``W x 2^z / limit``, so ``e_b`` is not below ``Nq x W / (limit x 2^10)``, the
+real time at which the real drain ``e x limit / W`` reaches ``Nq / 2^10``.
+``Nq`` lies on the grid of the type (a multiple of 2^10 for a token bucket)
+and ``D`` is the exact floor of the real drain on that grid, so
+``D(e_b) >= Nq``, which is the bound ``U' + c <= B + D``.
+
+For a full set the wait is exact, because the coarse expiry and the window
+starts are what the tag compare tests.
+
+The wait is also close. Before the rounding of the field, the time
+``t + wait_t`` of each tier is no later than the first whole nanosecond at or
+after ``t`` at which:
+
+- for a sliding window, the real-valued estimate (``curr' + prev x
+  (1 - x / W)``, or ``curr' x (1 - x / W)`` in the next window) is at most
+  ``limit - c - 1/32``;
+- for a bucket, the real-valued level ``U' - x x limit / W`` is at most
+  ``B - c - 1/32``, with ``x`` counted from the start of the request's
+  window;
+- for a full set, the first way frees, on the coarse grid of its expiry or
+  at the start of a window.
+
+For a sliding window, the real-valued estimate reaches ``limit - c - 1/32`` at
+``x = W x (a + 1/32) / d``, and the lane ``ceil(t_comp)`` is at most the
+ceiling of that. A ``min`` with ``W`` only makes the time earlier. The 1/32
+is 1/64 for the rounding of the estimate and 1/64 for the lane's arithmetic.
+
+For a bucket, ``W x 2^z / limit`` is at least 2^30 and ``T`` exceeds it by
+less than 1, so ``T < (W x 2^z / limit) x (1 + 2^-30)``. Because
+``U' < limit + B``, ``Nq / 2^10 < limit + c <= 2^25``, and
+
+.. code-block:: text
+
+   Nq x T / 2^(z + 10)  <  Nq x W / (limit x 2^10) + (1/32) x W / limit
+                        =  (Nq / 2^10 + 1/32) x W / limit
+
+which is the real time at which the level reaches ``B - c - 1/32``. ``e_b``
+is the ceiling of a value below it.
+
 Requests on one key
 ~~~~~~~~~~~~~~~~~~~
 
