@@ -332,14 +332,15 @@ shared by every key of the policy, B is at most ``limit``, any rewrite of a
 bucket policy's fields refills its buckets, and the reset time is the time
 until the bucket is full rather than a retry-after.
 
-Bucket amendment
-----------------
+Bucket amendment and retry-after
+--------------------------------
 
 The first release of the bucket policies had to list three limits: an idle
 GCRA key took only B - 1 calls at one instant, a call of cost 0 on a full
 bucket was denied, and a call made when ``reset_ns`` ended could meet a
-bucket that had not quite drained. The amendment that removes them was
-reviewed from the plan alone, and the rows below are its findings.
+bucket that had not quite drained. The amendment that removes them and the
+plan for the ``retry`` field of the decision were reviewed together, from
+the requirements and the whole plan, and the rows below are the findings.
 
 .. list-table::
    :header-rows: 1
@@ -350,6 +351,21 @@ reviewed from the plan alone, and the rows below are its findings.
      - Severity
      - Fix
      - Covered by
+   * - A1
+     - Two sliding-window tiers with W 1 s and a call of cost 5 at elapsed
+       0.9 s. Tier 0 (limit 10, ``count_denied``, ``curr`` 5) allows and
+       counts the call, and tier 1 (limit 10, ``curr`` 8) denies with
+       ``h = -3``. From tier 1 alone the retry is 0.475 s. At that time tier 0
+       holds ``prev`` 10, its estimate plus the cost is 12, and the retry is
+       denied. Tier 0 needed 0.5 s into the next window.
+     - high
+     - On a denied request every enabled tier with a way computes its wait
+       from its own state after the request, also a tier that allowed, and
+       the largest wait is reported.
+     - Top-level ``retry_tiers`` (default, no-event and no-statistics
+       builds), with a ``count_denied`` tier that allows beside a denying
+       tier for both policy types, top-level ``retry_replay``, and the
+       model's replay of every denied decision.
    * - A2
      - GCRA, W 3,600 s, limit 3,600, B 10, idle key, ten calls at elapsed 0
        and an eleventh denied. One second later the drain subtracted from U
@@ -377,9 +393,43 @@ reviewed from the plan alone, and the rows below are its findings.
      - Top-level ``bucket_gcra_a3`` and ``bucket_token_grid``,
        ``ldn_interp`` (the drain against exact arithmetic), and the model's
        GCRA check on every call.
+   * - A4
+     - W 1 ms, limit 10^6, ``prev`` 999,999, ``curr`` 600,000, cost 1, denied
+       at elapsed 500,000 ns. The real-valued estimate reaches the threshold
+       at 600,000.6 ns and the design first allows at 600,001 ns, where the
+       real-valued estimate is 0.4 below the threshold. No whole nanosecond
+       could meet a closeness of 1/32 stated on the value of the estimate.
+     - high
+     - The bound is stated on the nanosecond grid. The reported time is no
+       later than the first whole nanosecond at which the real-valued
+       estimate is at most ``limit - c - 1/32``.
+     - Top-level ``retry_sliding``, which contains this case, and the
+       model's closeness check on every denied decision.
+   * - A5
+     - Key tier, W 1 ms, action deny, a row full of four keys of one policy
+       written in window A. A fifth key of that policy at elapsed 0.9 ms is
+       given no time, yet at the start of window A + 2 the ways are free and
+       it is allowed.
+     - high
+     - A full set under action deny reports the earliest time at which a way
+       of its row frees, from the ways' coarse expiry times and, for ways of
+       the request's policy, the start of the window two after the way's
+       epoch. No time is reported only for ``c > limit`` or ``c > B``.
+     - Top-level ``retry_full_set`` (full sets of the request's policy and of
+       other policies), replayed at the reported time.
 
 With this amendment the fix of B4 (the drain rounded up where it enters U)
 and the rule of B7 (a token never before its instant, within ``W / 2^31``
 after it) give way to the exact drain. B4's case is still covered by the
 ideal GCRA check, and B7's by ``bucket_grid`` and ``bucket_token_grid``,
 which now require each token exactly at its instant.
+
+The same review found two more faults in the plan of the field. In its first
+format, values below 16,384 ns were coarser than 2^-10 of the value, so the
+field became ``{exp[5:0], frac[9:0]}``, which is exact below 1,024 ns. The
+wait of a late request is counted from the request's timestamp, because the
+client does not see ``now``. Besides the tests in the rows, the model checks
+every denied decision of every top-level test in two ways. It replays the
+request at its timestamp plus the decoded ``retry`` on a copy of its state
+and requires an allow, and it checks the closeness bound against the
+real-valued earliest time.
