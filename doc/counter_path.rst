@@ -6,8 +6,9 @@ counter ways current. Each tier has one ``ldn_hazard`` and one
 ``ldn_interp``, and one ``ldn_commit`` joins the tiers. ``ldn_ctr_path``
 instantiates them for ``NUM_TIERS`` tiers, so the top level places one path
 beside one ``ldn_ctr_bank`` per tier. Every slot enters at ``STAGE_TIER``
-(12), commits at ``STAGE_COMMIT`` (20), writes its way at stage 21 and
-leaves at ``STAGE_DECISION`` (27). Nothing in the path stalls.
+(12), commits at ``STAGE_COMMIT`` (20), writes its way and hands its retry
+lanes on at stage 21 and leaves at ``STAGE_DECISION`` (27). Nothing in the
+path stalls.
 
 The hazard unit reads the slot's row, overlays the ways that slots still in
 flight will write, and picks the way. The interpolation unit turns
@@ -60,7 +61,11 @@ Modules and ports
      - Scrubber position, ``take`` at stage 12 of a scrub slot.
    * - ``dec``
      - ``ldn_dec_if.source``
-     - One decision per ``OP_REQUEST`` slot at stage 27.
+     - One decision per ``OP_REQUEST`` slot at stage 27, with ``retry`` zero,
+       to the retry unit.
+   * - ``rt``
+     - ``ldn_rt_if.commit``
+     - Retry lanes of every tier at stage 21 (``STAGE_LANE``).
    * - ``records``
      - ``ldn_evt_if.source``
      - ``slot`` for every slot at stage 27, with the tiers' records.
@@ -658,6 +663,10 @@ Outputs
        rolled ``prev`` (for a bucket tier, the two parts of ``U'``), event
        bit, valid, the slot's expiry. Counter clear with a hit, scrub of an
        expired way: all zero.
+   * - Retry lanes
+     - 21
+     - One ``rt_lane_t`` per tier, and ``late_ns`` and ``ts_fine`` of the
+       slot.
    * - Decision
      - 27
      - As the interface specification gives it (section "Decision rules").
@@ -675,6 +684,28 @@ Outputs
      - For a counter read or clear, per enabled tier: hit, way, bank, row,
        policy, the slot's label, and event bit, counts and epoch as stored
        before the clear. A tier that is not enabled returns all zero.
+
+Retry lanes
+~~~~~~~~~~~
+
+At stage 21 the commit registers, for every tier, the fields from which the
+retry unit computes the tier's wait (see *Retry unit*). They are the tier's
+type, action, cost, limit, burst, window, elapsed time, rate and rate shift,
+the new ``curr`` and the rolled ``prev`` or the new bucket level, and the
+three full-set fields of the hazard unit. ``valid``, ``late_ns`` and
+``ts_fine`` (``ts_eff`` modulo 2^20) are common to the slot. The decision of
+stage 27 leaves with ``retry`` zero, and the retry unit fills the field and
+presents the beat at stage 39.
+
+The full-set fields come from the hazard unit, which forms them beside the
+way choice and presents them on ``ldn_hz_if`` at stage 17 with ``has_way``.
+For each way it takes the expiry, policy and epoch from the way's youngest
+writer among the six slots ahead, or else from the row, as the tag compare
+does. ``free_dc`` is the smallest coarse distance to expiry,
+``(expiry - now_coarse) mod 2^26``, over the four ways. ``own_same`` is set
+when a live way holds the slot's policy with label difference 0, and
+``own_next`` when one holds it with label difference 1. The fields matter
+only when the set is full.
 
 Interfaces inside the path
 --------------------------
@@ -704,6 +735,10 @@ Interfaces inside the path
      - commit to hazard
      - Committed values of the slot at stage 21. ``done_curr`` is a count or
        a bucket level, with the slot's label bit 0 as bit 35.
+   * - ``free_dc``, ``own_same``, ``own_next``
+     - hazard to commit
+     - For a full set, the nearest expiry in coarse units and the live ways
+       of the slot's policy (see `Retry lanes`_).
 
 .. list-table:: ``ldn_ip_if`` (one per tier, stage 20)
    :header-rows: 1
