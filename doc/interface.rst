@@ -749,8 +749,8 @@ In both lane cases ``1 <= a <= d``, in the second because ``c <= limit``.
 ``e_r = W`` stands for the start of the next window, or of the window after
 it.
 
-``Y`` is a reciprocal of ``d`` with 34 fraction bits after normalization,
-defined exactly as:
+``Y`` is the reciprocal of the normalized divisor ``z = dn / 2^23`` with 34
+fraction bits, defined exactly as:
 
 .. code-block:: text
 
@@ -761,10 +761,10 @@ defined exactly as:
    y1 = floor(y0 x (2^34 - dn x y0) / 2^23)
    Y  = floor(y1 x (2^44 - dn x y1) / 2^29)
 
-``y0`` is ``1 / z`` at the midpoint of the seed's interval, with
-``z = dn / 2^23`` and 10 fraction bits, and ``y1`` and ``Y`` are Newton steps
-with 20 and 34 fraction bits. For every one of the 2^23 values of ``dn``,
-both bracketed differences are positive, ``Y <= 2^34``, and
+``y0`` is ``1 / z`` at the midpoint of its table interval with 10 fraction
+bits, and ``y1`` and ``Y`` are Newton steps with 20 and 34 fraction bits. For
+every one of the 2^23 values of ``dn``, both bracketed differences are
+positive, ``Y < 2^34``, and
 
 .. code-block:: text
 
@@ -795,8 +795,9 @@ Full set
 ^^^^^^^^
 
 A tier with a full set under action deny waits until a way of its row frees
-with time alone. The request then allocates that way at zero and is allowed,
-because ``c <= limit`` (or ``c <= B``). With ``c(t)`` the coarse time of
+with time alone. The request then allocates that way at zero, and the tier
+allows it because ``c <= limit`` (or ``c <= B``). With ``c(t)`` the coarse
+time of
 `Counter tables`_:
 
 .. code-block:: text
@@ -913,7 +914,8 @@ on. The lane is ``ceil(t_comp)`` with
 The first inequality holds because ``(a + 1/32) x 2^-32 < 1/64`` for
 ``a < 2^24``. The lane is therefore never below the time at which the tier
 allows. Where ``min`` takes ``W``, the next window starts with ``curr = 0``
-and ``prev = curr' <= limit - c``, and the tier allows. The case ``h < 0`` is
+and ``prev = curr'``, which is at most ``limit - c`` because ``h >= 0``, and
+the tier allows. The case ``h < 0`` is
 the same in the next window, with ``prev`` replaced by ``curr'``, ``curr`` by
 0 and the frame moved by ``W``. There ``e_r = W`` is the start of the window
 after, where the way rolls to zero.
