@@ -709,10 +709,10 @@ after ``t``, or no time, from the first row below that applies to it:
      - Result
    * - Not enabled
      - No wait.
+   * - Sliding window with ``c > limit``, or bucket with ``c > B``
+     - No time, with a way, with a full set or under any action.
    * - Full set, action allow or mark
      - No wait.
-   * - Sliding window with ``c > limit``, or bucket with ``c > B``
-     - No time. The request can never be allowed.
    * - Full set, action deny
      - ``wait_f`` of `Full set`_.
    * - Sliding window with a way
@@ -894,11 +894,11 @@ keys in between and no table or policy changed, is allowed. Every tier that
 allows at a time also allows at every later time, so the rounding up of the
 field keeps this.
 
-The one exception is a tier whose set is full under action allow or mark
-while ``c > limit`` (or ``c > B`` for a bucket). It allows the request by its
-action and adds no wait, but once a way of its row frees, the same request
-allocates that way and the tier denies it on its own compare. A replay after
-that time is denied.
+A tier whose set is full under action allow or mark lets a cost above its
+cap through by its action, but only until a way of its row frees with time.
+From then on the request allocates that way and the tier denies it on its own
+compare at every later time. Such a tier therefore gives no time, like every
+tier with a cost above its cap.
 
 For a sliding-window tier, the estimate of `The estimate`_ gives, at every
 elapsed ``x``, ``pw / 2^32 <= est - curr < prev x (1 - x / W) + 1/64``. The
