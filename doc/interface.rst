@@ -639,7 +639,8 @@ An allowed request is marked when an enabled sliding-window tier with a way
 has ``curr_t + c + pw_int_t > soft_mark_t``, a bucket tier marks it, or a
 full tier's action is mark.
 The verdict is deny, mark or allow, in that order of precedence. A request
-with no enabled tier is allowed. A cost above the limit is always denied.
+with no enabled tier is allowed. A tier with a way denies a cost above its
+limit, and a tier with a full set takes its overflow action whatever the cost.
 
 Remaining quota and reset time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1608,7 +1609,8 @@ Errors
    * - Count above 16,777,215
      - Saturates.
    * - Cost above the limit, or above ``B`` of a bucket tier
-     - Denied.
+     - Denied by a tier with a way. A tier with a full set takes its
+       overflow action.
    * - Timestamp below ``now``
      - Counted at ``now``, ``late`` flag.
    * - Timestamp 1 ms or more beyond ``T_done``
