@@ -16,6 +16,7 @@ package ldn_test_pkg;
   `include "ldn_test_bucket_regs.svh"
   `include "ldn_test_bucket_stress.svh"
   `include "ldn_test_bucket_exact.svh"
+  `include "ldn_test_retry.svh"
   `include "ldn_test_traffic.svh"
 
 endpackage

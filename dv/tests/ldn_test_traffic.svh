@@ -1,6 +1,6 @@
 // Random traffic and measured targets
 
-class ldn_tests extends ldn_test_bucket_exact;
+class ldn_tests extends ldn_test_retry;
 
   localparam int THROUGHPUT_REQUESTS = 100000;
   localparam int WARM_UP_REQUESTS = 2000;
@@ -503,6 +503,12 @@ class ldn_tests extends ldn_test_bucket_exact;
       "bucket_gcra_a2": test_bucket_gcra_a2();
       "bucket_gcra_a3": test_bucket_gcra_a3();
       "bucket_token_grid": test_bucket_token_grid();
+      "retry_sliding": test_retry_sliding();
+      "retry_bucket": test_retry_bucket();
+      "retry_full_set": test_retry_full_set();
+      "retry_tiers": test_retry_tiers();
+      "retry_field": test_retry_field();
+      "retry_replay": test_retry_replay();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
