@@ -264,13 +264,13 @@ class Block:
         for x in lanes:
             policy = x["policy"]
             w, e = policy.window, x["elapsed"]
-            if x["slot"] is None and policy.action != "deny":
-                waits.append((0, "full, action %s" % policy.action))
-                continue
             limit = policy.limit if policy.kind == "sliding" else policy.burst
             if c > limit:
                 no_time = True
                 waits.append((None, "cost %d above %d" % (c, limit)))
+                continue
+            if x["slot"] is None and policy.action != "deny":
+                waits.append((0, "full, action %s" % policy.action))
                 continue
             if x["slot"] is None:
                 cands = [(x["dc"] << COARSE) - t % (1 << COARSE)]
