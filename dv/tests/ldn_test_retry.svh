@@ -281,7 +281,7 @@ class ldn_test_retry extends ldn_test_bucket_exact;
     logic [12:0] row_index_a, row_index_b;
     int a[5];
     int b[5];
-    int a4_allow, a4_mark, a4_beside_allow, a4_beside_mark, x9, x10;
+    int a4_allow, a4_mark, a4_beside_allow, a4_beside_mark, a4_beside_cost, x9, x10, x11;
     int b_policies[4];
     bucket_bring_up();
     find_set_keys(0, 5, TENANT_A, ROUTE_A, METHOD_GET, row_a);
@@ -300,6 +300,7 @@ class ldn_test_retry extends ldn_test_bucket_exact;
     env.program_policy(7, 10, 10, MS, ACTION_ALLOW);
     env.program_policy(8, 10, 10, MS, ACTION_MARK);
     env.program_policy(9, 5, 5, MS);
+    env.program_policy(10, 12, 12, MS);
     for (int policy = 1; policy <= 8; policy++) place_single(retry_tenant(policy), policy);
     foreach (a[i]) a[i] = retry_key(retry_tenant(1), ROUTE_A, row_a[i]);
 
@@ -312,10 +313,13 @@ class ldn_test_retry extends ldn_test_bucket_exact;
     if (env.num_tiers >= 2) begin
       place_tiers(retry_tenant(9), ROUTE_A, 3'b011, 7, 9);
       place_tiers(retry_tenant(10), ROUTE_A, 3'b011, 8, 9);
+      place_tiers(retry_tenant(11), ROUTE_A, 3'b011, 7, 10);
       x9 = retry_key(retry_tenant(9));
       x10 = retry_key(retry_tenant(10));
+      x11 = retry_key(retry_tenant(11));
       a4_beside_allow = retry_key(retry_tenant(9), ROUTE_A, row_a[4]);
       a4_beside_mark = retry_key(retry_tenant(10), ROUTE_A, row_a[4]);
+      a4_beside_cost = retry_key(retry_tenant(11), ROUTE_A, row_a[4]);
     end
     env.enable(1'b1);
     anchor();
@@ -343,6 +347,11 @@ class ldn_test_retry extends ldn_test_bucket_exact;
 
       // Same with e 900,007: 99,993 + 206,250 = 306,243, on the same field step
       calls.push_back('{a4_beside_mark, 900_007, 1, DENY, 16'h24AD});
+
+      // Cost 11 is above limit 10 of the full tier 0, which lets it through by action allow
+      // but gives no time, while tier 1 of limit 12 at 10 denies it with a wait of 1,003,116
+      calls.push_back('{x11, 900_008, 10, ALLOW, 0});
+      calls.push_back('{a4_beside_cost, 900_009, 11, DENY, NO_TIME});
     end
 
     // Window A + 1 at e 300,000: own ways of label difference 1, W - e = 700,000
