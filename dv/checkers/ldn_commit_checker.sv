@@ -18,7 +18,7 @@ module ldn_commit_checker
     input logic      [NUM_TIERS-1:0] stats_update_en,
     input logic                      ctr_valid,
     input logic                      lane_valid,
-    input logic      [MAX_TIERS-1:0] lane_active
+    input rt_lane_t  [NUM_TIERS-1:0] lanes
 );
 
   `include "ldn_checks_off.svh"
@@ -26,6 +26,7 @@ module ldn_commit_checker
   localparam int unsigned LATENCY = STAGE_DECISION - STAGE_TIER;
   localparam int unsigned LANE_LATENCY = STAGE_LANE - STAGE_TIER;
 
+  logic        [NUM_TIERS-1:0] lane_active;
   logic        [REQ_TAG_W-1:0] tags        [$];
   logic        [REQ_TAG_W-1:0] oldest_tag;
   logic                        tag_known;
@@ -64,6 +65,10 @@ module ldn_commit_checker
       fe_valid && (fe_op inside {OP_CTR_READ, OP_CTR_CLEAR}), LATENCY
   ));
 
+  always_comb begin
+    for (int t = 0; t < NUM_TIERS; t++) lane_active[t] = lanes[t].active;
+  end
+
   // Every request hands its lanes to the retry unit a stage after the commit
   a_lane_latency :
   assert property (@(posedge clk) disable iff (checks_off || !settled) lane_valid == $past(
@@ -71,8 +76,6 @@ module ldn_commit_checker
   ));
   a_lane_in_slot :
   assert property (@(posedge clk) disable iff (checks_off) (lane_active != '0) |-> lane_valid);
-  a_lane_tiers :
-  assert property (@(posedge clk) disable iff (checks_off) (lane_active >> NUM_TIERS) == '0);
 
   // The retry unit fills the retry field, so the commit leaves it zero
   a_retry_zero :
@@ -125,5 +128,5 @@ bind ldn_commit ldn_commit_checker #(
     .stats_update_en(stats.update_en),
     .ctr_valid      (ctl_rsp.ctr_valid),
     .lane_valid     (rt.valid),
-    .lane_active    ({rt.lane[2].active, rt.lane[1].active, rt.lane[0].active})
+    .lanes          (rt.lane)
 );

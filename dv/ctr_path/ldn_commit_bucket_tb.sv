@@ -68,7 +68,7 @@ module ldn_commit_bucket_tb;
   ldn_ip_if ip[NUM_TIERS] ();
   ldn_ctr_wr_if wr[NUM_TIERS] ();
   ldn_dec_if dec ();
-  ldn_rt_if rt ();
+  ldn_rt_if #(.NUM_TIERS(NUM_TIERS)) rt ();
   ldn_evt_if #(.NUM_TIERS(NUM_TIERS)) records ();
   ldn_stat_if #(.NUM_TIERS(NUM_TIERS)) stats ();
   ldn_ctl_rsp_if #(.NUM_TIERS(NUM_TIERS)) ctl_rsp ();
@@ -293,9 +293,6 @@ module ldn_commit_bucket_tb;
     check(rt.late_ns == late_of(c), $sformatf(
           "%s: lane late_ns %0d, expected %0d", c.name, rt.late_ns, late_of(c)));
     check(rt.ts_fine == time_of(c) % (TS_W'(1) << EXPIRY_SHIFT), {c.name, ": lane ts_fine"});
-    for (int t = NUM_TIERS; t < MAX_TIERS; t++) begin
-      check(!rt.lane[t].active, $sformatf("%s: lane of tier %0d active", c.name, t));
-    end
     expected = '{
         active: 1'b1,
         has_way: 1'b1,

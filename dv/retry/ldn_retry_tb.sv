@@ -545,8 +545,8 @@ module ldn_retry_tb;
     rt.valid   = slot.valid && !slot.dropped;
     rt.late_ns = slot.late_ns;
     rt.ts_fine = slot.ts_fine;
-    for (int t = 0; t < MAX_TIERS; t++) begin
-      rt.lane[t] = t < NUM_TIERS ? slot.lane[t] : '0;
+    for (int t = 0; t < NUM_TIERS; t++) begin
+      rt.lane[t] = slot.lane[t];
     end
     if (count > VERDICT_DELAY) begin
       behind = flight[count-1-VERDICT_DELAY];

@@ -29,7 +29,7 @@ module ldn_ctr_path
 
   ldn_hz_if hz[NUM_TIERS] ();
   ldn_ip_if ip[NUM_TIERS] ();
-  ldn_rt_if rt ();
+  ldn_rt_if #(.NUM_TIERS(NUM_TIERS)) rt ();
   ldn_dec_if verdict ();
 
   for (genvar t = 0; t < NUM_TIERS; t++) begin : g_tier

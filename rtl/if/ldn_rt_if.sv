@@ -1,13 +1,15 @@
 // Retry lanes: what the commit hands the retry unit for each slot and tier
 
-interface ldn_rt_if;
+interface ldn_rt_if #(
+    parameter int unsigned NUM_TIERS = ldn_pkg::MAX_TIERS
+);
   import ldn_pkg::*;
 
   // Registered at STAGE_LANE, one stage after the commit
   logic                        valid;
   logic     [        TS_W-1:0] late_ns;
   logic     [EXPIRY_SHIFT-1:0] ts_fine;
-  rt_lane_t [   MAX_TIERS-1:0] lane;
+  rt_lane_t [   NUM_TIERS-1:0] lane;
 
   modport commit(output valid, output late_ns, output ts_fine, output lane);
   modport retry(input valid, input late_ns, input ts_fine, input lane);
