@@ -24,12 +24,12 @@ interface ldn_hz_if;
   logic [  COUNT_W-1:0] prev_base;
   logic [     PEND-1:0] prev_pend;
 
-  // Committed result of the slot just past the commit stage
-  // A full set: the nearest way expiry in coarse units, and live ways of the request's policy
+  // Full set: nearest way expiry in coarse units, live ways of the request's policy
   logic [ EXPIRY_W-1:0] free_dc;
   logic                 own_same;
   logic                 own_next;
 
+  // Committed result of the slot just past the commit stage
   logic [      BKT_W:0] done_curr;
   logic                 done_event;
   logic [  COUNT_W-1:0] done_prev;
