@@ -1,0 +1,278 @@
+Retry unit
+==========
+
+``ldn_retry`` fills the 16-bit ``retry`` field of the decision beat. It takes
+the lane fields that the commit registers for every slot at ``STAGE_LANE``
+(21) on ``ldn_rt_if``, runs one lane per tier, joins the tiers by the longest
+wait, adds the slot's late time and encodes the sum. Beside that it delays the
+commit's beat, which arrives at ``STAGE_DECISION`` (27) with a zero field, and
+registers it with the field at ``STAGE_BEAT`` (39), so ``DECISION_LATENCY`` is
+40 for every request and type. Nothing feeds back, and nothing stalls.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``ldn_retry``
+     - One lane per tier, join, late time, verdict delay, beat register.
+   * - ``ldn_retry_lane``
+     - One tier's wait and no-time flag.
+   * - ``ldn_retry_recip``
+     - Reciprocal of the sliding window divisor.
+   * - ``ldn_retry_encode``
+     - The field's code of a 65-bit wait.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronous active-low reset.
+   * - ``rt``
+     - ``ldn_rt_if.retry``
+     - ``valid``, ``late_ns``, ``ts_fine`` and ``lane[t]`` of each slot at
+       stage 21. A lane takes part when ``valid`` and its ``active`` are set.
+   * - ``verdict``
+     - ``ldn_dec_if.sink``
+     - The commit's beat at stage 27, ``retry`` zero.
+   * - ``dec``
+     - ``ldn_dec_if.source``
+     - The same beat at stage 39 with ``retry`` filled.
+
+The parameter is ``NUM_TIERS`` (1 to 3). Lanes above ``NUM_TIERS`` are not
+read. The valid flags of the lanes and of the beat are reset. The data
+registers are not, so a slot in flight at a reset is lost and the first slot
+after the reset leaves complete.
+
+The field
+---------
+
+``retry`` is 0 when the verdict is allow or mark. On a deny it is
+``16'hFFFF`` when any enabled tier has no time, and otherwise the code of
+``late_ns`` plus the longest tier wait. A tier has no time when its cost is
+above its limit (sliding window) or above its burst (token bucket and GCRA),
+counted only where the tier has a way or where its set is full under action
+deny.
+
+A wait ``v`` below 2,048 ns is its own code. Above it, with ``L`` the index of
+the leading one of ``v``, the exponent is ``L - 9`` and the mantissa is ``v``
+shifted right by ``L - 10`` and rounded up. A mantissa that rounds up to 2,048
+moves the exponent up by one and leaves a zero fraction. The code is the
+exponent over the ten fraction bits, so ``exp = 0`` decodes to ``frac`` ns and
+every other exponent to ``(1024 + frac) x 2^(exp - 1)`` ns. The decoded time is
+never below ``v`` and stays below ``v (1 + 2^-10)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wait (ns)
+     - Code
+     - Decodes to (ns)
+   * - 1,023
+     - ``0x03FF``
+     - 1,023
+   * - 2,047
+     - ``0x07FF``
+     - 2,047
+   * - 2,049
+     - ``0x0801``
+     - 2,050
+   * - 4,095
+     - ``0x0C00``
+     - 4,096
+   * - 1,000,000
+     - ``0x2BA2``
+     - 1,000,448
+
+The sum fits 65 bits, so the exponent reaches 56 at most and the all-ones code
+is left to no time. ``ldn_retry_encode`` stops elaboration if it is given a
+width at which that would no longer hold.
+
+Tier lanes
+----------
+
+Each lane reports 0 for a tier that is not active, and for a full set whose
+action is allow or mark. The other cases are given below, with ``W`` the
+window, ``e`` the elapsed time, ``c`` the cost and ``h = limit - c - curr'``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Wait
+   * - Sliding window, ``h >= prev``
+     - 0
+   * - Sliding window, ``0 <= h < prev``
+     - ``max(0, min(W, lane(W, prev, prev - h)) - e)``
+   * - Sliding window, ``h < 0``
+     - ``W - e + min(W, lane(W, curr', curr' - (limit - c)))``
+   * - Bucket
+     - ``max(0, min(e_b, 2W) - e)``
+   * - Full set, action deny
+     - ``min(dc x 2^20 - ts_fine, W - e, 2W - e)``
+
+``lane(W, d, a)`` is ``ceil(W x (32a + 1) x Y / 2^(62 - lz))``, with ``Y`` and
+``lz`` from the reciprocal of ``d``. For a bucket, ``Nq = Uq' + (c - B) x 2^10``,
+and ``e_b`` is 0 when ``Nq <= 0`` and ``ceil(Nq x T / 2^rate_shift)`` otherwise.
+The policy stores ``rate_shift`` as ``z + 10``, the shift of a level in
+2^-10 units, so the lane shifts by the stored value as the reset time does. In
+a full set ``W - e`` counts only when ``own_next`` is set and ``2W - e`` only
+when ``own_same`` is set. ``free_dc`` is taken as at least 1, which every live
+way gives.
+
+The two divisors of a sliding window, ``prev`` and ``curr'``, both enter the
+reciprocal at stage 22, because the sign of ``h`` that chooses between them
+takes a stage of its own. ``W x (32a + 1)`` is formed while the reciprocal
+runs. The products are taken in registered parts: 14 x 15 for
+``W x (32a + 1)``, 24 x 12 for the product with ``Y``, and 12 x 11 for the
+bucket's ``Nq x T``. The sum of each product carries the round-up mask of its
+shift, so the shift rounds up. Bits of a shifted result above the range of
+``W`` or ``2W`` are kept as one flag, so the minimum with ``W`` or ``2W``
+holds for every input.
+
+Reciprocal
+----------
+
+``ldn_retry_recip`` normalizes the divisor, ``dn = d x 2^lz`` with ``lz`` its
+leading-zero count in 24 bits, and looks up the seed
+``y0 = floor(2^19 / (2i + 513))``, where ``i`` is the eight bits of ``dn``
+below its leading one. Two Newton steps follow:
+
+* ``y1 = floor(y0 x (2^34 - dn x y0) / 2^23)``
+* ``Y = floor(y1 x (2^44 - dn x y1) / 2^29)``
+
+The steps are computed in the form ``y0 x 2^33 + y0 x (2^33 - dn x y0)`` and
+``y1 x 2^43 + y1 x (2^43 - dn x y1)``, which gives the same integers with
+smaller products. The errors ``2^33 - dn x y0`` and ``2^43 - dn x y1`` are
+held in 26 signed and 27 unsigned bits. Both widths hold over every
+normalized divisor, which the reciprocal testbench checks with the result.
+The seed table is written into the module by
+``rtl/retry/gen_recip_table.py``.
+
+The module takes two divisors and a ``pick`` input two cycles after them.
+Both are normalized and looked up, and the picked one goes on through the
+Newton steps. ``Y`` and ``lz`` come out nine cycles after the divisors.
+
+Over every ``dn`` from 2^23 to 2^24 - 1, ``Y x dn`` is at most 2^57 and above
+``2^57 - 2^25``, and ``Y`` is at most 2^34. The closest ``Y x dn`` comes to
+2^57 is 8 below it.
+
+Stage plan
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Registers
+   * - 21
+     - Lane fields, ``late_ns`` and ``ts_fine`` (in the commit).
+   * - 22
+     - Lane fields again, and both divisors normalized.
+   * - 23
+     - ``h`` and both numerators, ``Nq``, ``W - e``, ``2W - e``,
+       ``dc x 2^20 - ts_fine``, kind of wait, no time. Both seeds.
+   * - 24
+     - ``32a + 1``, full set wait, parts of ``Nq x T``. The picked divisor's
+       parts of ``dn x y0``.
+   * - 25
+     - Parts of ``W x (32a + 1)``, rows of ``Nq x T``, the first error.
+   * - 26
+     - ``W x (32a + 1)``, sum of ``Nq x T``, ``y1``.
+   * - 27
+     - ``e_b`` and its overflow flag, parts of ``dn x y1``.
+   * - 28
+     - Bucket or full set wait, the second error.
+   * - 29
+     - Parts of ``y1`` times the second error.
+   * - 30
+     - ``Y``.
+   * - 31
+     - Parts of ``W x (32a + 1) x Y``.
+   * - 32
+     - Rows of the product, round-up mask.
+   * - 33
+     - Sum of the product, shift ``62 - lz``.
+   * - 34
+     - ``lane`` and its overflow flag.
+   * - 35
+     - Tier wait and no-time flag.
+   * - 36
+     - Longest wait, any no time.
+   * - 37
+     - ``late_ns`` plus the longest wait.
+   * - 38
+     - Exponent, fraction and round-up bit of the code.
+   * - 39
+     - Beat with ``retry``.
+
+The verdict beat goes through eleven registers from stage 28 to 38 and is
+registered with the field at 39. ``ldn_retry`` stops elaboration unless the
+lanes (14 stages), the join, the sum and the encoder (one stage each) end at
+``STAGE_BEAT``. Each submodule checks its own depth against the latency that
+``ldn_retry`` gives it.
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``ldn_retry_recip``
+     - Every ``dn`` from 2^23 to 2^24 - 1, every ``2^k - 1``, ``2^k`` and
+       ``2^k + 1``, 1 to 3, and 200,000 random divisors of every size, each
+       on a random side of the pick. ``Y`` and ``lz`` equal the definition,
+       both Newton factors are positive, ``2^57 - 2^25 < Y x dn <= 2^57`` and
+       ``Y <= 2^34``.
+   * - ``ldn_retry``
+     - Random and edge lanes on three tiers and random verdict beats, one
+       slot a cycle, with a reset in mid-traffic. The beat must equal the
+       verdict with the field of a wide-integer reference, and each lane's
+       wait and flag must equal the reference. Each sliding wait must let the
+       counter path's own compare allow and stay within
+       ``ceil(W (a + 1/32) / d)``. Each bucket wait must let the exact drain
+       reach ``Nq`` and stay within the real-valued time for ``Nq + 1/32``. The
+       decoded field must lie in ``[v, v (1 + 2^-10))``.
+
+You run them with ``make test-verilator-ldn_retry_recip``,
+``make test-sim-ldn_retry_recip``, ``make test-verilator-ldn_retry`` and
+``make test-sim-ldn_retry``. The reciprocal test takes about 30 s under
+Verilator, and the unit test builds in about 90 s with two jobs.
+
+``dv/retry/ldn_retry_recip.sby`` proves ``Y x dn <= 2^57`` and ``lz = 0`` for
+every normalized divisor of the first seed interval (``i = 0``) and of the
+last (``i = 255``), each 2^15 divisors, by a check of depth 10 that covers the
+nine stages. Over the whole range the solver does not finish, so the full
+range rests on the testbench. You run it with
+``sby -f --prefix build/formal/ldn_retry_recip dv/retry/ldn_retry_recip.sby``.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``ldn_retry_recip``, seed 1, both simulators
+     - 8,588,684 divisors, 42,943,421 checks passed. ``Y x dn`` comes
+       within 8 of 2^57.
+   * - ``ldn_retry``, seeds 1 to 3, both simulators
+     - 31,040 slots and about 235,000 checks a seed passed, with about
+       54,000 promise checks.
+   * - Proof, first and last seed intervals
+     - Pass, in about 7.5 minutes and 33 s. The same check fails at once
+       when the last Newton shift is cut by one.
+   * - ``make synth-unit UNIT=ldn_retry``, slow corner
+     - 12,377 um2, 18,123 registers. The layout estimate meets 575 MHz with
+       34 ps to spare. The netlist timing without the estimate's repair
+       misses by 113 ps, from ``Y`` into the 24 x 12 parts of stage 31.
