@@ -248,12 +248,12 @@ You run them with ``make test-verilator-ldn_retry_recip``,
 ``make test-sim-ldn_retry``. The reciprocal test takes about 30 s under
 Verilator, and the unit test builds in about 90 s with two jobs.
 
-``dv/retry/ldn_retry_recip.sby`` proves ``Y x dn <= 2^57`` and ``lz = 0`` for
+``dv/formal/ldn_retry_recip.sby`` proves ``Y x dn <= 2^57`` and ``lz = 0`` for
 every normalized divisor of the first seed interval (``i = 0``) and of the
 last (``i = 255``), each 2^15 divisors, by a check of depth 10 that covers the
 nine stages. Over the whole range the solver does not finish, so the full
-range rests on the testbench. You run it with
-``sby -f --prefix build/formal/ldn_retry_recip dv/retry/ldn_retry_recip.sby``.
+range rests on the testbench. ``make formal`` runs it with the other proofs,
+and ``make formal-ldn_retry_recip`` runs it alone.
 
 Results
 -------

@@ -15,10 +15,10 @@ depth 10
 smtbmc bitwuzla
 
 [script]
-first: read_slang -F dv/retry/ldn_retry_recip_formal.f --top ldn_retry_recip_formal -G INDEX_LOW=0 -G INDEX_HIGH=0
-last: read_slang -F dv/retry/ldn_retry_recip_formal.f --top ldn_retry_recip_formal -G INDEX_LOW=255 -G INDEX_HIGH=255
+first: read_slang -F dv/formal/ldn_retry_recip_formal.f --top ldn_retry_recip_formal -G INDEX_LOW=0 -G INDEX_HIGH=0
+last: read_slang -F dv/formal/ldn_retry_recip_formal.f --top ldn_retry_recip_formal -G INDEX_LOW=255 -G INDEX_HIGH=255
 prep -top ldn_retry_recip_formal
 
 [files]
 rtl rtl
-dv/retry dv/retry
+dv/formal dv/formal
