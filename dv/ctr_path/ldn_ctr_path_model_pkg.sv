@@ -305,10 +305,7 @@ package ldn_ctr_path_model_pkg;
             if (label_diff == 1) e.lane[t].own_next = 1'b1;
           end
         end
-        if ((has_way[t] || tr.pol.cfg.action == ACTION_DENY) &&
-            (COUNT_W'(cost) > tr.pol.cfg.limit)) begin
-          e.no_time = 1'b1;
-        end
+        if (COUNT_W'(cost) > tr.pol.cfg.limit) e.no_time = 1'b1;
       end
 
       // Count, mark and record

@@ -47,9 +47,9 @@ module ldn_retry_lane
   localparam int unsigned K_HIGH_W = K_W - K_LOW_W;
   localparam int unsigned WK_PART_W = W_PART_W + K_LOW_W;
 
-  // W x (32a + 1) x Y in nine 24 x 12 parts
-  localparam int unsigned WK_PARTS = 3;
-  localparam int unsigned WK_SLICE_W = 24;
+  // W x (32a + 1) x Y in eighteen 12 x 12 parts
+  localparam int unsigned WK_PARTS = 6;
+  localparam int unsigned WK_SLICE_W = 12;
   localparam int unsigned INV_PARTS = 3;
   localparam int unsigned INV_SLICE_W = 12;
   localparam int unsigned LANE_PART_W = WK_SLICE_W + INV_SLICE_W;
