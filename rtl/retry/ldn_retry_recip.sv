@@ -37,7 +37,7 @@ module ldn_retry_recip
   localparam int unsigned ERROR1_W = 27;
   localparam int unsigned ERROR1_PARTS = 3;
   localparam int unsigned ERROR1_PART_W = ERROR1_W / ERROR1_PARTS;
-  localparam int unsigned FIX_PART_W = Y1_W + ERROR1_PART_W;
+  localparam int unsigned FIX_PART_W = Y1_HALF_W + ERROR1_PART_W;
   localparam int unsigned STEP1_SHIFT = 29;
   localparam int unsigned STEP1_W = Y1_ONE + Y1_W;
 
@@ -54,16 +54,17 @@ module ldn_retry_recip
   logic        [           1:0][   Y0_W-1:0] seed_both_q;
 
   // The picked divisor
-  logic        [   ZEROS_W-1:0]              zeros_q     [     AT_PICK:STAGES];
-  logic        [   COUNT_W-1:0]              norm_pick_q [  AT_PICK:AT_PICK+2];
-  logic        [      Y0_W-1:0]              seed_q      [  AT_PICK:AT_PICK+1];
-  logic        [ Y0_PART_W-1:0]              seed_part_q [                  2];
+  logic        [   ZEROS_W-1:0]              zeros_q       [     AT_PICK:STAGES];
+  logic        [   COUNT_W-1:0]              norm_pick_q   [  AT_PICK:AT_PICK+2];
+  logic        [      Y0_W-1:0]              seed_q        [  AT_PICK:AT_PICK+1];
+  logic        [ Y0_PART_W-1:0]              seed_both_part[                  2] [2];
+  logic        [ Y0_PART_W-1:0]              seed_part_q   [                  2];
   logic signed [  ERROR0_W-1:0]              error0_q;
   logic        [      Y1_W-1:0]              y1_q;
-  logic        [      Y1_W-1:0]              y1_dly_q    [AT_PICK+3:AT_PICK+5];
-  logic        [ Y1_PART_W-1:0]              y1_part_q   [                  2] [2];
+  logic        [      Y1_W-1:0]              y1_dly_q      [AT_PICK+3:AT_PICK+5];
+  logic        [ Y1_PART_W-1:0]              y1_part_q     [                  2] [2];
   logic        [  ERROR1_W-1:0]              error1_q;
-  logic        [FIX_PART_W-1:0]              fix_part_q  [       ERROR1_PARTS];
+  logic        [FIX_PART_W-1:0]              fix_part_q    [       ERROR1_PARTS] [2];
   logic        [     INV_W-1:0]              recip_q;
 
   logic        [      Y0_ONE:0]              seed_prod;
@@ -360,11 +361,20 @@ module ldn_retry_recip
     norm_dly_q <= norm_q;
   end
 
-  // Multiply the picked divisor by its seed in halves
+  // Multiply both divisors by their seeds in halves, then keep the picked one. The pick
+  // comes last because the headroom's sign reaches it with a wide fanout.
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      for (int i = 0; i < 2; i++) begin
+        seed_both_part[k][i] = Y0_PART_W'(norm_dly_q[k][i*NORM_HALF_W+:NORM_HALF_W]) *
+            Y0_PART_W'(seed_both_q[k]);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int i = 0; i < 2; i++) begin
-      seed_part_q[i] <= Y0_PART_W'(norm_dly_q[pick][i*NORM_HALF_W+:NORM_HALF_W]) *
-          Y0_PART_W'(seed_both_q[pick]);
+      seed_part_q[i] <= seed_both_part[pick][i];
     end
   end
 
@@ -410,11 +420,13 @@ module ldn_retry_recip
     error1_q <= ERROR1_W'(((Y1_ONE + 1)'(1) << Y1_ONE) - y1_prod);
   end
 
-  // Multiply y1 by its error in three parts
+  // Multiply y1 by its error in six parts
   always_ff @(posedge clk) begin
     for (int k = 0; k < ERROR1_PARTS; k++) begin
-      fix_part_q[k] <= FIX_PART_W'(y1_dly_q[AT_PICK+4]) *
-          FIX_PART_W'(error1_q[k*ERROR1_PART_W+:ERROR1_PART_W]);
+      for (int h = 0; h < 2; h++) begin
+        fix_part_q[k][h] <= FIX_PART_W'(y1_dly_q[AT_PICK+4][h*Y1_HALF_W+:Y1_HALF_W]) *
+            FIX_PART_W'(error1_q[k*ERROR1_PART_W+:ERROR1_PART_W]);
+      end
     end
   end
 
@@ -422,7 +434,9 @@ module ldn_retry_recip
   always_comb begin
     step1 = STEP1_W'(y1_dly_q[AT_PICK+5]) << Y1_ONE;
     for (int k = 0; k < ERROR1_PARTS; k++) begin
-      step1 += STEP1_W'(fix_part_q[k]) << (k * ERROR1_PART_W);
+      for (int h = 0; h < 2; h++) begin
+        step1 += STEP1_W'(fix_part_q[k][h]) << (k * ERROR1_PART_W + h * Y1_HALF_W);
+      end
     end
   end
 
