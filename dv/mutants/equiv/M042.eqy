@@ -1,0 +1,28 @@
+# Equivalence of mutant M042 to the design, run by dv/mutants/run.sh in the mutant's copy.
+# The mutant's leading-zero loop runs one bit past the top of each divisor. Verilator reads that
+# bit as zero, and the simulator reads X, which an if takes as false, so both skip the pass. The
+# copy's line is edited first to read the bit as zero, so that the proof does not rest on how
+# synthesis resolves it.
+
+[gold]
+read_slang -F ../../../rtl/ldn_core.f --top ldn_retry_recip --allow-toplevel-iface-ports --keep-hierarchy
+prep -top ldn_retry_recip
+memory_map
+opt_clean
+
+[gate]
+!sed -i "342s/if (divisor\[k\]\[i\])/if ((i < COUNT_W) ? divisor[k][i] : 1'b0)/" rtl/retry/ldn_retry_recip.sv
+!sed -n 342p rtl/retry/ldn_retry_recip.sv | grep -qF "(i < COUNT_W) ? divisor[k][i] : 1'b0"
+read_slang -F rtl/ldn_core.f --top ldn_retry_recip --allow-toplevel-iface-ports --keep-hierarchy
+prep -top ldn_retry_recip
+memory_map
+opt_clean
+
+[collect *]
+group *
+
+[strategy sby]
+use sby
+depth 4
+timeout 600
+engine smtbmc bitwuzla
