@@ -1197,7 +1197,9 @@ Global
 Version 1.1 (``0x00010001``) is the first with the bucket policy types and
 ``POL_BURST``. A driver that finds major version 1 and minor version 0 must
 write only sliding-window policies. ``CONFIG`` has no bit for the bucket
-types.
+types. Version 1.2 (``0x00010002``) adds the ``retry`` field of the decision
+beat, which ``CONFIG`` bit 10 also shows, and a decision latency of 40
+cycles.
 
 Ingress
 ~~~~~~~
