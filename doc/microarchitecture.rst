@@ -42,11 +42,20 @@ the handshake stalls.
    * - 21 to 26
      - ``ldn_commit``
      - Way write, marking, remaining quota, bucket refill time, ranking of
-       the tiers, verdict.
+       the tiers, verdict. The lane fields go to ``ldn_retry`` at 21
+       (``STAGE_LANE``, ``ldn_rt_if``).
    * - 27 (``STAGE_DECISION``)
      - ``ldn_commit``
-     - Decision into the egress queue (``ldn_dec_if``).
-   * - 28 (``DECISION_LATENCY``)
+     - Records, statistics updates and counter responses. The verdict beat,
+       with ``retry`` zero, goes to ``ldn_retry`` (``ldn_dec_if``).
+   * - 21 to 38
+     - ``ldn_retry``
+     - One lane per tier, join of the tiers, late time, encoding of
+       ``retry``. The verdict beat waits in registers from 28 to 38.
+   * - 39 (``STAGE_BEAT``)
+     - ``ldn_retry``
+     - Decision beat with ``retry`` into the egress queue (``ldn_dec_if``).
+   * - 40 (``DECISION_LATENCY``)
      - egress queue
      - ``m_dec_tvalid`` when the queue was empty.
 
@@ -107,7 +116,8 @@ Counter path
 ------------
 
 Each tier has one ``ldn_ctr_bank``, one ``ldn_hazard`` and one
-``ldn_interp``. ``ldn_commit`` joins the tiers.
+``ldn_interp``. ``ldn_commit`` joins the tiers, and ``ldn_retry`` follows it
+inside ``ldn_ctr_path`` and fills the ``retry`` field of the decision.
 
 Banks and write-back
 ~~~~~~~~~~~~~~~~~~~~
@@ -159,10 +169,24 @@ has prepared for both label bits of the level's source. The loop is a
 select, a compare and an AND for either type, followed by the select of the
 new value.
 
-The decision leaves seven stages after the commit for every policy type.
-The bucket refill time needs five of them, for a 35 x 33 product, a shift
-with round-up and the subtraction of ``elapsed``. A sliding-window tier takes
-the same stages, and its results wait for the ranking in two registers.
+The commit's outputs leave seven stages after the commit for every policy
+type. The bucket refill time needs five of them, for a 35 x 33 product, a
+shift with round-up and the subtraction of ``elapsed``. A sliding-window tier
+takes the same stages, and its results wait for the ranking in two
+registers.
+
+Retry
+~~~~~
+
+``ldn_retry`` takes the lane fields that the commit registers at stage 21
+and runs one lane per tier for 14 stages, mostly the reciprocal of the
+sliding-window divisor and the products of the wait. The join, the late time
+and the encoder take one stage each, and the commit's verdict beat waits in
+registers alongside until the field is ready at stage 39. Nothing feeds back
+into the commit, so the retry stages add latency and no hazard. The 64
+credits of the egress queue are taken at acceptance and cover the 40 stages
+in flight, so a stream whose decisions are taken is not held for credits.
+The document "Retry unit" gives the stage plan.
 
 Reset distribution
 ------------------
