@@ -72,16 +72,16 @@ The scoreboard applies these checks in every test, whatever the test does.
    * - Check
      - Rule
    * - Decision value
-     - Every decision beat equals the model's beat, all 128 bits, reserved
-       bits included.
+     - Every decision beat equals the model's beat, all 128 bits, the
+       ``retry`` field and the reserved bits included.
    * - Decision order
      - Decisions leave in acceptance order. A decision with no request
        outstanding, or a request never decided, fails.
    * - Latency
-     - No decision is presented before 28 cycles. When every earlier decision
-       was taken within 27 cycles of the request's acceptance, the decision
-       must be presented exactly 28 cycles after acceptance, whatever the
-       policy types.
+     - No decision is presented before 40 cycles (``DECISION_LATENCY``).
+       When every earlier decision was taken within 39 cycles of the
+       request's acceptance, the decision must be presented exactly 40 cycles
+       after acceptance, whatever the policy types.
    * - Stream stability
      - ``m_dec_tdata`` and ``m_dec_tvalid`` hold until the handshake.
    * - Register responses
@@ -124,6 +124,9 @@ The scoreboard applies these checks in every test, whatever the test does.
      - Every bucket tier of every decision is judged by the ideal forms of
        the reference model, and no bucket value may leave the 35 bits of
        the count fields (see `Reference model`_).
+   * - Retry field
+     - Every denied decision with a time is checked for its rounding, for
+       the bounds of each tier and by a replay (see `Retry-after field`_).
    * - Watchdog
      - A run that passes ``+max_cycles`` (2,000,000 by default) ends with
        ``$fatal``.
@@ -192,8 +195,9 @@ elapsed time, the classification lookup (way 0, way 1, stash, default), the
 tier hash and its bank, row and key tag, the roll-forward of a matching way,
 allocation of the lowest free way, full sets, the fixed-point estimate and
 decision rules, saturation, marking, remaining quota, reset time, the reported
-tier, the flags, exhaustion records with their ring placement and drops, and
-the statistics summed over tiers.
+tier, the flags, exhaustion records with their ring placement and drops, the
+statistics summed over tiers, and the ``retry`` field of every denied
+decision (see `Retry-after field`_).
 
 Register writes take effect in the cycle in which their B response is first
 presented, in order with the accepted requests. A policy or classification
@@ -334,8 +338,8 @@ directly.
      - Watchdog limit in cycles.
    * - ``+requests=N``
      - Requests of the random, throughput, ``burst_storm``,
-       ``stats_clear_race``, ``bucket_stress_rewrite`` and
-       ``bucket_stress_hot`` tests.
+       ``stats_clear_race``, ``bucket_stress_rewrite``,
+       ``bucket_stress_hot`` and ``retry_replay`` tests.
    * - ``+bucket_percent=N``
      - Share of bucket policies among the random policies of ``random``, 33
        by default. With 0 the test draws sliding windows only.
@@ -910,6 +914,49 @@ fails.
        ``e x limit >= k x W`` (exact or not) allowed and the call in the
        nanosecond before it denied.
      - TOKEN_CALL, BOUNDARY, BUCKET_PREV_FRAME, BUCKET_TOKEN_INSTANT
+   * - ``retry_sliding``
+     - Design review case A4 (a wait of 100,001 ns, field ``0x1E1B``) and its
+       replay.
+       Waits within the window and into the next at ``W`` of 1 ms and
+       3,600 s, at ``e = 0`` and ``e = W - 1``, a lane longer than ``W``
+       capped at exactly ``W``, cost 0, a cost above the limit (``0xFFFF``),
+       ``prev`` 0, and ``curr'`` saturated at 2^24 - 1 (``0x2BA9``).
+     -
+   * - ``retry_bucket``
+     - Token buckets and GCRAs whose level reaches ``B - c`` within the
+       window and across its end, a cost above ``B`` (no time), cost 0, and
+       ``W`` of 1 ms and 3,600 s, with replays at the decoded waits.
+     -
+   * - ``retry_full_set``
+     - Design review case A5. A row full of the request's own policy gives
+       ``2W - e``, and ``W - e`` one window later. A call 1 ns before window
+       A + 2 waits exactly 1 ns and is allowed at the window start. A row of
+       other policies frees first in its second way, followed by a replay.
+       Allow and mark report 0, and in builds with two or more tiers a full
+       tier 0 under allow or mark beside a denying tier 1 reports tier 1's
+       wait. A cost above the limit of a full tier under allow gives
+       ``0xFFFF``.
+     - FULL_DENY
+   * - ``retry_field``
+     - Waits of exactly 4,095, 2,049, 2,048, 2,047, 1,024, 1,023 and 1 ns,
+       requests late by 500 and 5,000 ns, 0 on allowed and marked calls of a
+       sliding window and a GCRA, and the largest value: a timestamp of 0
+       after a jump to 9e18 ns gives ``0xD7CF``.
+     -
+   * - ``retry_tiers``
+     - Design review case A1 with sliding windows, token buckets and GCRAs:
+       the tier that counts the denied call and allows gives the longer
+       wait, which the field takes, with replays. Three joins of mixed types
+       that take tier 0, 1 and 2 in turn, and a join with no time. The test
+       fails on a build with fewer than two tiers.
+     -
+   * - ``retry_replay``
+     - 2,000 requests of random costs, some late, on 19 key and profile
+       pairs, five of whose keys share one row. Each denied call is
+       presented again alone at its timestamp plus the decoded field and
+       must be allowed or marked, and a denied call with a field of 0 fails.
+       The test prints its counts and fails below 150 replays.
+     -
    * - ``throughput_random``, ``throughput_hot``, ``one_bank``
      - Measured targets, below. With ``+bucket_policies``, token-bucket and
        GCRA policies run beside the sliding windows. Each tier of each
@@ -1057,7 +1104,7 @@ closing report.
    * - Fixed latency of at most 40 cycles
      - Every test
      - Latency of every decision, exact when the queue is empty.
-     - 28 cycles for every policy type
+     - 40 cycles for every policy type
    * - Decisions equal the model
      - Every test
      - Every decision beat compared.
@@ -1100,7 +1147,7 @@ below under ``make test``.
    * - ``one_bank``
      - ``+bucket_policies``
      - 86
-     - 0.7443 decisions per cycle
+     - 0.7437 decisions per cycle
 
 Cover points
 ------------
@@ -1111,9 +1158,13 @@ coverage`` reads their counts from the coverage database. They watch the
 block's ports and the interfaces between units, apart from a few that need a
 unit's own state (the classification way, the restart of a policy, the ring
 slot). ``ldn_ctr_cover`` keeps a copy of every way written to its bank and
-compares each write with the way it replaces. ``ldn_top_cover`` follows the
-tier-0 key of every request for the 15 cycles between the counter path's
-entry and the decision, which is the time a request is in flight there.
+compares each write with the way it replaces. Its hazard points count writes
+less than 28 cycles apart, which is the counter path's depth up to the
+commit's outputs (``STAGE_DECISION + 1``, ``COMMIT_LATENCY`` in the model).
+The retry stages after the commit write no way, so they are not counted.
+``ldn_top_cover`` follows the tier-0 key of every request for the 15 cycles
+between the counter path's entry and the commit's outputs, which is the time
+a request is in flight there.
 
 The reference model counts the same events under the upper-case names. Every
 test prints the model's counts that are not zero, and a directed test fails
@@ -1653,6 +1704,340 @@ raised by 2^-10, 103 runs failed on calls admitted more than 2^-10 above
 ``B``. With a restart that adds ``limit`` to ``U``, all 432 runs failed on
 ``U`` at or above ``limit + B``.
 
+Retry-after field
+-----------------
+
+The model computes the ``retry`` field of every denied decision bit for bit
+from the interface specification (section "Retry-after"), in 128-bit integer
+arithmetic, from the state that each tier holds after the request. The
+scoreboard compares the field with the rest of the beat. Because the block
+and the model could share a mistake in the definition, the model also checks
+what the field promises a client.
+
+The run of ``.ci/run`` whose times, coverage and mutant counts this document
+gives elsewhere was made before the field was added. The results of the
+field are given in this section.
+
+Checks on every denied decision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For every denied decision whose field is not no time, in every top-level
+test, the model applies the checks below. ``v`` is the wait before the
+encoding, and ``a``, ``d``, ``e``, ``Nq`` are the lane values of the
+interface specification. A broken check reaches the scoreboard as a failed
+check once the placement of table writes (see `Reference model`_) can no
+longer change the decision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Rule
+   * - Rounding
+     - The field decodes to at least ``v`` and to less than
+       ``v x (1 + 2^-10) + 1``.
+   * - Never early, per tier
+     - A sliding-window wait other than 0 does not end before the
+       real-valued estimate reaches ``limit - c - 1/64``, unless it ends at
+       a window start. A bucket wait other than 0 does not end before the
+       real drain reaches ``Nq / 2^10`` calls.
+   * - Close, per tier
+     - A sliding-window wait is at most ``ceil(W (a + 1/32) / d) - e``
+       within the window and ``(W - e) + ceil(W (a + 1/32) / d)`` into the
+       next. A bucket wait is at most ``ceil((Nq / 2^10 + 1/32) W / limit) -
+       e``. A full-set wait ends exactly when the first way of the row
+       frees, and a way is not free 1 ns before.
+   * - Replay
+     - The same request at ``ts`` plus the decoded field, decided by the
+       model on its own tables under its journal and with nothing between,
+       must be allowed or marked. The journal restores the tables afterwards.
+
+A replay is decided like any other request and costs about as much as one
+decision, 15 to 35 us. The replay restarts only the policies of the request,
+because no other restart can change its verdict. On 60,000 decisions with
+24,569 replays the model took 4.8 to 5.1 s, and 4.5 s with the replays left
+out.
+
+The model counts the cases below. Every test prints the counts that are not
+zero, and ``ldn_ref_selftest`` fails when any of them is not hit. No cover
+module watches them, so ``make coverage`` does not count them. The case
+counts are taken for every tier of the build on every denied decision, and
+the other counts on the denied decisions with a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Count
+     - Event
+   * - ``RETRY_TIER_OFF``
+     - A tier of the build is not enabled.
+   * - ``RETRY_FULL_PASS``
+     - A full set under allow or mark adds no wait.
+   * - ``RETRY_NO_TIME``
+     - A cost above the tier's limit or ``B`` gives no time.
+   * - ``RETRY_FULL_WAIT``
+     - A full set under deny waits for a way to free.
+   * - ``RETRY_CLEAR``
+     - A sliding-window tier with ``h >= prev`` adds no wait.
+   * - ``RETRY_WITHIN``
+     - A sliding-window wait ends within the request's window.
+   * - ``RETRY_NEXT_WINDOW``
+     - A sliding-window wait runs into the next window.
+   * - ``RETRY_BUCKET``
+     - A bucket tier with a way.
+   * - ``RETRY_LATE``
+     - A late request has a time.
+   * - ``RETRY_JOIN_TIER0``, ``_TIER1``, ``_TIER2``
+     - The longest wait comes from tier 0, 1 or 2.
+   * - ``RETRY_1023``, ``RETRY_1024``, ``RETRY_2047``, ``RETRY_2048``
+     - ``v`` is exactly that many nanoseconds.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+The six retry tests are described in `Tests`_. Their expected fields were
+worked out apart from the model, with ``dv/tests/cases/retry_expected.py``
+and ``retry_scenarios.py``, and every directed test compares them with the
+block's decisions beside the model's comparison.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Builds
+     - Seeds
+   * - ``retry_sliding``
+     - ``default``, ``1tier``, ``no_event``, ``no_stats``
+     - 200 to 203
+   * - ``retry_bucket``
+     - ``default``, ``1tier``, ``no_event``, ``no_stats``
+     - 204 to 207
+   * - ``retry_full_set``
+     - ``default``, ``1tier``, ``no_event``, ``no_stats``
+     - 208 to 211
+   * - ``retry_field``
+     - ``default``, ``1tier``, ``no_event``, ``no_stats``
+     - 212 to 215
+   * - ``retry_tiers``
+     - ``default``, ``no_event``, ``no_stats``
+     - 216 to 218
+   * - ``retry_replay``
+     - ``default``, ``1tier``
+     - 219 and 220
+
+Each directed test was seen to fail when one expected value was off by one.
+Changing the expected 0 of an allowed call to 1 added exactly one failed
+check. This was done on the RTL before the field was added, where allowed
+calls read 0 as well.
+
+Unit tests
+~~~~~~~~~~
+
+These unit tests of ``dv/tests.mk`` cover the field apart from the top
+level. Each runs in both simulators on the seeds given, under ``make test``
+or alone with ``make test-verilator-NAME`` and ``make test-sim-NAME``. The
+document "Retry unit" gives the checks of the two retry benches in full.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Test
+     - Seeds
+     - What it checks
+   * - ``ldn_retry_recip``
+     - 1
+     - The reciprocal on every divisor from 2^23 to 2^24 - 1, on 1 to 3,
+       ``2^k - 1``, ``2^k``, ``2^k + 1`` and 2^24 - 1, and on 200,000 random
+       divisors. ``Y`` equals the definition bit for bit, both Newton factors
+       are positive, ``2^57 - 2^25 < Y x dn <= 2^57`` and ``Y <= 2^34``.
+   * - ``ldn_retry``
+     - 1 to 3
+     - The beat and each lane's wait against a wide-integer reference
+       (``dv/retry/ldn_retry_ref_pkg.sv``), each wait against its promise
+       (the counter path's own compare allows at ``e`` plus the wait, the
+       bucket drain reaches ``Nq``, and both closeness bounds), the worked
+       values of the field, and a reset in mid-traffic.
+   * - ``ldn_ctr_path``
+     - 1 to 3
+     - The lanes against the bench model and the beat at stage 39. Every
+       field of the beat but ``retry`` is compared exactly. The bench model
+       does not compute ``retry``, so it holds the field to a rule: 0 for
+       allow or mark, all ones for a denial with a cost above a tier's
+       limit, and otherwise a value that decodes to at least 1 ns and at
+       least ``late_ns``.
+   * - ``ldn_commit_bucket``
+     - 1
+     - The lanes of a token-bucket tier, and ``retry`` zero at the commit.
+   * - ``ldn_ref_selftest``
+     - 1 and 2
+     - The model's field: the worked values of the encoding, lane values
+       worked by hand, A4 (``0x1E1B``, denied at 1,600,000 ns and allowed at
+       1,600,001 ns), A4 10,000 ns late, ``h = 0``, A1, A5 and two other
+       full sets, a GCRA, a token bucket at exactly 1,023, 1,024, 2,047 and
+       2,048 ns, and no time. Then the reciprocal on 100,000 divisors and six
+       random streams in which the model checks every denied call, and the
+       planted faults below.
+   * - ``ldn_ref_retry_full_allow``
+     - 1
+     - A cost of 11 on a full tier 0 under allow (limit 10) beside a denying
+       tier 1 gives no time (``0xFFFF``).
+
+The self-test plants four faults in the model's own retry arithmetic, one at
+a time, and fails unless each breaks at least one check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planted fault
+     - Failed checks
+   * - Reciprocal one too high
+     - About 2,200
+   * - Late time left out
+     - 64 to 86
+   * - Next-window offset ``W - e`` left out
+     - 189 to 1,707
+   * - ``min`` with ``W`` left out
+     - 1
+
+``ldn_ref_retry_full_allow`` records why the rule for a cost above a tier's
+cap was widened. Under the first definition a full set under allow or mark
+added no wait whatever the cost, and the field of this call was ``0x28F9``.
+The model's replay at ``ts + 651,776`` ns was denied by tier 0, because by
+then a way of its row had freed, the request took it, and a cost of 11 is
+above the limit of 10. A cost above the cap of any enabled tier now gives no
+time, whether the tier has a way or a full set, under any action.
+
+Checkers and proofs
+~~~~~~~~~~~~~~~~~~~
+
+The bound checkers cover the counter path's side of the field.
+``ldn_hazard_checker`` compares the early way selection and checks the
+nearest expiry of a full set (``free_dc``). ``ldn_commit_checker`` checks
+that every request hands its lanes on one stage after the commit and that
+the commit's beat leaves ``retry`` zero. The order
+proof of the counter path checks the beat at stage 27 and at stage 39, and
+that ``ldn_retry`` changes nothing in it but ``retry``, with its cover depth
+raised from 22 to 32. The count and bucket proofs read the commit's beat at
+stage 27, and their depths are unchanged.
+
+``dv/formal/ldn_retry_recip.sby`` proves ``Y x dn <= 2^57`` and ``lz = 0``
+for every normalized divisor of the first (``i = 0``) and the last
+(``i = 255``) seed interval, 2^15 divisors each, by a bounded check of
+depth 10 over the nine stages of the reciprocal. ``make formal`` runs both
+tasks with the other proofs, and ``make formal-ldn_retry_recip`` runs them
+alone. Over the whole range of divisors the solver does not finish, so the
+range as a whole rests on the exhaustive ``ldn_retry_recip`` testbench and
+the proof covers the two ends of the seed table.
+
+Accuracy
+~~~~~~~~
+
+``dv/accuracy/retry_accuracy.py`` runs one key on one tier with the integer
+rules of the interface specification and checks the field of every denied
+call that has a time. It takes the three traffic shapes of the sliding-log
+comparison with costs of 1 to 3, and sends 5% of the calls late by up to
+three calls' worth of time (``W / limit``). Four kinds of tier run on each
+traffic: a sliding window, a sliding window with ``count_denied``, a token
+bucket and a GCRA with ``count_denied``, both buckets with ``B`` of a tenth
+of the limit. Each runs at four pairs of ``W`` and limit for 12 windows, or
+3 windows at the limit of 20,000. A call fails when its wait is above its
+closeness bound, when the field rounds outside ``[v, v (1 + 2^-10) + 1)``,
+or when the same call on a copy of the tier at ``ts`` plus the field is
+denied. ``make accuracy`` runs it after the bucket comparison, and it fails
+on any such call.
+
+The script compares each field with the real-valued earliest time, at which
+the real-valued level first reaches ``limit - c`` (``B - c`` for a bucket).
+The table gives the largest excess of the decoded field over that time, in
+calls' worth of time, over the three traffic shapes. These figures were
+printed by ``dv/accuracy/retry_accuracy.py --seed 1``, the step of
+``make accuracy`` that runs it, in about 30 s. It checked 1,424,850 fields and
+found 0 broken promises.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tier
+     - 1 ms, 100
+     - 1 ms, 20,000
+     - 1 s, 1,000
+     - 3,600 s, 2,000
+   * - Sliding window
+     - 0.546
+     - 10.26
+     - 0.555
+     - 1.224
+   * - Sliding window, ``count_denied``
+     - 0.126
+     - 20.50
+     - 1.069
+     - 3.800
+   * - Token bucket
+     - 0.0031
+     - 0
+     - 0.0040
+     - 0.0046
+   * - GCRA
+     - 0.0032
+     - 0.00094
+     - 0.0041
+     - 0.0047
+
+The bucket excess is the field's rounding alone, because the wait before
+rounding was at most 1 ns above the real-valued time. A sliding
+window adds the 1/32 of a call that the lane allows, which is ``W / (32 d)``
+in time and grows when the decaying count ``d`` is small. At 1 ms and a
+limit of 20,000 a call's worth is only 50 ns. There the field's rounding of
+a wait of half a window or more, 0.5 to 1 us, is 10 to 20 calls' worth, while
+the wait before rounding stays within 9.6 ns of the real-valued time.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Check
+     - Run
+     - Result
+   * - The 21 retry rows of ``dv/tests/tests.list`` under Verilator, on the
+       integrated RTL
+     - ``dv/tests/run_tests.py``
+     - 21 passed, 0 failed
+   * - ``ldn_retry_recip``, seed 1, both simulators
+     - ``make test``
+     - 8,588,684 divisors, 42,943,421 checks passed. ``Y x dn`` comes within
+       8 of 2^57. About 34 s under Verilator and 4 s in the simulator.
+   * - ``ldn_retry``, seeds 1 to 3, both simulators
+     - ``make test``
+     - About 31,000 slots and 235,000 checks a seed, all passed
+   * - ``ldn_ref_selftest``, seeds 1 and 2, and
+       ``ldn_ref_retry_full_allow``, seed 1, both simulators
+     - ``make test``
+     - Pass, with each planted fault caught
+   * - Reciprocal proof, first and last seed intervals
+     - ``make formal``
+     - Pass, in about 7.5 minutes and 33 s. The same check
+       fails when the last Newton shift is cut by one.
+   * - Field against the real-valued earliest time
+     - ``make accuracy``
+     - 0 broken promises in 1,424,850 fields
+   * - Latency and throughput with the retry stages
+     - ``throughput_random``, ``throughput_hot`` and ``one_bank``, seeds 51
+       to 53, and 84 to 86 with ``+bucket_policies``
+     - 40 cycles on every decision with an empty queue. 1.0000 decisions
+       per cycle in ``throughput_random`` and ``throughput_hot``, 0.7438 in
+       ``one_bank`` and 0.7437 with bucket policies (target 0.5)
+   * - Mutant rows M041 to M046
+     - ``make mutants``
+     - See `Retry rows`_
+
+No result of the simulator is recorded yet for the 21 top-level rows.
+
 Interpretations
 ---------------
 
@@ -2019,6 +2404,64 @@ of M007 and M009 up by three and those of M023, M031, M036 and M037 down by
 two or three. The six rows were pointed at their moved lines with the same
 old and new text, and a run of the six killed every one.
 
+Retry rows
+~~~~~~~~~~
+
+Rows M041 to M046 were drawn on the lines that the retry field added. Four
+come from ``rtl/retry`` and are caught by the retry unit benches, and two
+from the counter path lines that feed the lanes, caught by
+``ldn_ctr_path``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 18 22
+
+   * - Row
+     - Fault
+     - Test
+     - Result
+   * - M041
+     - The loop of ``ldn_retry_lane`` that carries ``e``, ``W - e`` and
+       ``2W - e`` down the stages starts two stages early and overwrites
+       the head stage
+     - ``ldn_retry``
+     - Killed
+   * - M042
+     - The leading-zero loop of ``ldn_retry_recip`` runs one bit past the
+       top of each divisor
+     - ``ldn_retry_recip``
+     - Survives its test, proved equivalent by eqy with the out-of-range
+       bit read as zero
+   * - M043
+     - ``ldn_retry`` subtracts the late time from the longest wait instead
+       of adding it
+     - ``ldn_retry``
+     - Killed
+   * - M044
+     - A lane sets its sliding-window flag for a bucket tier with a way
+       instead of a sliding-window tier
+     - ``ldn_retry``
+     - Killed
+   * - M045
+     - The hazard unit's search for the youngest writer of each way among
+       the slots two to six ahead ORs its not-yet-found term instead of
+       ANDing it, so the slot two ahead counts as a writer of every way
+     - ``ldn_ctr_path``
+     - Pending
+   * - M046
+     - The commit marks a lane active when the lane is active or the slot
+       is valid, instead of both
+     - ``ldn_ctr_path``
+     - Pending
+
+**Result of M045 and M046: see the run of make mutants.**
+
+M042 reads the bit of each divisor at index ``COUNT_W``, one past its end.
+Like M013 and M027, both simulators skip the extra pass, so no test can tell
+the mutant apart. Its proof file ``dv/mutants/equiv/M042.eqy`` edits the
+copy's read to ``(i < COUNT_W) ? divisor[k][i] : 1'b0`` before the gate is
+read, and proves ``ldn_retry_recip`` equivalent in one partition.
+
 History of the table
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -2045,7 +2488,7 @@ with three exceptions:
 
 Before the exact drain, M003 was waived and M013 and M027 survived as known
 issues. The waiver of M003 was replaced by its proof, and M013 and M027 left
-the known issues when their proofs passed. With M040 the table holds 40 rows,
-and two of them (M005 and M034) are waived. ``make mutants`` runs every row
+the known issues when their proofs passed. With M040 the table held 40 rows,
+and with the retry rows it holds 46. Two of them (M005 and M034) are waived. ``make mutants`` runs every row
 and ends with a line that counts the rows run, killed, proved equivalent,
 waived and failed.
