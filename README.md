@@ -34,8 +34,9 @@ results are those of this revision unless a row says otherwise.
 
 These are the features of release 1.0.
 
-- One decision per clock, fixed latency of 26 cycles from acceptance to
-  decision, in request order. The only stall is `s_req_tready`.
+- One decision per clock, fixed latency from acceptance to decision (26
+  cycles in release 1.0, 40 cycles in this revision), in request order. The
+  only stall is `s_req_tready`.
 - The request port has no skid stage. `s_req_tready` comes from a register
   and the time gate of the presented timestamp, so that latency counts from
   the handshake itself and stays fixed.
@@ -124,7 +125,9 @@ answers SLVERR. A write that changes the type, or a bucket policy's `W`,
 
 To give the reset-time product of a bucket tier its stages, the decision
 latency became 28 cycles for every policy type (26 in release 1.0). The
-register `VERSION` reads `0x00010001`.
+register `VERSION` reads `0x00010001`. Since the `retry` field of the
+decision was added, the latency is 40 cycles (see `doc/interface.rst`,
+section *Flow control and latency*).
 
 This first form rounded the drain up where it entered the bucket and down
 where it was subtracted, which left two specified limits: an idle GCRA key
