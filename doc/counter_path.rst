@@ -61,11 +61,10 @@ Modules and ports
      - Scrubber position, ``take`` at stage 12 of a scrub slot.
    * - ``dec``
      - ``ldn_dec_if.source``
-     - One decision per ``OP_REQUEST`` slot at stage 27, with ``retry`` zero,
-       to the retry unit.
-   * - ``rt``
-     - ``ldn_rt_if.commit``
-     - Retry lanes of every tier at stage 21 (``STAGE_LANE``).
+     - One decision per ``OP_REQUEST`` slot at stage 39 (``STAGE_BEAT``), with
+       its ``retry`` field. Inside the unit, ``ldn_commit`` hands its decision
+       to ``ldn_retry`` at stage 27 with ``retry`` zero, and the tiers' lanes
+       on ``ldn_rt_if`` at stage 21 (``STAGE_LANE``).
    * - ``records``
      - ``ldn_evt_if.source``
      - ``slot`` for every slot at stage 27, with the tiers' records.

@@ -772,7 +772,7 @@ positive, ``Y < 2^34``, and
    Y x dn <= 2^57        and        Y x dn > 2^57 x (1 - 2^-32)
 
 The unit testbench of the reciprocal checks these bounds for every ``dn``
-(``make test-verilator-ldn_retry``). With ``K = 32a + 1 < 2^29`` the product
+(``make test-verilator-ldn_retry_recip``). With ``K = 32a + 1 < 2^29`` the product
 ``W x K x Y`` stays below 2^106.
 
 Bucket

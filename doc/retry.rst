@@ -58,8 +58,7 @@ The field
 ``16'hFFFF`` when any enabled tier has no time, and otherwise the code of
 ``late_ns`` plus the longest tier wait. A tier has no time when its cost is
 above its limit (sliding window) or above its burst (token bucket and GCRA),
-counted only where the tier has a way or where its set is full under action
-deny.
+whether it has a way or a full set and under every action.
 
 A wait ``v`` below 2,048 ns is its own code. Above it, with ``L`` the index of
 the leading one of ``v``, the exponent is ``L - 9`` and the mantissa is ``v``
@@ -131,7 +130,7 @@ The two divisors of a sliding window, ``prev`` and ``curr'``, both enter the
 reciprocal at stage 22, because the sign of ``h`` that chooses between them
 takes a stage of its own. ``W x (32a + 1)`` is formed while the reciprocal
 runs. The products are taken in registered parts: 14 x 15 for
-``W x (32a + 1)``, 24 x 12 for the product with ``Y``, and 12 x 11 for the
+``W x (32a + 1)``, 12 x 12 for the product with ``Y``, and 12 x 11 for the
 bucket's ``Nq x T``. The sum of each product carries the round-up mask of its
 shift, so the shift rounds up. Bits of a shifted result above the range of
 ``W`` or ``2W`` are kept as one flag, so the minimum with ``W`` or ``2W``
@@ -272,7 +271,5 @@ Results
    * - Proof, first and last seed intervals
      - Pass, in about 7.5 minutes and 33 s. The same check fails at once
        when the last Newton shift is cut by one.
-   * - ``make synth-unit UNIT=ldn_retry``, slow corner
-     - 12,377 um2, 18,123 registers. The layout estimate meets 575 MHz with
-       34 ps to spare. The netlist timing without the estimate's repair
-       misses by 113 ps, from ``Y`` into the 24 x 12 parts of stage 31.
+   * - ``make pnr UNIT=ldn_retry``, synthesis step
+     - PNR_RETRY_SYNTH
