@@ -271,5 +271,10 @@ Results
    * - Proof, first and last seed intervals
      - Pass, in about 7.5 minutes and 33 s. The same check fails at once
        when the last Newton shift is cut by one.
-   * - ``make pnr UNIT=ldn_retry``, synthesis step
-     - PNR_RETRY_SYNTH
+   * - ``make pnr UNIT=ldn_retry``
+     - 83,388 cells, 18,743 registers, 12,647 um2. The synthesis estimate
+       meets 575 MHz with 23 ps to spare (the netlist timing before the
+       estimate's repair misses by 227 ps, from ``Y`` into the 12 x 12
+       parts). The layout routes every net with no router violation, with
+       worst setup 122.9 ps (WC) and worst hold 10.2 ps (BC), and the routed
+       netlist is proved equivalent to the RTL.

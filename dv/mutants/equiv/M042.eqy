@@ -2,7 +2,8 @@
 # The mutant's leading-zero loop runs one bit past the top of each divisor. Verilator reads that
 # bit as zero, and the simulator reads X, which an if takes as false, so both skip the pass. The
 # copy's line is edited first to read the bit as zero, so that the proof does not rest on how
-# synthesis resolves it.
+# synthesis resolves it. The partitions are left apart, so that the multipliers, which are the
+# same on both sides, are matched rather than solved.
 
 [gold]
 read_slang -F ../../../rtl/ldn_core.f --top ldn_retry_recip --allow-toplevel-iface-ports --keep-hierarchy
@@ -18,8 +19,9 @@ prep -top ldn_retry_recip
 memory_map
 opt_clean
 
-[collect *]
-group *
+[strategy simple]
+use simple
+depth 4
 
 [strategy sby]
 use sby
