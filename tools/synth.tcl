@@ -124,6 +124,10 @@ if {[info exists ::env(SYNTH_EQUIV)] && $::env(SYNTH_EQUIV) eq "1"} {
   set stage_options [list -stages $out_dir/stages]
 }
 
+if {[info exists ::env(SYNTH_EFFORT)] && [string trim $::env(SYNTH_EFFORT)] ne ""} {
+  lappend stage_options -effort [string trim $::env(SYNTH_EFFORT)]
+}
+
 # Keep register polarity so netlists compare with the RTL register by register
 set_design_rules -same_polarity
 set_reset_inputs rst_n

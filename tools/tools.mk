@@ -24,6 +24,13 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_EQUIV ?= 0
 
+# Effort of the synthesis build: empty for gatesyn's default (medium). The
+# whole-design build at layout size takes high, which searches five times as
+# long; at medium it missed the clock by 10 ps in the layout estimate with the
+# retry unit, in a statistics path that no change had touched.
+SYNTH_EFFORT ?=
+FULL_SYNTH_EFFORT := high
+
 # The egress FIFO keeps 64 decisions of 128 bits in registers, so register arrays
 # up to 8,192 bits are accepted. Anything larger must go through the RAM wrapper.
 SYNTH_MEMORY_MAX_BITS := 8192
@@ -31,7 +38,7 @@ SYNTH_MEMORY_MAX_BITS := 8192
 # Synthesis of one top: $(call synth_run,TOP,FILE_LIST,OUT_DIR,NAME=VALUE...)
 synth_run = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEFS='$(SYNTH_LEFS)' SYNTH_SDC=$(SDC) \
 	SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) \
-	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EQUIV=$(SYNTH_EQUIV) \
+	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EQUIV=$(SYNTH_EQUIV) SYNTH_EFFORT=$(SYNTH_EFFORT) \
 	tools/synth.sh $(1) $(2) $(3) $(4)
 
 # Stock layout flow on a synthesized netlist: $(call pnr_run,TOP,NETLIST,WORK_DIR,NAME=VALUE...).
