@@ -19,10 +19,6 @@ prep -top ldn_retry_recip
 memory_map
 opt_clean
 
-[strategy simple]
-use simple
-depth 4
-
 [strategy sby]
 use sby
 depth 4
