@@ -7,12 +7,13 @@ hashed SRAM, and returns an allow, mark or deny decision a fixed number of
 cycles later, in request order. Quota exhaustion is written to a ring in host
 memory.
 
-This revision is release 1.0 with one feature added after it, token-bucket
-and GCRA policy types, and one later change to that feature, the exact bucket
-drain. The features of the release are listed under *Features* and the checks
-it passed under *Release 1.0*. The addition and the change, each with the
-checks it passed, are described under *Added after release 1.0*. The measured
-results are those of this revision unless a row says otherwise.
+This revision is release 1.0 with two features added after it: token-bucket
+and GCRA policy types, with one later change to them (the exact bucket
+drain), and the retry-after field of the decision. The features of the
+release are listed under *Features* and the checks it passed under *Release
+1.0*. The additions and the change, each with the checks it passed, are
+described under *Added after release 1.0*. The measured results are those of
+this revision unless a row says otherwise.
 
 ```
              +-------------------------------------------------------------+
@@ -22,6 +23,8 @@ results are those of this revision unless a row says otherwise.
              |  per tier: ldn_ctr_bank <-> ldn_hazard -> ldn_interp --+    |
              |                                                        v    |
              |                       ldn_commit (tiers joined, 1-cycle loop)|
+             |                          |            |            |        |
+             |                  ldn_retry (lanes)    |            |        |
              |                          |            |            |        |
              |                    egress queue   ldn_event    ldn_stats    |
              +--------------------------|------------|------------|--------+
