@@ -2447,20 +2447,26 @@ from the counter path lines that feed the lanes, caught by
        the slots two to six ahead ORs its not-yet-found term instead of
        ANDing it, so the slot two ahead counts as a writer of every way
      - ``ldn_ctr_path``
-     - Pending
+     - Killed
    * - M046
      - The commit marks a lane active when the lane is active or the slot
        is valid, instead of both
      - ``ldn_ctr_path``
-     - Pending
+     - Killed
 
-**Result of M045 and M046: see the run of make mutants.**
+Runs of ``dv/mutants/run.sh`` on these rows killed M041, M043, M044, M045
+and M046 and proved M042 equivalent. M045 and M046 first failed as
+test-fails-unmutated, because the retry rule of the ``ldn_ctr_path`` bench
+still gave a full set under allow no time only under action deny; the rule
+was brought to the specification and both rows were killed.
 
 M042 reads the bit of each divisor at index ``COUNT_W``, one past its end.
 Like M013 and M027, both simulators skip the extra pass, so no test can tell
 the mutant apart. Its proof file ``dv/mutants/equiv/M042.eqy`` edits the
 copy's read to ``(i < COUNT_W) ? divisor[k][i] : 1'b0`` before the gate is
-read, and proves ``ldn_retry_recip`` equivalent in one partition.
+read, and proves ``ldn_retry_recip`` equivalent with the partitions that eqy
+finds left apart (115 s), because in one partition the solver met its 600 s
+limit on the Newton step's multipliers.
 
 History of the table
 ~~~~~~~~~~~~~~~~~~~~
