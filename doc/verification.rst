@@ -2036,7 +2036,10 @@ Results
      - ``make mutants``
      - See `Retry rows`_
 
-No result of the simulator is recorded yet for the 21 top-level rows.
+The 21 top-level rows passed under Verilator and in the simulator, in
+runs of ``dv/tests/run_tests.py`` on the integrated RTL, together with every
+other top-level row under Verilator and the stress and smoke rows in the
+simulator.
 
 Interpretations
 ---------------
