@@ -1760,10 +1760,11 @@ because no other restart can change its verdict. On 60,000 decisions with
 out.
 
 The model counts the cases below. Every test prints the counts that are not
-zero, and ``ldn_ref_selftest`` fails when any of them is not hit. No cover
-module watches them, so ``make coverage`` does not count them. The case
-counts are taken for every tier of the build on every denied decision, and
-the other counts on the denied decisions with a time.
+zero, and ``ldn_ref_selftest`` fails when a case is hit in no tier or a join
+or field count is not hit. No cover module watches them, so ``make coverage`` does not count
+them. The case counts are taken per tier (``RETRY_WITHIN_TIER0`` to
+``RETRY_WITHIN_TIER2`` and so on) for every tier of the build on every denied
+decision, and the other counts on the denied decisions with a time.
 
 .. list-table::
    :header-rows: 1

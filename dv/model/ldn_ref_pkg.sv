@@ -208,14 +208,30 @@ package ldn_ref_pkg;
     COVER_BUCKET_FILLED,
     COVER_BUCKET_ZERO_COST_FULL,
     COVER_BUCKET_RESET_NEXT_WINDOW,
-    COVER_RETRY_TIER_OFF,
-    COVER_RETRY_FULL_PASS,
-    COVER_RETRY_NO_TIME,
-    COVER_RETRY_FULL_WAIT,
-    COVER_RETRY_CLEAR,
-    COVER_RETRY_WITHIN,
-    COVER_RETRY_NEXT_WINDOW,
-    COVER_RETRY_BUCKET,
+    COVER_RETRY_TIER_OFF_TIER0,
+    COVER_RETRY_TIER_OFF_TIER1,
+    COVER_RETRY_TIER_OFF_TIER2,
+    COVER_RETRY_FULL_PASS_TIER0,
+    COVER_RETRY_FULL_PASS_TIER1,
+    COVER_RETRY_FULL_PASS_TIER2,
+    COVER_RETRY_NO_TIME_TIER0,
+    COVER_RETRY_NO_TIME_TIER1,
+    COVER_RETRY_NO_TIME_TIER2,
+    COVER_RETRY_FULL_WAIT_TIER0,
+    COVER_RETRY_FULL_WAIT_TIER1,
+    COVER_RETRY_FULL_WAIT_TIER2,
+    COVER_RETRY_CLEAR_TIER0,
+    COVER_RETRY_CLEAR_TIER1,
+    COVER_RETRY_CLEAR_TIER2,
+    COVER_RETRY_WITHIN_TIER0,
+    COVER_RETRY_WITHIN_TIER1,
+    COVER_RETRY_WITHIN_TIER2,
+    COVER_RETRY_NEXT_WINDOW_TIER0,
+    COVER_RETRY_NEXT_WINDOW_TIER1,
+    COVER_RETRY_NEXT_WINDOW_TIER2,
+    COVER_RETRY_BUCKET_TIER0,
+    COVER_RETRY_BUCKET_TIER1,
+    COVER_RETRY_BUCKET_TIER2,
     COVER_RETRY_LATE,
     COVER_RETRY_JOIN_TIER0,
     COVER_RETRY_JOIN_TIER1,
@@ -1648,7 +1664,7 @@ package ldn_ref_pkg;
       if (probing) return field;
 
       // Count the cases, then check what a client is promised
-      for (int tier = 0; tier < num_tiers; tier++) hits[retry_cover(kind[tier])]++;
+      for (int tier = 0; tier < num_tiers; tier++) hits[int'(retry_cover(kind[tier]))+tier]++;
       if (field == RETRY_NO_TIME) return field;
       retry_checked++;
       if (late != 0) hits[COVER_RETRY_LATE]++;
@@ -1665,16 +1681,17 @@ package ldn_ref_pkg;
       return field;
     endfunction
 
+    // Cover point of a tier's case in tier 0, the other tiers follow it
     function cover_e retry_cover(input retry_case_e kind);
       case (kind)
-        RETRY_TIER_OFF: return COVER_RETRY_TIER_OFF;
-        RETRY_FULL_PASS: return COVER_RETRY_FULL_PASS;
-        RETRY_NO_TIME_CASE: return COVER_RETRY_NO_TIME;
-        RETRY_FULL_WAIT: return COVER_RETRY_FULL_WAIT;
-        RETRY_CLEAR: return COVER_RETRY_CLEAR;
-        RETRY_WITHIN: return COVER_RETRY_WITHIN;
-        RETRY_NEXT_WINDOW: return COVER_RETRY_NEXT_WINDOW;
-        default: return COVER_RETRY_BUCKET;
+        RETRY_TIER_OFF: return COVER_RETRY_TIER_OFF_TIER0;
+        RETRY_FULL_PASS: return COVER_RETRY_FULL_PASS_TIER0;
+        RETRY_NO_TIME_CASE: return COVER_RETRY_NO_TIME_TIER0;
+        RETRY_FULL_WAIT: return COVER_RETRY_FULL_WAIT_TIER0;
+        RETRY_CLEAR: return COVER_RETRY_CLEAR_TIER0;
+        RETRY_WITHIN: return COVER_RETRY_WITHIN_TIER0;
+        RETRY_NEXT_WINDOW: return COVER_RETRY_NEXT_WINDOW_TIER0;
+        default: return COVER_RETRY_BUCKET_TIER0;
       endcase
     endfunction
 

@@ -787,7 +787,7 @@ module ldn_ref_selftest_tb;
   endtask
 
   function automatic int hot_base(ldn_ref_model model, input int tier);
-    logic [2:0] bank;
+    logic [ 2:0] bank;
     logic [12:0] row;
     logic [47:0] key_tag;
     return hot_row(model, tier, bank, row, key_tag);
@@ -795,7 +795,7 @@ module ldn_ref_selftest_tb;
 
   function automatic decision_t retry_call(ldn_ref_model model, input logic [63:0] ts,
                                            input int cost, input int tag);
-    request_t request;
+    request_t  request;
     decision_t decision;
     request = retry_request;
     request.ts = ts;
@@ -869,15 +869,25 @@ module ldn_ref_selftest_tb;
 
     // Encoder: exact below 2,048 ns, then 10 bits rounded up
     values = '{0, 1023, 1024, 2047, 2048, 2049, 4095, 1_000_000};
-    fields_expected = '{16'h0000, 16'h03FF, 16'h0400, 16'h07FF, 16'h0800, 16'h0801, 16'h0C00, 16'h2BA2};
+    fields_expected = '{
+        16'h0000,
+        16'h03FF,
+        16'h0400,
+        16'h07FF,
+        16'h0800,
+        16'h0801,
+        16'h0C00,
+        16'h2BA2
+    };
     foreach (values[i]) begin
-      expect_retry(retry_encode(values[i]) == fields_expected[i], $sformatf(
-                   "encode %0d: %h, expected %h", values[i], retry_encode(values[i]), fields_expected[i]));
+      expect_retry(
+          retry_encode(values[i]) == fields_expected[i], $sformatf(
+          "encode %0d: %h, expected %h", values[i], retry_encode(values[i]), fields_expected[i]));
     end
-    expect_retry(retry_decode(16'h0801) == 2050 && retry_decode(16'h0C00) == 4096
-                     && retry_decode(16'h2BA2) == 1_000_448, "decode of 0801, 0C00 or 2BA2");
-    expect_retry(retry_encode(retry_decode(16'hFFFE)) == 16'hFFFE
-                     && retry_encode(retry_decode(16'hFFFE) + 1) == RETRY_NO_TIME,
+    expect_retry(retry_decode(16'h0801) == 2050 && retry_decode(16'h0C00) == 4096 && retry_decode(
+                 16'h2BA2) == 1_000_448, "decode of 0801, 0C00 or 2BA2");
+    expect_retry(retry_encode(retry_decode(16'hFFFE)) == 16'hFFFE && retry_encode(
+                 retry_decode(16'hFFFE) + 1) == RETRY_NO_TIME,
                  "largest field or the first wait beyond it");
 
     // Lanes: A4, h = 0, and W 3,600 s with d = 3, where the reciprocal's last bit shows
@@ -957,7 +967,11 @@ module ldn_ref_selftest_tb;
     expect_field(model, "full set with a way one window old", t, 1, VERDICT_DENY, 16'h1E1B);
 
     // Full set under allow and a tier with room add nothing, and a cost above the limit has no time
-    fields = '{sliding_policy(MS, 10, 1'b0, ACTION_ALLOW), sliding_policy(MS, 10), sliding_policy(MS, 10)};
+    fields = '{
+        sliding_policy(MS, 10, 1'b0, ACTION_ALLOW),
+        sliding_policy(MS, 10),
+        sliding_policy(MS, 10)
+    };
     retry_profile(model, fields);
     for (int way = 0; way < NUM_WAYS; way++) place_way(model, 0, way, 1, t, 1, 0, 48'(way + 1));
     place_way(model, 1, 0, 2, t, 10, 0);
@@ -982,22 +996,26 @@ module ldn_ref_selftest_tb;
       logic [127:0] recip;
       logic [127:0] product;
       int shift;
-      recip = retry_reciprocal(divisors[i], shift, fault);
+      recip   = retry_reciprocal(divisors[i], shift, fault);
       product = recip * (128'(divisors[i]) << shift);
       if (product > (128'd1 << 57) || product <= (128'd1 << 57) - (128'd1 << 25)) begin
         misses++;
         expect_retry(1'b0, $sformatf(
                      "reciprocal of %0d: Y %0d, Y x dn %0d, expected in (2^57 - 2^25, 2^57]",
-                     divisors[i], recip, product));
+                     divisors[i],
+                     recip,
+                     product
+                     ));
       end
     end
-    if (!planting) $display("reciprocal sweep: %0d divisors, %0d outside the bracket", divisors.size(), misses);
+    if (!planting)
+      $display("reciprocal sweep: %0d divisors, %0d outside the bracket", divisors.size(), misses);
   endtask
 
   // Random calls on one key through every enabled tier, each denied one checked by the model
-  task automatic retry_stream(ldn_ref_model model, input string name, input policy_fields_t fields[$],
-                              input int calls, input int spacing, input int cost_max,
-                              input int late_percent, input retry_fault_e fault,
+  task automatic retry_stream(ldn_ref_model model, input string name,
+                              input policy_fields_t fields[$], input int calls, input int spacing,
+                              input int cost_max, input int late_percent, input retry_fault_e fault,
                               input int curr_start = 0, input int prev_start = 0);
     logic [63:0] t;
     longint unsigned denied;
@@ -1016,7 +1034,7 @@ module ldn_ref_selftest_tb;
       decision_t decision;
       t = t + 64'($urandom_range(2 * spacing));
       if ($urandom_range(499) == 0) t = t + 64'(fields[0].window);
-      ts = t;
+      ts   = t;
       late = 64'($urandom_range(3 * spacing));
       if ($urandom_range(99) < late_percent && late < t) ts = t - late;
       decision = retry_call(model, ts, $urandom_range(cost_max), i);
@@ -1026,9 +1044,10 @@ module ldn_ref_selftest_tb;
     end
     model.retry_fault = RETRY_FAULT_NONE;
     if (!planting) begin
-      $display("retry stream %s: %0d calls, %0d denied, %0d checked, %0d replays, largest wait %0d ns",
-               name, calls, denied, model.retry_checked - checked, model.retry_replays - replays,
-               model.retry_max_wait);
+      $display(
+          "retry stream %s: %0d calls, %0d denied, %0d checked, %0d replays, largest wait %0d ns",
+          name, calls, denied, model.retry_checked - checked, model.retry_replays - replays,
+          model.retry_max_wait);
       check(denied != 0 && model.retry_checked != checked, {name, ": no denied call was checked"});
     end
   endtask
@@ -1038,25 +1057,35 @@ module ldn_ref_selftest_tb;
     retry_stream(model, "sliding W 1 ms", '{sliding_policy(MS, 1000)}, calls, 700, 3, 10, fault);
     retry_stream(model, "sliding W 1 ms, count denied, from A4's counts",
                  '{sliding_policy(MS, 1_000_000, 1'b1)}, calls, 30, 3, 10, fault, 600_000, 999_999);
-    retry_stream(model, "sliding W 3,600 s limit 3",
-                 '{sliding_policy(HOUR, 3)}, calls, 500_000_000, 2, 10, fault);
+    retry_stream(model, "sliding W 3,600 s limit 3", '{sliding_policy(HOUR, 3)}, calls, 500_000_000,
+                 2, 10, fault);
     retry_stream(model, "sliding W 3,600 s near the largest counts",
                  '{sliding_policy(HOUR, LIMIT_MAX - 3, 1'b1)}, calls, 200, 65535, 10, fault);
     retry_stream(model, "three tiers, sliding and buckets",
-                 '{sliding_policy(MS, 300, 1'b1), bucket_policy(TYPE_GCRA, 64'd3_333_333, 777, 5),
-                   bucket_policy(TYPE_TOKEN, 64'd2_000_000, 300, 20, 1'b1)},
+                 '{
+                     sliding_policy(MS, 300, 1'b1),
+                     bucket_policy(TYPE_GCRA, 64'd3_333_333, 777, 5),
+                     bucket_policy(TYPE_TOKEN, 64'd2_000_000, 300, 20, 1'b1)
+                 },
                  calls, 10_000, 4, 10, fault);
     retry_stream(model, "three tiers at W 3,600 s",
-                 '{bucket_policy(TYPE_GCRA, HOUR, LIMIT_MAX, 1000), sliding_policy(HOUR, 5000),
-                   sliding_policy(64'd7_000_000, 10, 1'b1)},
+                 '{
+                     bucket_policy(TYPE_GCRA, HOUR, LIMIT_MAX, 1000),
+                     sliding_policy(HOUR, 5000),
+                     sliding_policy(64'd7_000_000, 10, 1'b1)
+                 },
                  calls, 1_000_000, 3, 10, fault);
   endtask
 
   // Every planted fault must fail at least one check
   task automatic retry_faults(ldn_ref_model model);
     retry_fault_e faults[4];
-    faults = '{RETRY_FAULT_RECIP_HIGH, RETRY_FAULT_NO_LATE, RETRY_FAULT_NO_NEXT_OFFSET,
-               RETRY_FAULT_NO_WINDOW_MIN};
+    faults = '{
+        RETRY_FAULT_RECIP_HIGH,
+        RETRY_FAULT_NO_LATE,
+        RETRY_FAULT_NO_NEXT_OFFSET,
+        RETRY_FAULT_NO_WINDOW_MIN
+    };
     foreach (faults[i]) begin
       planting = 1'b1;
       catches  = 0;
@@ -1080,11 +1109,32 @@ module ldn_ref_selftest_tb;
     $display("retry hand-worked cases done");
     retry_reciprocal_sweep(RETRY_FAULT_NONE, 100_000);
     retry_streams(model, RETRY_FAULT_NONE, STREAM_CALLS / 2);
-    points = '{COVER_RETRY_TIER_OFF, COVER_RETRY_FULL_PASS, COVER_RETRY_NO_TIME,
-               COVER_RETRY_FULL_WAIT, COVER_RETRY_CLEAR, COVER_RETRY_WITHIN,
-               COVER_RETRY_NEXT_WINDOW, COVER_RETRY_BUCKET, COVER_RETRY_LATE,
-               COVER_RETRY_JOIN_TIER0, COVER_RETRY_JOIN_TIER1, COVER_RETRY_JOIN_TIER2,
-               COVER_RETRY_1023, COVER_RETRY_1024, COVER_RETRY_2047, COVER_RETRY_2048};
+    // Each case in some tier, then the join and field counts
+    points = '{
+        COVER_RETRY_TIER_OFF_TIER0,
+        COVER_RETRY_FULL_PASS_TIER0,
+        COVER_RETRY_NO_TIME_TIER0,
+        COVER_RETRY_FULL_WAIT_TIER0,
+        COVER_RETRY_CLEAR_TIER0,
+        COVER_RETRY_WITHIN_TIER0,
+        COVER_RETRY_NEXT_WINDOW_TIER0,
+        COVER_RETRY_BUCKET_TIER0
+    };
+    foreach (points[i]) begin
+      check(
+          model.hits[points[i]] + model.hits[int'(points[i])+1] + model.hits[int'(points[i])+2] != 0,
+          $sformatf("cover point %s not hit in any tier", points[i].name()));
+    end
+    points = '{
+        COVER_RETRY_LATE,
+        COVER_RETRY_JOIN_TIER0,
+        COVER_RETRY_JOIN_TIER1,
+        COVER_RETRY_JOIN_TIER2,
+        COVER_RETRY_1023,
+        COVER_RETRY_1024,
+        COVER_RETRY_2047,
+        COVER_RETRY_2048
+    };
     foreach (points[i]) begin
       check(model.hits[points[i]] != 0, $sformatf("cover point %s not hit", points[i].name()));
     end
