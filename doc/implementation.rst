@@ -300,36 +300,49 @@ Full design
      - ``make synth`` (65,536 entries)
      - ``make gate``, synthesis (8,192 entries)
    * - Cells
-     - 601,936
-     - 601,902
+     - 698,895
+     - 682,765
    * - Registers
-     - 130,725
-     - 129,803
+     - 152,963
+     - 152,122
    * - Macros
      - 527
      - 239
    * - Area, all cells (um²)
-     - 1,816,411
-     - 792,459
+     - 1,831,060
+     - 806,103
    * - Area, macros (um²)
      - 1,727,569
      - 703,869
    * - Setup slack, layout estimate
-     - 24 ps
-     - 39 ps
+     - 22 ps
+     - 3 ps
    * - Latest path of the estimate
-     - ``ldn_interp`` of tier 2, ``prod_q`` to ``sum16_q``
-     - ``ldn_commit_tier`` of tier 2, ``hz_q`` to the row register of the
-       tier's bank
+     - ``ldn_policy_lookup`` of tier 0, ``anchor_c8`` to the low part of the
+       window start adder
+     - ``ldn_policy_lookup`` of tier 0, ``anchor_c8`` to the low part of the
+       next window start adder
    * - Setup slack, netlist
-     - -417 ps
-     - -346 ps
+     - -256 ps
+     - -373 ps
 
-These figures are of the present revision. The synthesis that ``make gate``
-runs is the synthesis step of ``make pnr-full``, with the same netlist. Both
-builds meet the clock in the layout estimate.
+These figures are of the present revision, with the retry unit. The
+synthesis that ``make gate`` runs is the synthesis step of ``make pnr-full``,
+with the same netlist. Both builds meet the clock in the layout estimate.
 
-Three fixes in the RTL took the design there after the exact drain. On its
+The build at 8,192 entries takes the full synthesis effort (the variable
+``FULL_SYNTH_EFFORT`` of the tool settings), which searches about five times
+as long as the default. At the default effort, its first synthesis with the
+retry unit missed by 10 ps in the layout estimate, from ``tier_totals`` to
+``low_half`` of ``ldn_stats``, a three-way add of 32-bit halves that no
+change had touched. The retry unit made the design larger by about 97,000
+cells at 65,536 entries. The build at 65,536 entries meets the clock at the
+default effort. ``ldn_ctr_path``, which holds the retry unit, takes the full
+effort for its sign-off synthesis as well, because at the default effort it
+missed by less than 1 ps from ``prod_q`` to ``sum16_q`` in ``ldn_interp``.
+
+Before the retry unit, three fixes in the RTL took the design to the clock
+after the exact drain. On its
 first revision the build at 65,536 entries missed by 55 ps from ``limit_q``
 to ``tier_q`` in ``ldn_commit_tier``, because synthesis had joined the commit
 tier's ``limit_q`` and ``elapsed_q`` with the copies in ``ldn_interp`` that
@@ -343,10 +356,12 @@ by the carry of the lower half, which a Yosys equivalence run shows equal to
 the adder before at both widths the lookup uses. The third fix, in
 ``ldn_policy_regs``, is described under *Sign-off units*.
 
-In both builds the netlist slack is most negative from the store select of
-``ldn_stats`` to the data pins of a statistics macro (``store_select`` to
-``wd_in``), a wide net that layout buffers, as described under *Reading the
-results*.
+In the build at 65,536 entries the netlist slack is most negative from the
+store select of ``ldn_stats`` to the data pins of a statistics macro
+(``store_select`` to ``wd_in``), a wide net that layout buffers, as described
+under *Reading the results*. In the build at 8,192 entries it is most negative
+from ``cost_q`` to the cost products of ``ldn_interp``, whose operands fan out
+to every partial product.
 
 Whole-design layout
 ~~~~~~~~~~~~~~~~~~~

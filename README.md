@@ -215,6 +215,56 @@ inside the two hours at which CI is stopped, and `dv/known_issues.txt` lists
 it. The Murphi models and the whole-design layout were not run again for
 this change.
 
+### Retry-after
+
+A denied decision now carries `retry` in bits 127:112, which release 1.0
+reserved as zero: the wait after the request's own timestamp after which the
+same request would be allowed by every enabled tier, if no other request
+reached the rows of its keys in between and no table or policy changed. A
+late request's wait includes `now - timestamp`, so a client adds it to the
+timestamp it sent. The field is `{exp[5:0], frac[9:0]}`, worth `frac`
+nanoseconds when `exp` is 0 and `(1024 + frac) x 2^(exp - 1)` nanoseconds
+otherwise, rounded up, so it is exact below 2,048 ns and at most 2^-10 of the
+value above. All ones means that no wait can allow the request, which is the
+case when its cost is above the limit (or `B`) of any enabled tier. Allowed
+and marked decisions carry 0. `VERSION` reads `0x00010002` and `CONFIG` bit
+10 shows the field; the register header has both.
+
+Every enabled tier gives a wait from its state after the request, also a
+tier that allowed and counted the denied call, and the largest is reported:
+a sliding window waits for its estimate to fall to `limit - c` in this window
+or the next, a bucket for its drain to reach `B - c`, and a full set under
+action deny for the first way of its row that frees with time alone. The wait
+is never early: the request presented at its timestamp plus the decoded
+field, with nothing between, is allowed. It is also close: before rounding,
+it is no later than the first whole nanosecond at which the real-valued
+estimate is at most `limit - c - 1/32` (a bucket's real-valued level at most
+`B - c - 1/32`). `doc/interface.rst`, section *Retry-after*, gives every case
+as an exact integer formula and derives both bounds.
+
+The new unit `ldn_retry` runs one lane per tier behind the commit. A sliding
+window divides by its previous count or, into the next window, by its count
+after the request, through a reciprocal from a 256-entry seed table and two
+Newton steps, which is never above the exact reciprocal and within 2^-32 of
+it for every one of the 2^23 normalized divisors. The lanes have no feedback,
+so the decision latency grew from 28 to 40 cycles, the same for every request
+and type, and the throughput is unchanged.
+
+| Check | Make target | Result |
+|---|---|---|
+| Directed tests of the field: each case of each policy type, design review cases A1, A4 and A5, late requests, cost 0, costs above the limit and `B`, `prev` 0, `curr'` at 2^24 - 1, `W` of 1 ms and 3,600 s, `e` of 0 and `W - 1`, mixed types, the join choosing each tier, the largest value, and the field's rounding at 1,023, 1,024, 2,047 and 2,048 ns | `make test` (CI) | 5 tests in 19 rows across the four builds (the tier test in the three builds with more than one tier), every row passes in both simulators; each test fails on a planted off-by-one expected value |
+| Replay at the top level: every denied request of random traffic on sliding-window and bucket policies presented again alone at its timestamp plus the decoded field | `make test` (CI, `retry_replay`, default and one-tier builds) | every replay allowed (198 of 2,000 requests replayed in the default build) |
+| Reference model: the field bit for bit, and on every denied decision with a time the rounding, each tier's never-early and closeness bounds, and a replay of the request at its timestamp plus the decoded field on a copy of the model's state | `make test` (CI, every top-level test) | no failed check; under Verilator the top-level runs checked 346,718 denied decisions, each with its replay; the model self-test fails on each of 4 planted faults of the field |
+| Unit benches: the reciprocal over every one of the 2^23 normalized divisors and the divisor edges against exact division, and `ldn_retry` against a wide-integer reference with its promises | `make test` (CI) | `ldn_retry_recip` (42,943,421 checks) and `ldn_retry` (about 235,000 checks a seed, three seeds) pass in both simulators |
+| Proof that the reciprocal is never above the exact one, on the first and last seed intervals (2^15 divisors each) | `make formal` (CI) | passes, and fails when the last Newton shift is cut by one; the whole range does not finish in the solver and rests on the exhaustive bench |
+| Six mutant rows drawn on the new lines (M041 to M046) | `make mutants` (CI) | five killed, M042 proved equivalent with its out-of-range read resolved as zero |
+| Retry against the real-valued earliest time, Poisson, on-off and ramp traffic, sliding windows and buckets | `make accuracy` | no broken promise in 1,424,850 fields; largest excess of the decoded field 0.0046 of a call's time for buckets, and for sliding windows up to 1.2 calls' time at 3,600 s and 20.5 at 1 ms with `limit` 20,000, where a call's time is 50 ns and the field's rounding dominates |
+| Full design at 65,536 entries | `make synth` | meets 575 MHz in the layout estimate, 22 ps to spare |
+| Full design at 8,192 entries, synthesis step of the whole-design layout | `make gate` (the synthesis of `make pnr-full`) | GATE_RESULT |
+| Sign-off layout and equivalence of the retry unit and of the unit that holds it | `make pnr UNIT=...` | PNR_RESULT |
+
+CI_RESULT
+
 ## Measured results
 
 Each figure below was measured by the make target named beside it, on the
@@ -225,15 +275,16 @@ given for comparison.
 |---|---|---|---|
 | Decisions per cycle, 100,000 requests, random keys | 1 | 1.0000, no hold after warm-up, with sliding windows and with the three types mixed | `make test` (`throughput_random`, seeds 51 and 84) |
 | Decisions per cycle, 100,000 requests, one hot key | 1 | 1.0000, no hold after warm-up, with sliding windows and with the three types mixed | `make test` (`throughput_hot`, seeds 52 and 85) |
-| Decisions per cycle, distinct keys aimed at one bank | at least 0.5 | 0.7445 with sliding windows, 0.7443 with the three types mixed | `make test` (`one_bank`, seeds 53 and 86) |
-| Latency from acceptance to decision | fixed, at most 40 cycles | 28 cycles on every decision with an empty decision queue, for every policy type | `make test` (every top-level test) |
+| Decisions per cycle, distinct keys aimed at one bank | at least 0.5 | 0.7438 with sliding windows, 0.7437 with the three types mixed | `make test` (`one_bank`, seeds 53 and 86) |
+| Latency from acceptance to decision | fixed, at most 40 cycles | 40 cycles on every decision with an empty decision queue, for every policy type | `make test` (every top-level test) |
 | Decisions equal to the reference model | every request | every request of every top-level test | `make test` |
+| Retry field of a denied request | allowed when presented again at its timestamp plus the field with nothing between; before rounding no later than the first whole nanosecond at which the real-valued estimate is at most `limit - c - 1/32` | as specified on every denied decision of every top-level test (346,718 under Verilator, each replayed), and on 1,424,850 fields of Poisson, on-off and ramp traffic | `make test`, `make accuracy` |
 | Bucket calls against an exact token bucket and GCRA | token bucket equal to the exact form on every call, GCRA level within 2^-10 of a call of real arithmetic on both sides, a call of cost `B` at the reset time conforms | as specified on every bucket call; GCRA level within 0.00098 of a call of exact | `make test` (every bucket call of every top-level test), `make accuracy` |
 | Estimate above the exact formula | never below, under 1/64 | never below, at most 0.0039 (top level) and 0.0141 (counter path, 20,000 samples) | `make test` (`random`, `ldn_ctr_path`) |
 | Time gate hold after a 1 ms step | one sweeper pass | 4,134 cycles | `make test` (`time_gate`) |
 | Record throughput in a denial storm, host accepting every beat | one W beat per cycle | 1.0000 in the default and one-tier builds | `make test` (`burst_storm`) |
-| Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate, 24 ps to spare | `make synth` |
-| Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate, 39 ps to spare | `make gate` (the synthesis step of `make pnr-full`) |
+| Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate, 22 ps to spare | `make synth` |
+| Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate, 3 ps to spare, at the full synthesis effort that this build now takes (at the default effort it missed by 10 ps in a statistics path) | `make gate` (the synthesis step of `make pnr-full`) |
 | Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 65.6 ps (WC, `ldn_policy`), worst hold 9.8 ps (BC, `ldn_ctr_path`); the two units that the exact drain changed were laid out again | `make pnr` |
 | Routed netlists equal to the RTL | every sign-off unit | all nine proved equivalent | `make pnr` |
 | Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` |
