@@ -433,3 +433,13 @@ every denied decision of every top-level test in two ways. It replays the
 request at its timestamp plus the decoded ``retry`` on a copy of its state
 and requires an allow, and it checks the closeness bound against the
 real-valued earliest time.
+
+One more fault came up while the field was built. As first planned, a tier
+with a full set under action allow or mark added no wait, even when the cost
+was above its limit or ``B``. Such a tier lets the cost through only until a
+way of its row frees with time, and then denies it at every later time, so a
+replay after that time was denied (cost 11, tier 0 at limit 10 under allow
+on a row that frees 100,000 ns later, tier 1 denying with a wait of
+651,563 ns). A cost above the cap of any enabled tier now gives no time. The
+model test ``ldn_ref_retry_full_allow`` and the top-level ``retry_full_set``
+cover the case.
