@@ -412,7 +412,7 @@ module ldn_ctr_path_tb #(
                 "lane late_ns %0d, expected %0d", u_dut.rt.late_ns, p.exp.late_ns));
           check(u_dut.rt.ts_fine === p.exp.ts_fine, $sformatf(
                 "lane ts_fine %h, expected %h", u_dut.rt.ts_fine, p.exp.ts_fine));
-          for (int t = 0; t < MAX_TIERS; t++) begin
+          for (int t = 0; t < NUM_TIERS; t++) begin
             lane = u_dut.rt.lane[t];
             expected = p.exp.lane[t];
             if (!expected.active) begin
