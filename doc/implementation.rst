@@ -476,12 +476,17 @@ Sign-off units
 Measured with ``make pnr`` (or ``make pnr UNIT=<unit>``). Cells and the
 estimate slack are those of the unit's synthesis, slacks are in ps, and the
 times are each step's wall time on a shared eight-core machine. The rows of
-``ldn_policy`` and ``ldn_ctr_path``, whose RTL changed with the exact drain,
-were measured on the present revision with ``make pnr UNIT=<unit>`` and
-``PNR_THREADS=3``. The rows of ``ldn_ingress`` and ``ldn_csr`` stand from the
-revision with bucket policies (``make pnr UNIT=<unit>``, ``PNR_THREADS=2``).
-The other five units have the same logic as in release 1.0, and their rows
-are the figures of ``make pnr`` on that revision. Every unit routes every net
+``ldn_ctr_path``, which holds the retry unit, and of ``ldn_retry`` alone were
+measured on the present revision with ``make pnr UNIT=<unit>`` and
+``PNR_THREADS=2``, ``ldn_ctr_path`` with its synthesis at the full effort.
+``ldn_retry`` is not in the list of ``make pnr``, because ``ldn_ctr_path``
+lays it out with the rest of the counter path. ``ldn_ingress`` (the lateness
+of a request in the slot) and ``ldn_csr`` (``VERSION`` and ``CONFIG``) changed
+with the retry field as well and were laid out again on the present revision
+in the same way. The row of ``ldn_policy`` stands from the revision with the
+exact drain (``PNR_THREADS=3``). The other five units have the same logic as
+in release 1.0, and their rows are the figures of ``make pnr`` on that
+revision. Every unit routes every net
 with no router violation, meets setup and hold at both corners, and its
 routed netlist is proved equivalent to its RTL.
 
@@ -499,15 +504,15 @@ routed netlist is proved equivalent to its RTL.
      - Equivalence
      - Layout time
    * - ``ldn_ingress``
-     - 37,775
+     - 38,834
      - 0
-     - 2
-     - 123.6
-     - 39.6
-     - 389.5
-     - 12.7
-     - 53 s
-     - 377 s
+     - 17
+     - 131.1
+     - 38.5
+     - 394.5
+     - 11.1
+     - 90 s
+     - 516 s
    * - ``ldn_classify``
      - 7,506
      - 12
@@ -539,15 +544,25 @@ routed netlist is proved equivalent to its RTL.
      - 45 s
      - 644 s
    * - ``ldn_ctr_path``
-     - 150,653
+     - 237,157
      - 0
-     - 18
-     - 119.6
-     - 32.7
-     - 430.1
-     - 9.8
-     - 96 s
-     - 374 s
+     - 3
+     - 102.9
+     - 30.1
+     - 454.2
+     - 5.5
+     - 278 s
+     - 799 s
+   * - ``ldn_retry`` (alone)
+     - 83,388
+     - 0
+     - 23
+     - 122.9
+     - 34.4
+     - 753.8
+     - 10.2
+     - 115 s
+     - 419 s
    * - ``ldn_event``
      - 27,190
      - 6
@@ -569,15 +584,15 @@ routed netlist is proved equivalent to its RTL.
      - 67 s
      - 663 s
    * - ``ldn_csr``
-     - 6,068
+     - 6,073
      - 0
-     - 7
-     - 522.7
-     - 58.8
-     - 585.8
-     - 21.5
-     - 9 s
-     - 126 s
+     - 6
+     - 512.7
+     - 59.9
+     - 584.9
+     - 22.3
+     - 13 s
+     - 222 s
    * - ``ldn_fifo`` (egress queue)
      - 28,893
      - 0

@@ -260,8 +260,8 @@ and type, and the throughput is unchanged.
 | Six mutant rows drawn on the new lines (M041 to M046) | `make mutants` (CI) | five killed, M042 proved equivalent with its out-of-range read resolved as zero |
 | Retry against the real-valued earliest time, Poisson, on-off and ramp traffic, sliding windows and buckets | `make accuracy` | no broken promise in 1,424,850 fields; largest excess of the decoded field 0.0046 of a call's time for buckets, and for sliding windows up to 1.2 calls' time at 3,600 s and 20.5 at 1 ms with `limit` 20,000, where a call's time is 50 ns and the field's rounding dominates |
 | Full design at 65,536 entries | `make synth` | meets 575 MHz in the layout estimate, 22 ps to spare |
-| Full design at 8,192 entries, synthesis step of the whole-design layout | `make gate` (the synthesis of `make pnr-full`) | GATE_RESULT |
-| Sign-off layout and equivalence of the retry unit and of the unit that holds it | `make pnr UNIT=...` | PNR_RESULT |
+| Full design at 8,192 entries, synthesis step of the whole-design layout | `make gate` (the synthesis of `make pnr-full`) | meets 575 MHz in the layout estimate, 3 ps to spare, at the full synthesis effort that this build now takes (the default effort missed by 10 ps in a statistics path); the netlist passes `smoke` from zero and from X |
+| Sign-off layout and equivalence of the retry unit and of the unit that holds it | `make pnr UNIT=...` | `ldn_retry` alone and `ldn_ctr_path` pass, each routed netlist proved equivalent, worst setup 102.9 ps (WC, `ldn_ctr_path`), worst hold 5.5 ps (BC, `ldn_ctr_path`); `ldn_ctr_path` now synthesizes at the full effort, because at the default effort it missed by under 1 ps; `ldn_ingress` and `ldn_csr`, which changed with the field, pass again |
 
 CI_RESULT
 
@@ -285,7 +285,7 @@ given for comparison.
 | Record throughput in a denial storm, host accepting every beat | one W beat per cycle | 1.0000 in the default and one-tier builds | `make test` (`burst_storm`) |
 | Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate, 22 ps to spare | `make synth` |
 | Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate, 3 ps to spare, at the full synthesis effort that this build now takes (at the default effort it missed by 10 ps in a statistics path) | `make gate` (the synthesis step of `make pnr-full`) |
-| Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 65.6 ps (WC, `ldn_policy`), worst hold 9.8 ps (BC, `ldn_ctr_path`); the two units that the exact drain changed were laid out again | `make pnr` |
+| Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 65.6 ps (WC, `ldn_policy`), worst hold 5.5 ps (BC, `ldn_ctr_path`); the three units that the retry field changed (`ldn_ctr_path` with the retry unit, `ldn_ingress`, `ldn_csr`) were laid out again, and `ldn_retry` alone passes as well | `make pnr` |
 | Routed netlists equal to the RTL | every sign-off unit | all nine proved equivalent | `make pnr` |
 | Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` |
 | Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | not run on this revision. Met on the revision before the exact drain: every net routed with no router violation, worst setup 28.4 ps (WC), worst hold 6.6 ps (BC); the routed netlist is not checked for equivalence. Release 1.0 missed hold at BC by 2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` (resumed at its detailed route once the further router calls were added) |
