@@ -622,9 +622,10 @@ Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 Measured with ``make gate`` on the synthesized netlist of ``make
-pnr-full`` (default build, 8,192 entries, 601,902 cells, 239 macros) of the
+pnr-full`` (default build, 8,192 entries, 682,765 cells, 239 macros) of the
 present revision. Time is the wall time of each run on a shared eight-core
-machine. The whole target, synthesis included, took 338 s.
+machine. The target reused the netlist that ``make pnr-full`` had just
+synthesized.
 
 .. list-table::
    :header-rows: 1
@@ -634,13 +635,13 @@ machine. The whole target, synthesis included, took 338 s.
      - Cycles checked after reset
      - Time
    * - ``smoke-zero``
-     - Passed, 9 decisions checked exactly, latency 28 cycles
-     - 9,465
-     - 73 s
+     - Passed, 9 decisions checked exactly, latency 40 cycles
+     - 9,477
+     - 76 s
    * - ``smoke-x``
      - Passed, no unknown control output
-     - 9,465
-     - 59 s
+     - 9,477
+     - 68 s
 
 Not run
 -------
