@@ -80,7 +80,7 @@ These are the features of release 1.0.
 | `make formal` | The SymbiYosys proofs. |
 | `make mutants` | The mutant table, each row against its test. |
 | `make model` | The Murphi models (outside CI, needs the Debian package `rumur`). |
-| `make accuracy` | Over-admission against an exact sliding log, and of the bucket policies against an exact token bucket and GCRA (outside CI). |
+| `make accuracy` | Over-admission against an exact sliding log, of the bucket policies against an exact token bucket and GCRA, and the retry field against the real-valued earliest time (outside CI). |
 | `make synth` | Synthesis of the default build at 65,536 entries (outside CI). |
 | `make pnr` | Sign-off layout unit by unit at 8,192 entries, with equivalence of each routed netlist (outside CI). |
 | `make pnr-full` | Layout of the whole design at 8,192 entries (outside CI). |
