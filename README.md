@@ -187,7 +187,7 @@ within the same response time (96 or 97 cycles). Per request, a product of
 the elapsed time and the drain rate gives the floor or one below it, and an
 exact compare of `elapsed x limit` with the candidate times `W` picks the
 floor. The compare fits in the stages that the drain had, so the latency
-stays at 28 cycles for every policy type. The static policy table is 35 bits
+stayed at 28 cycles for every policy type (40 since the retry field). The static policy table is 35 bits
 wider. Three paths that the closure runs found too slow after this change
 were mended in the RTL, as `doc/implementation.rst` describes.
 
