@@ -465,10 +465,18 @@ them in the detailed route with its further call. The routed netlist of the
 whole design was not checked for equivalence, because the equivalence check
 takes a design this large only unit by unit.
 
-``make pnr-full`` was not run on the revision with the exact drain, so the
-figures of this section stand from the revisions named above. On the present
-revision its synthesis step meets the clock in the layout estimate (see
-*Full design*).
+``make pnr-full`` was not run on the revision with the exact drain. It was
+run once on the present revision, with the retry unit, on four threads beside
+test and CI runs, and it failed after 2 hours 12 minutes. Its synthesis met
+the clock in the estimate by 3 ps at the full effort, and the layout reached
+the end of the detailed route, but 47 router violations were left after the
+three further router calls (20 shorts, 20 end-of-line faults and one
+spacing fault on M6, and 6 faults on M4 and M5), most of them where the
+router reported more nets than tracks near (221, 598) um. The final report
+then refused to extract parasitics, so this run gives no timing figure. The
+figures above stand from the revisions named there. The next step is to
+spread the congested area, for example with a lower placement density around
+it, and run the layout again.
 
 Sign-off units
 ~~~~~~~~~~~~~~

@@ -288,7 +288,7 @@ given for comparison.
 | Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 65.6 ps (WC, `ldn_policy`), worst hold 5.5 ps (BC, `ldn_ctr_path`); the three units that the retry field changed (`ldn_ctr_path` with the retry unit, `ldn_ingress`, `ldn_csr`) were laid out again, and `ldn_retry` alone passes as well | `make pnr` |
 | Routed netlists equal to the RTL | every sign-off unit | all nine proved equivalent | `make pnr` |
 | Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` |
-| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | not run on this revision. Met on the revision before the exact drain: every net routed with no router violation, worst setup 28.4 ps (WC), worst hold 6.6 ps (BC); the routed netlist is not checked for equivalence. Release 1.0 missed hold at BC by 2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` (resumed at its detailed route once the further router calls were added) |
+| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | missed on this revision: run once, it left 47 router violations after the further router calls (most in one congested area on M6), and the final report gave no timing. Met on the revision before the exact drain: every net routed with no router violation, worst setup 28.4 ps (WC), worst hold 6.6 ps (BC); the routed netlist is not checked for equivalence. Release 1.0 missed hold at BC by 2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` (resumed at its detailed route once the further router calls were added) |
 | Line and branch coverage of `rtl/` | 90% | 99.7% of lines, 99.6% of branches | `make coverage` |
 | Cover points of the test plan | every point hit or waived with its reason | 122 of 123 hit, the other one waived with its reason | `make coverage` |
 
