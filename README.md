@@ -262,6 +262,7 @@ and type, and the throughput is unchanged.
 | Full design at 65,536 entries | `make synth` | meets 575 MHz in the layout estimate, 22 ps to spare |
 | Full design at 8,192 entries, synthesis step of the whole-design layout | `make gate` (the synthesis of `make pnr-full`) | meets 575 MHz in the layout estimate, 3 ps to spare, at the full synthesis effort that this build now takes (the default effort missed by 10 ps in a statistics path); the netlist passes `smoke` from zero and from X |
 | Sign-off layout and equivalence of the retry unit and of the unit that holds it | `make pnr UNIT=...` | `ldn_retry` alone and `ldn_ctr_path` pass, each routed netlist proved equivalent, worst setup 102.9 ps (WC, `ldn_ctr_path`), worst hold 5.5 ps (BC, `ldn_ctr_path`); `ldn_ctr_path` now synthesizes at the full effort, because at the default effort it missed by under 1 ps; `ldn_ingress` and `ldn_csr`, which changed with the field, pass again |
+| Layout of the whole design, 8,192 entries, run once in the background | `make pnr-full` | missed: the detailed route left 47 violations after the further router calls, most where more nets met than tracks in one area of M6, and the final report gave no timing figure (2 hours 12 minutes on four threads) |
 
 CI_RESULT
 
