@@ -2157,12 +2157,12 @@ one a line, as its name in the report followed by the reason.
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-These figures were measured by ``make coverage`` in the run of ``.ci/run``
-on this revision, on the databases of its ``make test``: the unit tests under
-Verilator, the 156 top-level Verilator runs and the four build inventories.
-Every Verilator run passed. 122 of the 123 cover points were hit, and the one
-left (``c_host_exokay``) and one that was hit are waived (see `Cover
-points`_).
+These figures were measured by ``make coverage`` in the two-core run of
+``.ci/run`` on the revision with the retry field, on the databases of its
+``make test``: the unit tests under Verilator, the 177 top-level Verilator
+runs and the four build inventories. Every Verilator run passed. 122 of the
+123 cover points were hit, and the one left (``c_host_exokay``) and one that
+was hit are waived (see `Cover points`_).
 
 .. list-table::
    :header-rows: 1
@@ -2174,8 +2174,8 @@ points`_).
      - 198/199 (99.5%)
      - 54/54 (100.0%)
    * - ``rtl/commit``
-     - 337/337 (100.0%)
-     - 72/72 (100.0%)
+     - 374/374 (100.0%)
+     - 74/74 (100.0%)
    * - ``rtl/common``
      - 35/36 (97.2%)
      - 18/18 (100.0%)
@@ -2183,23 +2183,26 @@ points`_).
      - 304/308 (98.7%)
      - 146/146 (100.0%)
    * - ``rtl/ctr``
-     - 600/600 (100.0%)
-     - 128/128 (100.0%)
+     - 647/647 (100.0%)
+     - 134/134 (100.0%)
    * - ``rtl/event``
      - 322/322 (100.0%)
      - 130/130 (100.0%)
    * - ``rtl/ingress``
-     - 199/201 (99.0%)
-     - 50/50 (100.0%)
+     - 201/203 (99.0%)
+     - 52/52 (100.0%)
    * - ``rtl/policy``
      - 622/624 (99.7%)
-     - 171/174 (98.3%)
+     - 172/174 (98.9%)
+   * - ``rtl/retry``
+     - 532/532 (100.0%)
+     - 24/24 (100.0%)
    * - ``rtl/stats``
      - 242/242 (100.0%)
      - 80/80 (100.0%)
    * - Total
-     - 2859/2869 (99.7%)
-     - 849/852 (99.6%)
+     - 3477/3487 (99.7%)
+     - 884/886 (99.8%)
 
 ``ldn_top`` holds only instances and connections, which carry no line or
 branch points, so the report has no row for it. The simulator counts no
@@ -2207,7 +2210,8 @@ coverage, so its runs are not part of the figures. Toggle, expression and FSM
 coverage are not collected.
 
 With the databases of ``make test`` current, the target only builds the four
-inventories and merges, which took 119 s in that run of ``.ci/run``.
+inventories and merges, which took 238 s in that run of ``.ci/run`` on two
+cores.
 
 Mutants
 -------

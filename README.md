@@ -290,7 +290,7 @@ given for comparison.
 | Routed netlists equal to the RTL | every sign-off unit | all nine proved equivalent | `make pnr` |
 | Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` |
 | Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | missed on this revision: run once, it left 47 router violations after the further router calls (most in one congested area on M6), and the final report gave no timing. Met on the revision before the exact drain: every net routed with no router violation, worst setup 28.4 ps (WC), worst hold 6.6 ps (BC); the routed netlist is not checked for equivalence. Release 1.0 missed hold at BC by 2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` (resumed at its detailed route once the further router calls were added) |
-| Line and branch coverage of `rtl/` | 90% | 99.7% of lines, 99.6% of branches | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 99.7% of lines, 99.8% of branches (`rtl/retry` 100% of both) | `make coverage` |
 | Cover points of the test plan | every point hit or waived with its reason | 122 of 123 hit, the other one waived with its reason | `make coverage` |
 
 The design signs off unit by unit, as the requirements allow past 40,000
