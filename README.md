@@ -264,7 +264,16 @@ and type, and the throughput is unchanged.
 | Sign-off layout and equivalence of the retry unit and of the unit that holds it | `make pnr UNIT=...` | `ldn_retry` alone and `ldn_ctr_path` pass, each routed netlist proved equivalent, worst setup 102.9 ps (WC, `ldn_ctr_path`), worst hold 5.5 ps (BC, `ldn_ctr_path`); `ldn_ctr_path` now synthesizes at the full effort, because at the default effort it missed by under 1 ps; `ldn_ingress` and `ldn_csr`, which changed with the field, pass again |
 | Layout of the whole design, 8,192 entries, run once in the background | `make pnr-full` | missed: the detailed route left 47 violations after the further router calls, most where more nets met than tracks in one area of M6, and the final report gave no timing figure (2 hours 12 minutes on four threads) |
 
-CI_RESULT
+`.ci/run` on a fresh clone of the revision before the last document changes,
+with an empty home folder and held to two cores (`taskset -c 0,1`), passed
+`make lint` (31 s), `make test` (6,599 s: the unit tests and the 177
+top-level rows in each simulator), `make elab` (2 s) and `make coverage`
+(238 s: 99.7% of lines, 99.8% of branches, 122 of 123 cover points hit and
+the other one waived). Its `make formal` and `make mutants` were still running
+when the figures were written, about two hours after the start, so the
+two-core run takes well above the 90 minutes aimed at and above the two hours
+at which CI is stopped; `dv/known_issues.txt` lists it. `make formal` and
+`make mutants` of the same revision, run outside it on six cores, FORMAL_MUTANTS.
 
 ## Measured results
 
