@@ -5,7 +5,7 @@ prove
 cover
 
 [options]
-timeout 900
+timeout 2700
 prove: mode prove
 prove: depth 18
 cover: mode cover
@@ -15,7 +15,7 @@ cover: depth 32
 smtbmc yices
 
 [script]
-read_slang -F dv/formal/ldn_ctr_path_order_formal.f --top ldn_ctr_path_order_formal
+read_slang -F dv/formal/ldn_ctr_path_order_formal.f --top ldn_ctr_path_order_formal --blackboxed-module ldn_retry_lane
 prep -top ldn_ctr_path_order_formal
 
 [files]

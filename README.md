@@ -269,11 +269,11 @@ with an empty home folder and held to two cores (`taskset -c 0,1`), passed
 `make lint` (31 s), `make test` (6,599 s: the unit tests and the 177
 top-level rows in each simulator), `make elab` (2 s) and `make coverage`
 (238 s: 99.7% of lines, 99.8% of branches, 122 of 123 cover points hit and
-the other one waived). Its `make formal` and `make mutants` were still running
-when the figures were written, about two hours after the start, so the
-two-core run takes well above the 90 minutes aimed at and above the two hours
-at which CI is stopped; `dv/known_issues.txt` lists it. `make formal` and
-`make mutants` of the same revision, run outside it on six cores, FORMAL_MUTANTS.
+the other one waived). It was stopped inside `make formal` 2 hours 26
+minutes after its start, when the disk of the machine had filled with the
+outputs of layout and mutant runs beside it, so the two-core run takes well
+above the 90 minutes aimed at and above the two hours at which CI is stopped;
+`dv/known_issues.txt` lists it. FORMAL_MUTANTS
 
 ## Measured results
 
