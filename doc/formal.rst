@@ -483,7 +483,9 @@ What is not proved
   proof, apart from the free admit signal.
 - The front end (stages 0 to 12) and the egress queue are not in any proof,
   so the fixed latency from acceptance to ``m_dec`` rests on the order proof
-  for stages 12 to 27 and on simulation for the rest.
+  for stages 12 to 27, on the retry unit's proof ``ldn_retry_beat`` for
+  stages 27 to 39 (its results are in the verification plan, with the retry
+  field), and on simulation for the rest.
 - The decoder proof uses queues of two entries, three low word bits and the
   window select of the address, and one bit of write data. The decoder looks
   at an address only through its window and map, and moves data without

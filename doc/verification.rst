@@ -1919,10 +1919,25 @@ The bound checkers cover the counter path's side of the field.
 nearest expiry of a full set (``free_dc``). ``ldn_commit_checker`` checks
 that every request hands its lanes on one stage after the commit and that
 the commit's beat leaves ``retry`` zero. The order
-proof of the counter path checks the beat at stage 27 and at stage 39, and
-that ``ldn_retry`` changes nothing in it but ``retry``, with its cover depth
-raised from 22 to 32. The count and bucket proofs read the commit's beat at
-stage 27, and their depths are unchanged.
+proof of the counter path (``ldn_ctr_path_order``) checks the commit's
+verdict at stage 27, as it checked the decision before the field, with its
+depth and time limit unchanged; nothing in it observes the beat at stage 39,
+so the retry logic drops out of it. A proof with the whole retry unit inside
+it and the beat checked at stage 39 ran past its 900 s limit, and with the
+lanes as black boxes it was still in its induction after three minutes.
+``dv/formal/ldn_retry_beat.sby`` proves the rest on ``ldn_retry`` alone, by
+k-induction at depth 16: a verdict leaves as the decision exactly 12 cycles
+later and no other decision leaves, its beat is unchanged but for ``retry``,
+and ``retry`` is zero unless the verdict is a denial. Its lanes are
+stand-ins with free outputs (``dv/formal/ldn_retry_lane_free.sv``), so it
+holds for any wait they give, and it covers a denial with a time and one
+with no time. It failed on three planted faults applied to copies of
+``ldn_retry`` (the decision valid taken one stage early, the field filled
+on every verdict, the beat taken one stage early), each caught by the
+assertion named for it. Together the two proofs give the order and the
+fixed delay from stage 12 to the beat at stage 39. The count and bucket
+proofs read the commit's beat at stage 27, and their depths are
+unchanged.
 
 ``dv/formal/ldn_retry_recip.sby`` proves ``Y x dn <= 2^57`` and ``lz = 0``
 for every normalized divisor of the first (``i = 0``) and the last

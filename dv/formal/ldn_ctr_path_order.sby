@@ -5,17 +5,17 @@ prove
 cover
 
 [options]
-timeout 2700
+timeout 900
 prove: mode prove
 prove: depth 18
 cover: mode cover
-cover: depth 32
+cover: depth 22
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -F dv/formal/ldn_ctr_path_order_formal.f --top ldn_ctr_path_order_formal --blackboxed-module ldn_retry_lane
+read_slang -F dv/formal/ldn_ctr_path_order_formal.f --top ldn_ctr_path_order_formal
 prep -top ldn_ctr_path_order_formal
 
 [files]

@@ -21,12 +21,11 @@ module ldn_ctr_path_order_formal
     input logic     [NUM_TIERS-1:0][WAY_IDX_W-1:0] scrub_way
 );
 
-  // Cycles from the front end to the commit write, to the commit's outputs and to the
-  // decision beat
+  // Cycles from the front end to the commit write and to the commit's verdict. The retry
+  // unit's delay from the verdict to the decision beat is the proof ldn_retry_beat's;
+  // nothing here observes the beat, so the retry logic drops out of this proof.
   localparam int unsigned WRITE_DELAY = STAGE_COMMIT + 1 - STAGE_TIER;
   localparam int unsigned DECISION_DELAY = STAGE_DECISION - STAGE_TIER;
-  localparam int unsigned BEAT_DELAY = STAGE_BEAT - STAGE_TIER;
-  localparam int unsigned RETRY_DELAY = BEAT_DELAY - DECISION_DELAY;
 
   ldn_fe_if #(.NUM_TIERS(NUM_TIERS)) fe ();
   ldn_ctr_rd_if rd[NUM_TIERS] ();
@@ -64,16 +63,13 @@ module ldn_ctr_path_order_formal
       .ctl_rsp(ctl_rsp)
   );
 
-  logic                                          started = 1'b0;
-  logic      [    BEAT_DELAY-1:0]                slot_q;
-  logic      [    BEAT_DELAY-1:0]                request_q;
-  logic      [    BEAT_DELAY-1:0][REQ_TAG_W-1:0] tag_q;
-  logic      [DECISION_DELAY-1:0]                counter_q;
-  logic                                          request_in;
-  logic                                          counter_in;
-  dec_beat_t [   RETRY_DELAY-1:0]                verdict_q;
-  dec_beat_t                                     beat_kept;
-  dec_beat_t                                     verdict_kept;
+  logic                                     started = 1'b0;
+  logic [DECISION_DELAY-1:0]                slot_q;
+  logic [DECISION_DELAY-1:0]                request_q;
+  logic [DECISION_DELAY-1:0][REQ_TAG_W-1:0] tag_q;
+  logic [DECISION_DELAY-1:0]                counter_q;
+  logic                                     request_in;
+  logic                                     counter_in;
 
   // Start in reset
   always_ff @(posedge clk) begin
@@ -96,49 +92,29 @@ module ldn_ctr_path_order_formal
       request_q <= '0;
       counter_q <= '0;
     end else begin
-      slot_q <= {slot_q[BEAT_DELAY-2:0], fe_valid};
-      request_q <= {request_q[BEAT_DELAY-2:0], request_in};
+      slot_q <= {slot_q[DECISION_DELAY-2:0], fe_valid};
+      request_q <= {request_q[DECISION_DELAY-2:0], request_in};
       counter_q <= {counter_q[DECISION_DELAY-2:0], counter_in};
     end
   end
 
   always_ff @(posedge clk) begin
-    tag_q <= {tag_q[BEAT_DELAY-2:0], fe_slot.tag};
-    verdict_q <= {verdict_q[RETRY_DELAY-2:0], u_dut.verdict.beat};
-  end
-
-  // Compare beats without the retry field, which the retry unit adds and this proof does
-  // not cover
-  always_comb begin
-    beat_kept = dec.beat;
-    beat_kept.retry = '0;
-    verdict_kept = verdict_q[RETRY_DELAY-1];
-    verdict_kept.retry = '0;
+    tag_q <= {tag_q[DECISION_DELAY-2:0], fe_slot.tag};
   end
 
   // Reach a decision behind one of every other kind of slot
   c_decision :
-  cover property (@(posedge clk) started && rst_n && dec.valid && slot_q[BEAT_DELAY-2] &&
-      !request_q[BEAT_DELAY-2]);
+  cover property (@(posedge clk) started && rst_n && u_dut.verdict.valid &&
+      slot_q[DECISION_DELAY-2] && !request_q[DECISION_DELAY-2]);
 
-  // Every request leaves the commit DECISION_DELAY cycles after it arrives, and as a
-  // decision BEAT_DELAY cycles after it, with its own tag, so decisions leave in
-  // acceptance order
+  // Every request leaves the commit as a verdict exactly DECISION_DELAY cycles later,
+  // with its own tag, so verdicts leave in acceptance order
   a_verdict_latency :
   assert property (@(posedge clk) !started || !rst_n ||
       u_dut.verdict.valid == request_q[DECISION_DELAY-1]);
   a_verdict_order :
   assert property (@(posedge clk) !started || !rst_n || !u_dut.verdict.valid ||
       u_dut.verdict.beat.tag == tag_q[DECISION_DELAY-1]);
-  a_decision_latency :
-  assert property (@(posedge clk) !started || !rst_n || dec.valid == request_q[BEAT_DELAY-1]);
-  a_decision_order :
-  assert property (@(posedge clk) !started || !rst_n || !dec.valid ||
-      dec.beat.tag == tag_q[BEAT_DELAY-1]);
-
-  // The decision carries the commit's beat unchanged but for the retry field
-  a_decision_beat :
-  assert property (@(posedge clk) !started || !rst_n || !dec.valid || beat_kept == verdict_kept);
 
   // Every slot commits in every tier WRITE_DELAY cycles after it arrives
   for (genvar t = 0; t < NUM_TIERS; t++) begin : g_commit
