@@ -136,6 +136,12 @@ shift, so the shift rounds up. Bits of a shifted result above the range of
 ``W`` or ``2W`` are kept as one flag, so the minimum with ``W`` or ``2W``
 holds for every input.
 
+The bucket lane forms ``Nq x T`` with its own multiplier rather than from the
+commit's ``Uq' x T``, which gives the reset time. The reuse would still need
+``(B - c) x T``, whose first operand is only the 10 fraction bits narrower than
+``Uq'``, and the commit's product would have to travel to the lane at its full
+width, so it would save less than a third of one multiplier per tier.
+
 Reciprocal
 ----------
 
