@@ -257,6 +257,7 @@ and type, and the throughput is unchanged.
 | Reference model: the field bit for bit, and on every denied decision with a time the rounding, each tier's never-early and closeness bounds, and a replay of the request at its timestamp plus the decoded field on a copy of the model's state | `make test` (CI, every top-level test) | no failed check; under Verilator the top-level runs checked 346,718 denied decisions, each with its replay; the model self-test fails on each of 4 planted faults of the field |
 | Unit benches: the reciprocal over every one of the 2^23 normalized divisors and the divisor edges against exact division, and `ldn_retry` against a wide-integer reference with its promises | `make test` (CI) | `ldn_retry_recip` (42,943,421 checks) and `ldn_retry` (about 235,000 checks a seed, three seeds) pass in both simulators |
 | Proof that the reciprocal is never above the exact one, on the first and last seed intervals (2^15 divisors each) | `make formal` (CI) | passes, and fails when the last Newton shift is cut by one; the whole range does not finish in the solver and rests on the exhaustive bench |
+| Proof that the retry unit passes the commit's verdict to the decision beat exactly 12 cycles later, unchanged but for the field, which is zero unless denied (`ldn_retry_beat`, lanes with free outputs); the counter path's order proof checks the verdict at stage 27 | `make formal` (CI) | passes by k-induction, and fails on three planted faults applied to copies |
 | Six mutant rows drawn on the new lines (M041 to M046) | `make mutants` (CI) | five killed, M042 proved equivalent with its out-of-range read resolved as zero |
 | Retry against the real-valued earliest time, Poisson, on-off and ramp traffic, sliding windows and buckets | `make accuracy` | no broken promise in 1,424,850 fields; largest excess of the decoded field 0.0046 of a call's time for buckets, and for sliding windows up to 1.2 calls' time at 3,600 s and 20.5 at 1 ms with `limit` 20,000, where a call's time is 50 ns and the field's rounding dominates |
 | Full design at 65,536 entries | `make synth` | meets 575 MHz in the layout estimate, 22 ps to spare |
