@@ -123,8 +123,9 @@ and ``e_b`` is 0 when ``Nq <= 0`` and ``ceil(Nq x T / 2^rate_shift)`` otherwise.
 The policy stores ``rate_shift`` as ``z + 10``, the shift of a level in
 2^-10 units, so the lane shifts by the stored value as the reset time does. In
 a full set ``W - e`` counts only when ``own_next`` is set and ``2W - e`` only
-when ``own_same`` is set. ``free_dc`` is taken as at least 1, which every live
-way gives.
+when ``own_same`` is set. The lane takes ``free_dc`` without a clamp, because
+every live way gives at least 1, which ``ldn_hazard_checker`` asserts
+(``a_full_expiry_live``).
 
 The two divisors of a sliding window, ``prev`` and ``curr'``, both enter the
 reciprocal at stage 22, because the sign of ``h`` that chooses between them
@@ -166,7 +167,7 @@ Both are normalized and looked up, and the picked one goes on through the
 Newton steps. ``Y`` and ``lz`` come out nine cycles after the divisors.
 
 Over every ``dn`` from 2^23 to 2^24 - 1, ``Y x dn`` is at most 2^57 and above
-``2^57 - 2^25``, and ``Y`` is at most 2^34. The closest ``Y x dn`` comes to
+``2^57 - 2^25``, and ``Y`` stays below 2^34. The closest ``Y x dn`` comes to
 2^57 is 8 below it.
 
 Stage plan

@@ -232,7 +232,7 @@ module ldn_commit
   end
 
   assign dec.valid = dec_valid_q;
-  assign dec.beat = dec_beat_q;
+  assign dec.beat  = dec_beat_q;
 
   // Hand the request's lanes to the retry unit a stage after the commit
   always_ff @(posedge clk) begin
@@ -244,7 +244,7 @@ module ldn_commit
   end
 
   always_comb begin
-    rt.valid = lane_valid_q;
+    rt.valid   = lane_valid_q;
     rt.late_ns = slot_q[AT_LANE].late_ns;
     rt.ts_fine = slot_q[AT_LANE].ts_eff[EXPIRY_SHIFT-1:0];
     for (int t = 0; t < NUM_TIERS; t++) begin

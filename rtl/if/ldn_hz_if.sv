@@ -24,7 +24,7 @@ interface ldn_hz_if;
   logic [  COUNT_W-1:0] prev_base;
   logic [     PEND-1:0] prev_pend;
 
-  // Full set: nearest way expiry in coarse units, live ways of the request's policy
+  // Full set nearest expiry in coarse units, and live ways of the request's policy
   logic [ EXPIRY_W-1:0] free_dc;
   logic                 own_same;
   logic                 own_next;

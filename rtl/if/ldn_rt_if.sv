@@ -1,16 +1,17 @@
-// Retry lanes: what the commit hands the retry unit for each slot and tier
+// Retry lane interface
 
 interface ldn_rt_if #(
     parameter int unsigned NUM_TIERS = ldn_pkg::MAX_TIERS
 );
   import ldn_pkg::*;
 
-  // Registered at STAGE_LANE, one stage after the commit
+  // Lanes of one slot, registered at STAGE_LANE
   logic                        valid;
   logic     [        TS_W-1:0] late_ns;
   logic     [EXPIRY_SHIFT-1:0] ts_fine;
   rt_lane_t [   NUM_TIERS-1:0] lane;
 
   modport commit(output valid, output late_ns, output ts_fine, output lane);
+
   modport retry(input valid, input late_ns, input ts_fine, input lane);
 endinterface

@@ -77,6 +77,19 @@ module ldn_retry_lane
     $error("ldn_retry_lane: LATENCY must equal the %0d pipeline stages", STAGES);
   end
 
+  // Check that the parts cover their operands
+  if (W_PARTS * W_PART_W != WINDOW_W || K_LOW_W >= K_W) begin : g_window_parts
+    $error("ldn_retry_lane: the parts of W x (32a + 1) do not cover W and K");
+  end
+
+  if (WK_PARTS * WK_SLICE_W < WK_W || INV_PARTS * INV_SLICE_W < INV_W) begin : g_lane_parts
+    $error("ldn_retry_lane: the parts of W x (32a + 1) x Y do not cover the operands");
+  end
+
+  if (PARTS * NEED_PART_W < NEED_MAG_W || PARTS * RATE_PART_W < RATE_W) begin : g_drain_parts
+    $error("ldn_retry_lane: the parts of Nq x T do not cover the operands");
+  end
+
   // Lane registers, and the kind of wait
   rt_lane_t                        in_q;
   logic        [ EXPIRY_SHIFT-1:0] ts_fine_q;
@@ -92,9 +105,9 @@ module ldn_retry_lane
 
   // Times within the window
   logic        [     WINDOW_W-1:0] window_q      [     AT_HEAD:AT_DRAIN];
-  logic        [     WINDOW_W-1:0] elapsed_q     [       AT_HEAD:STAGES];
-  logic        [     WINDOW_W-1:0] left_q        [       AT_HEAD:STAGES];
-  logic        [      TWICE_W-1:0] left_next_q   [       AT_HEAD:STAGES];
+  logic        [     WINDOW_W-1:0] elapsed_q     [      AT_HEAD:AT_LANE];
+  logic        [     WINDOW_W-1:0] left_q        [      AT_HEAD:AT_LANE];
+  logic        [      TWICE_W-1:0] left_next_q   [      AT_HEAD:AT_LANE];
 
   // Sliding window headroom and divisor
   head_t                           head_q;
@@ -155,8 +168,9 @@ module ldn_retry_lane
   logic        [       WAIT_W-1:0] other_q       [     AT_OTHER:AT_LANE];
   logic        [       WAIT_W-1:0] wait_q;
 
-  // Register the lane fields again before any arithmetic. The unit's input budget leaves
-  // too little of the cycle for the wide adds of the headroom and the window ends.
+  // Register the lane fields again before the wide adds of the headroom and the window ends.
+  // The reciprocal normalizes its divisors straight from the commit, because a further stage
+  // would move the beat past stage 39.
   always_ff @(posedge clk) begin
     in_q <= lane;
     ts_fine_q <= ts_fine;
@@ -191,7 +205,7 @@ module ldn_retry_lane
     elapsed_q[AT_HEAD] <= in_q.elapsed;
     left_q[AT_HEAD] <= in_q.window - in_q.elapsed;
     left_next_q[AT_HEAD] <= {in_q.window, 1'b0} - TWICE_W'(in_q.elapsed);
-    for (int s = AT_HEAD + 1; s <= STAGES; s++) begin
+    for (int s = AT_HEAD + 1; s <= AT_LANE; s++) begin
       elapsed_q[s]   <= elapsed_q[s-1];
       left_q[s]      <= left_q[s-1];
       left_next_q[s] <= left_next_q[s-1];
@@ -261,7 +275,6 @@ module ldn_retry_lane
   end
 
   // Multiply by the reciprocal in parts
-
   always_ff @(posedge clk) begin
     for (int i = 0; i < WK_PARTS; i++) begin
       for (int j = 0; j < INV_PARTS; j++) begin

@@ -45,6 +45,11 @@ module ldn_retry_recip
     $error("ldn_retry_recip: LATENCY must equal the %0d pipeline stages", STAGES);
   end
 
+  // Check that the halves and parts cover their operands
+  if (2 * NORM_HALF_W != COUNT_W || ERROR1_PARTS * ERROR1_PART_W != ERROR1_W) begin : g_parts
+    $error("ldn_retry_recip: the halves of the divisor or the parts of the error do not fit");
+  end
+
   // Both divisors up to the pick
   logic        [           1:0][ZEROS_W-1:0] lead;
   logic        [           1:0][ZEROS_W-1:0] lead_q;
