@@ -1,6 +1,6 @@
 // Random traffic and measured targets
 
-class ldn_tests extends ldn_test_retry;
+class ldn_tests extends ldn_test_retry_corners;
 
   localparam int THROUGHPUT_REQUESTS = 100000;
   localparam int WARM_UP_REQUESTS = 2000;
@@ -509,6 +509,12 @@ class ldn_tests extends ldn_test_retry;
       "retry_tiers": test_retry_tiers();
       "retry_field": test_retry_field();
       "retry_replay": test_retry_replay();
+      "retry_late_limits": test_retry_late_limits();
+      "retry_late_overflow": test_retry_late_overflow();
+      "retry_sliding_edges": test_retry_sliding_edges();
+      "retry_bucket_edges": test_retry_bucket_edges();
+      "retry_full_edges": test_retry_full_edges();
+      "retry_tier_enables": test_retry_tier_enables();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
