@@ -957,6 +957,47 @@ fails.
        must be allowed or marked, and a denied call with a field of 0 fails.
        The test prints its counts and fails below 150 replays.
      -
+   * - ``retry_late_limits``
+     - Late calls whose lateness makes the whole wait: carries of the field
+       at 2^21 - 1 and 2^32 - 1, the rounding of 2^48 + 2^38 + 1, 2^63, and
+       2047 x 2^53 (``0xDBFF``), the largest value whose decoded wait a
+       timestamp can still reach. The call of timestamp 0 is denied 1 ns
+       before that wait and allowed at it.
+     -
+   * - ``retry_late_overflow``
+     - A call of timestamp 0 whose wait is 2047 x 2^53 + 1. The field is
+       ``0xDC00``, which decodes to 2^64, so the call cannot be presented
+       again and the model reports the broken promise. The test fails (see
+       ``dv/known_issues.txt``).
+     -
+   * - ``retry_sliding_edges``
+     - ``W = 2^41`` with ``d = 4``, where each lane is a whole multiple of
+       2^34 - 1 with nothing to round, ``W`` of 3,600 s with ``d = 2^23`` and
+       ``a = 2^23 - 1``, limit 0 with cost 0, and three tiers in which the
+       tier that allowed and counted the call has ``h = prev`` (no wait) and
+       then ``h = prev - 1`` (the largest wait). The test fails on a build
+       with fewer than three tiers.
+     -
+   * - ``retry_bucket_edges``
+     - Cost ``B``, whose wait equals the reset time of the same decision,
+       cost between ``B`` and the limit (no time), and the extreme rates:
+       1 per 3,600 s - 1 ns (``z + 10 = 0``) and 2^24 - 1 per 1 ms
+       (``z + 10 = 45``) with waits of 1 and 2 ns. Buckets filled at the end
+       of a window and denied at the start of the next, on the rolled value
+       ``U_old - limit``, with and without ``count_denied``.
+     -
+   * - ``retry_full_edges``
+     - A full row of a token policy under deny with ways of its own and of
+       another policy, where the other policy frees first, cost between
+       ``B`` and the limit (no time), a full tier under mark with a cost
+       above its limit beside a denying tier (no time), and a row whose
+       coarse expiry wraps past 2^26, with a late call and a replay.
+     - FULL_DENY, FULL_MARK
+   * - ``retry_tier_enables``
+     - A tier disabled in the profile, and in the one-tier build tiers 1
+       and 2 enabled in the profile, each with a policy of limit 0 that
+       would otherwise give no time.
+     -
    * - ``throughput_random``, ``throughput_hot``, ``one_bank``
      - Measured targets, below. With ``+bucket_policies``, token-bucket and
        GCRA policies run beside the sliding windows. Each tier of each
@@ -1798,9 +1839,9 @@ decision, and the other counts on the denied decisions with a time.
 Top-level tests
 ~~~~~~~~~~~~~~~
 
-The six retry tests are described in `Tests`_. Their expected fields were
-worked out apart from the model, with ``dv/tests/cases/retry_expected.py``
-and ``retry_scenarios.py``, and every directed test compares them with the
+The twelve retry tests are described in `Tests`_. Their expected fields were
+worked out apart from the model, with ``dv/tests/cases/retry_expected.py``,
+``retry_scenarios.py`` and ``retry_corners.py``, and every directed test compares them with the
 block's decisions beside the model's comparison.
 
 .. list-table::
@@ -1827,6 +1868,24 @@ block's decisions beside the model's comparison.
    * - ``retry_replay``
      - ``default``, ``1tier``
      - 219 and 220
+   * - ``retry_late_limits``
+     - ``default``, ``1tier``
+     - 221 and 222
+   * - ``retry_late_overflow``
+     - ``default``
+     - 223
+   * - ``retry_sliding_edges``
+     - ``default``
+     - 224
+   * - ``retry_bucket_edges``
+     - ``default``, ``1tier``
+     - 225 and 226
+   * - ``retry_full_edges``
+     - ``default``
+     - 227
+   * - ``retry_tier_enables``
+     - ``default``, ``1tier``
+     - 228 and 229
 
 Each directed test was seen to fail when one expected value was off by one.
 Changing the expected 0 of an allowed call to 1 added exactly one failed
