@@ -280,6 +280,17 @@ package ldn_ref_pkg;
     longint         value;
   } retry_tier_t;
 
+  // Terms of one tier that the wait and its check both start from
+  typedef struct {
+    logic [127:0] window;
+    logic [127:0] elapsed;
+    longint       headroom;
+    logic [127:0] divisor;
+    logic [127:0] excess;
+    logic [127:0] offset;
+    longint       need;
+  } retry_terms_t;
+
   // Hash constants
   localparam logic [63:0] HASH_C[4] = '{
       64'h9E37_79B9_7F4A_7C15,
@@ -516,16 +527,34 @@ package ldn_ref_pkg;
     return (128'd1024 + 128'(field[RETRY_FRAC_W-1:0])) << (field[15:RETRY_FRAC_W] - 1);
   endfunction
 
-  // Elapsed time at which a bucket has drained what a call of this cost still needs
-  function automatic logic [127:0] retry_bucket_time(input longint value, input logic [31:0] cost,
-                                                     input logic [23:0] burst,
-                                                     input logic [32:0] rate, input int shift);
-    longint need;
+  // Elapsed time at which a bucket has drained what a call still needs, need in units of 2^-10
+  function automatic logic [127:0] retry_bucket_time(input longint need, input logic [32:0] rate,
+                                                     input int shift);
     int scale;
-    need = value + (longint'(cost) - longint'(burst)) * BUCKET_ONE;
     if (need <= 0) return '0;
     scale = shift + BUCKET_FRAC_W;
     return (128'(need) * 128'(rate) + (128'd1 << scale) - 128'd1) >> scale;
+  endfunction
+
+  // Derive the terms of one tier for a call of this cost
+  function automatic retry_terms_t retry_terms(input retry_tier_t info, input logic [31:0] cost);
+    retry_terms_t terms;
+    terms.window = 128'(info.fields.window);
+    terms.elapsed = 128'(info.elapsed);
+    terms.headroom = longint'(info.fields.limit) - longint'(cost) - info.curr;
+    terms.need = info.value + (longint'(cost) - longint'(info.fields.burst)) * BUCKET_ONE;
+
+    // Decay of prev in this window while headroom is left, else of curr' in the next
+    if (terms.headroom >= 0) begin
+      terms.divisor = 128'(info.prev);
+      terms.excess  = 128'(info.prev - terms.headroom);
+      terms.offset  = '0;
+    end else begin
+      terms.divisor = 128'(info.curr);
+      terms.excess  = 128'(-terms.headroom);
+      terms.offset  = terms.window - terms.elapsed;
+    end
+    return terms;
   endfunction
 
   function automatic logic [11:0] profile_policy(input profile_t profile, input int tier);
@@ -1700,13 +1729,10 @@ package ldn_ref_pkg;
                              input logic [31:0] cost, output retry_case_e kind,
                              output logic [127:0] wait_ns);
       policy_fields_t fields;
-      logic [127:0] window;
-      logic [127:0] elapsed;
+      retry_terms_t terms;
       logic [127:0] reach;
-      longint headroom;
-      fields  = info.fields;
-      window  = 128'(fields.window);
-      elapsed = 128'(info.elapsed);
+      fields = info.fields;
+      terms = retry_terms(info, cost);
       wait_ns = '0;
       kind = RETRY_TIER_OFF;
       if (!info.on) return;
@@ -1724,29 +1750,24 @@ package ldn_ref_pkg;
       // Bucket: the drain the call still needs, in the frame of its window
       if (info.bucket) begin
         kind  = RETRY_BUCKET;
-        reach = retry_bucket_time(info.value, cost, fields.burst, rate_of(info.policy),
-                                  rate_shift_of(info.policy));
-        if (reach > 2 * window) reach = 2 * window;
-        if (reach > elapsed) wait_ns = reach - elapsed;
+        reach = retry_bucket_time(terms.need, rate_of(info.policy), rate_shift_of(info.policy));
+        if (reach > 2 * terms.window) reach = 2 * terms.window;
+        if (reach > terms.elapsed) wait_ns = reach - terms.elapsed;
         return;
       end
 
       // Sliding window: decay of prev in this window, or of curr' in the next
-      headroom = longint'(fields.limit) - longint'(cost) - info.curr;
       kind = RETRY_CLEAR;
-      if (headroom >= info.prev) return;
-      if (headroom >= 0) begin
-        kind  = RETRY_WITHIN;
-        reach = retry_lane(fields.window, 24'(info.prev), 24'(info.prev - headroom), retry_fault);
-        if (reach > window && retry_fault != RETRY_FAULT_NO_WINDOW_MIN) reach = window;
-        if (reach > elapsed) wait_ns = reach - elapsed;
-        return;
+      if (terms.headroom >= info.prev) return;
+      kind  = terms.headroom >= 0 ? RETRY_WITHIN : RETRY_NEXT_WINDOW;
+      reach = retry_lane(fields.window, 24'(terms.divisor), 24'(terms.excess), retry_fault);
+      if (reach > terms.window && retry_fault != RETRY_FAULT_NO_WINDOW_MIN) reach = terms.window;
+      if (kind == RETRY_WITHIN) begin
+        if (reach > terms.elapsed) wait_ns = reach - terms.elapsed;
+      end else begin
+        wait_ns = reach;
+        if (retry_fault != RETRY_FAULT_NO_NEXT_OFFSET) wait_ns = wait_ns + terms.offset;
       end
-      kind  = RETRY_NEXT_WINDOW;
-      reach = retry_lane(fields.window, 24'(info.curr), 24'(-headroom), retry_fault);
-      if (reach > window && retry_fault != RETRY_FAULT_NO_WINDOW_MIN) reach = window;
-      wait_ns = reach;
-      if (retry_fault != RETRY_FAULT_NO_NEXT_OFFSET) wait_ns = wait_ns + window - elapsed;
     endfunction
 
     // Full set: the first expiry of a way, or the start of the window two after a way of the policy
@@ -1879,58 +1900,40 @@ package ldn_ref_pkg;
     function string check_retry_tier(input int tier, input retry_tier_t info, input logic [63:0] t,
                                      input logic [31:0] cost, input retry_case_e kind,
                                      input logic [127:0] wait_ns);
-      policy_fields_t fields;
-      logic [127:0] window;
-      logic [127:0] elapsed;
-      logic [127:0] divisor;
-      logic [127:0] excess;
-      logic [127:0] offset;
+      retry_terms_t terms;
       logic [127:0] reach;
       logic [127:0] bound;
-      longint headroom;
-      longint need;
-      fields  = info.fields;
-      window  = 128'(fields.window);
-      elapsed = 128'(info.elapsed);
+      terms = retry_terms(info, cost);
       case (kind)
         RETRY_WITHIN, RETRY_NEXT_WINDOW: begin
-          headroom = longint'(fields.limit) - longint'(cost) - info.curr;
-          if (kind == RETRY_WITHIN) begin
-            divisor = 128'(info.prev);
-            excess  = 128'(info.prev - headroom);
-            offset  = '0;
-          end else begin
-            divisor = 128'(info.curr);
-            excess  = 128'(-headroom);
-            offset  = window - elapsed;
-          end
-
           // First whole ns at which the real estimate is at most limit - c - 1/32
-          reach = (window * (32 * excess + 1) + 32 * divisor - 1) / (32 * divisor);
-          if (kind == RETRY_WITHIN) bound = reach > elapsed ? reach - elapsed : '0;
-          else bound = offset + reach;
+          reach = (terms.window * (32 * terms.excess + 1) + 32 * terms.divisor - 1)
+              / (32 * terms.divisor);
+          if (kind == RETRY_WITHIN) bound = reach > terms.elapsed ? reach - terms.elapsed : '0;
+          else bound = terms.offset + reach;
           if (wait_ns > bound) return $sformatf("wait above the bound %0d", bound);
 
           // Never before the real estimate reaches limit - c - 1/64, unless at a window start
-          reach = kind == RETRY_WITHIN ? elapsed + wait_ns : wait_ns - offset;
-          if ((kind == RETRY_NEXT_WINDOW || wait_ns != 0) && reach < window
-              && 64 * divisor * reach < window * (64 * excess + 1)) begin
+          reach = kind == RETRY_WITHIN ? terms.elapsed + wait_ns : wait_ns - terms.offset;
+          if ((kind == RETRY_NEXT_WINDOW || wait_ns != 0) && reach < terms.window
+              && 64 * terms.divisor * reach < terms.window * (64 * terms.excess + 1)) begin
             return $sformatf("elapsed %0d is before the real time of level limit - c - 1/64", reach);
           end
         end
         RETRY_BUCKET: begin
-          need = info.value + (longint'(cost) - longint'(fields.burst)) * BUCKET_ONE;
           bound = '0;
-          if (need > 0) begin
-            reach = ((32 * 128'(need) + 128'(BUCKET_ONE)) * window + 32 * 128'(BUCKET_ONE)
-                     * 128'(fields.limit) - 1) / (32 * 128'(BUCKET_ONE) * 128'(fields.limit));
-            if (reach > elapsed) bound = reach - elapsed;
+          if (terms.need > 0) begin
+            reach = ((32 * 128'(terms.need) + 128'(BUCKET_ONE)) * terms.window + 32
+                     * 128'(BUCKET_ONE) * 128'(info.fields.limit) - 1)
+                / (32 * 128'(BUCKET_ONE) * 128'(info.fields.limit));
+            if (reach > terms.elapsed) bound = reach - terms.elapsed;
           end
           if (wait_ns > bound) return $sformatf("wait above the bound %0d", bound);
-          reach = elapsed + wait_ns;
-          if (wait_ns != 0 && reach < 2 * window
-              && reach * 128'(fields.limit) * 128'(BUCKET_ONE) < 128'(need) * window) begin
-            return $sformatf("elapsed %0d is before the real drain reaches %0d / 2^10", reach, need);
+          reach = terms.elapsed + wait_ns;
+          if (wait_ns != 0 && reach < 2 * terms.window && reach * 128'(info.fields.limit)
+              * 128'(BUCKET_ONE) < 128'(terms.need) * terms.window) begin
+            return $sformatf("elapsed %0d is before the real drain reaches %0d / 2^10", reach,
+                             terms.need);
           end
         end
         RETRY_FULL_WAIT: begin
