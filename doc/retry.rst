@@ -235,12 +235,13 @@ Verification
    * - ``ldn_retry``
      - Random and edge lanes on three tiers and random verdict beats, one
        slot a cycle, with a reset in mid-traffic. The beat must equal the
-       verdict with the field of a wide-integer reference, and each lane's
-       wait and flag must equal the reference. Each sliding wait must let the
-       counter path's own compare allow and stay within
-       ``ceil(W (a + 1/32) / d)``. Each bucket wait must let the exact drain
-       reach ``Nq`` and stay within the real-valued time for ``Nq + 1/32``. The
-       decoded field must lie in ``[v, v (1 + 2^-10))``.
+       verdict with the field of the reference, and each lane's wait and flag
+       must equal the reference. The reference builds each wait from the
+       lane's inputs with the model's lane, drain and encoder functions.
+       Each sliding wait must let the counter path's own compare allow and
+       stay within ``ceil(W (a + 1/32) / d)``. Each bucket wait must let the
+       exact drain reach ``Nq`` and stay within the real-valued time for
+       ``Nq + 1/32``. The decoded field must lie in ``[v, v (1 + 2^-10))``.
 
 You run them with ``make test-verilator-ldn_retry_recip``,
 ``make test-sim-ldn_retry_recip``, ``make test-verilator-ldn_retry`` and

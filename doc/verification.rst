@@ -1856,11 +1856,12 @@ document "Retry unit" gives the checks of the two retry benches in full.
        are positive, ``2^57 - 2^25 < Y x dn <= 2^57`` and ``Y <= 2^34``.
    * - ``ldn_retry``
      - 1 to 3
-     - The beat and each lane's wait against a wide-integer reference
-       (``dv/retry/ldn_retry_ref_pkg.sv``), each wait against its promise
-       (the counter path's own compare allows at ``e`` plus the wait, the
-       bucket drain reaches ``Nq``, and both closeness bounds), the worked
-       values of the field, and a reset in mid-traffic.
+     - The beat and each lane's wait against a reference
+       (``dv/retry/ldn_retry_ref_pkg.sv``) that builds each wait from the
+       lane's inputs with the model's lane, drain and encoder, each wait
+       against its promise (the counter path's own compare allows at ``e``
+       plus the wait, the bucket drain reaches ``Nq``, and both closeness
+       bounds), and a reset in mid-traffic.
    * - ``ldn_ctr_path``
      - 1 to 3
      - The lanes against the bench model and the beat at stage 39. Every

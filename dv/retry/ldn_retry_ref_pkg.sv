@@ -2,6 +2,8 @@
 
 package ldn_retry_ref_pkg;
   import ldn_pkg::*;
+  import ldn_ref_pkg::retry_lane;
+  import ldn_ref_pkg::retry_bucket_time;
 
   typedef logic [127:0] wide_t;
   typedef logic signed [127:0] signed_wide_t;
@@ -23,8 +25,6 @@ package ldn_retry_ref_pkg;
   } tier_wait_t;
 
   localparam wide_t ONE = 128'd1;
-  localparam int unsigned LANE_ONE = 62;
-  localparam int unsigned RETRY_SMALL = 2048;
 
   function automatic wide_t min_of(input wide_t a, input wide_t b);
     return a < b ? a : b;
@@ -48,6 +48,7 @@ package ldn_retry_ref_pkg;
 
   // Reciprocal of a divisor of 24 bits: table seed, then two Newton steps. Every value
   // fits 64 bits.
+  // Independent of the model's retry_reciprocal on purpose, to expose the intermediate values
   function automatic recip_t recip_of(input longint unsigned divisor);
     recip_t          result;
     longint unsigned norm;
@@ -72,15 +73,6 @@ package ldn_retry_ref_pkg;
     return result;
   endfunction
 
-  // Elapsed time of the sliding window lane: ceil(W x (32a + 1) x Y / 2^(62 - lz))
-  function automatic wide_t lane_of(input wide_t window, input wide_t divisor, input wide_t above);
-    recip_t reciprocal;
-    reciprocal = recip_of(64'(divisor));
-    return ceil_div(
-        window * (32 * above + 1) * reciprocal.recip, ONE << (LANE_ONE - reciprocal.zeros)
-    );
-  endfunction
-
   function automatic bit is_bucket(input ptype_e ptype);
     return ptype inside {PTYPE_TOKEN, PTYPE_GCRA};
   endfunction
@@ -91,7 +83,9 @@ package ldn_retry_ref_pkg;
         <<< BKT_FRAC_W);
   endfunction
 
-  // Wait of one tier, relative to the effective time, or no time
+  // Wait of one tier, relative to the effective time, or no time. The model's retry_tier
+  // reads its own tables, so the lane's inputs are composed here around the model's lane and
+  // drain.
   function automatic tier_wait_t tier_wait_of(input rt_lane_t lane,
                                               input logic [EXPIRY_SHIFT-1:0] ts_fine);
     tier_wait_t   result;
@@ -101,6 +95,7 @@ package ldn_retry_ref_pkg;
     wide_t        elapsed;
     wide_t        cost;
     wide_t        free;
+    wide_t        excess;
     wide_t        lane_end;
     wide_t        drain_end;
     signed_wide_t head;
@@ -132,9 +127,10 @@ package ldn_retry_ref_pkg;
 
     // Bucket: drain down to B - c
     if (is_bucket(lane.ptype)) begin
+      // Take the fraction bits of the level off the stored shift, because the model adds them
       need = need_of(lane);
-      drain_end = need <= 0 ? '0 :
-          ceil_div(wide_t'(need) * wide_t'(lane.rate), ONE << lane.rate_shift);
+      drain_end = retry_bucket_time(longint'(need), lane.rate,
+                                    int'(lane.rate_shift) - ldn_ref_pkg::BUCKET_FRAC_W);
       drain_end = min_of(drain_end, 2 * window);
       result.wait_ns = drain_end > elapsed ? drain_end - elapsed : '0;
       return result;
@@ -144,41 +140,15 @@ package ldn_retry_ref_pkg;
     head = signed_wide_t'(lane.limit) - signed_wide_t'(lane.cost) - signed_wide_t'(lane.curr);
     if (head >= signed_wide_t'(lane.prev)) return result;
     if (head >= 0) begin
-      lane_end =
-          min_of(window, lane_of(window, lane.prev, wide_t'(signed_wide_t'(lane.prev) - head)));
+      excess = wide_t'(signed_wide_t'(lane.prev) - head);
+      lane_end = min_of(window, retry_lane(lane.window, lane.prev, COUNT_W'(excess)));
       result.wait_ns = lane_end > elapsed ? lane_end - elapsed : '0;
     end else begin
-      lane_end = min_of(
-          window, lane_of(window, lane.curr, wide_t'(lane.curr) - (wide_t'(lane.limit) - cost)));
+      excess = wide_t'(lane.curr) - (wide_t'(lane.limit) - cost);
+      lane_end = min_of(window, retry_lane(lane.window, lane.curr, COUNT_W'(excess)));
       result.wait_ns = window - elapsed + lane_end;
     end
     return result;
-  endfunction
-
-  // Field value of a wait: exact below 2048, else 10 fraction bits rounded up
-  function automatic logic [RETRY_W-1:0] encode(input wide_t value);
-    int    top;
-    wide_t exponent;
-    wide_t mantissa;
-    if (value < RETRY_SMALL) return RETRY_W'(value);
-    top = floor_log2(value);
-    exponent = wide_t'(top - 9);
-    mantissa = ceil_div(value, ONE << (top - 10));
-    if (mantissa == 2048) begin
-      exponent = exponent + 1;
-      mantissa = 1024;
-    end
-    if (exponent > 63 || (exponent == 63 && mantissa == 2047)) return RETRY_NO_TIME;
-    return RETRY_W'((exponent << RETRY_FRAC_W) | (mantissa - 1024));
-  endfunction
-
-  function automatic wide_t decode(input logic [RETRY_W-1:0] code);
-    wide_t exponent;
-    wide_t fraction;
-    exponent = wide_t'(code >> RETRY_FRAC_W);
-    fraction = wide_t'(code[RETRY_FRAC_W-1:0]);
-    if (exponent == 0) return fraction;
-    return (1024 + fraction) << (exponent - 1);
   endfunction
 
   // The counter path's weight: q = floor((x << s) x R / 2^41) with p = floor(log2 W),

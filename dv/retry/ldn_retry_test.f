@@ -5,6 +5,7 @@
 ../../rtl/retry/ldn_retry_lane.sv
 ../../rtl/retry/ldn_retry_encode.sv
 ../../rtl/retry/ldn_retry.sv
+../model/ldn_ref_pkg.sv
 ../common/ldn_tb_check_pkg.sv
 ldn_retry_ref_pkg.sv
 ldn_retry_tb.sv

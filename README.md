@@ -255,7 +255,7 @@ and type, and the throughput is unchanged.
 | Directed tests of the field: each case of each policy type, design review cases A1, A4 and A5, late requests, cost 0, costs above the limit and `B`, `prev` 0, `curr'` at 2^24 - 1, `W` of 1 ms and 3,600 s, `e` of 0 and `W - 1`, mixed types, the join choosing each tier, the largest value, and the field's rounding at 1,023, 1,024, 2,047 and 2,048 ns | `make test` (CI) | 5 tests in 19 rows across the four builds (the tier test in the three builds with more than one tier), every row passes in both simulators; each test fails on a planted off-by-one expected value |
 | Replay at the top level: every denied request of random traffic on sliding-window and bucket policies presented again alone at its timestamp plus the decoded field | `make test` (CI, `retry_replay`, default and one-tier builds) | every replay allowed (198 of 2,000 requests replayed in the default build) |
 | Reference model: the field bit for bit, and on every denied decision with a time the rounding, each tier's never-early and closeness bounds, and a replay of the request at its timestamp plus the decoded field on a copy of the model's state | `make test` (CI, every top-level test) | no failed check; under Verilator the top-level runs checked 346,718 denied decisions, each with its replay; the model self-test fails on each of 4 planted faults of the field |
-| Unit benches: the reciprocal over every one of the 2^23 normalized divisors and the divisor edges against exact division, and `ldn_retry` against a wide-integer reference with its promises | `make test` (CI) | `ldn_retry_recip` (42,943,421 checks) and `ldn_retry` (about 235,000 checks a seed, three seeds) pass in both simulators |
+| Unit benches: the reciprocal over every one of the 2^23 normalized divisors and the divisor edges against exact division, and `ldn_retry` against a reference built on the model's lane, drain and encoder, with its promises | `make test` (CI) | `ldn_retry_recip` (42,943,421 checks) and `ldn_retry` (about 235,000 checks a seed, three seeds) pass in both simulators |
 | Proof that the reciprocal is never above the exact one, on the first and last seed intervals (2^15 divisors each) | `make formal` (CI) | passes, and fails when the last Newton shift is cut by one; the whole range does not finish in the solver and rests on the exhaustive bench |
 | Six mutant rows drawn on the new lines (M041 to M046) | `make mutants` (CI) | five killed, M042 proved equivalent with its out-of-range read resolved as zero |
 | Retry against the real-valued earliest time, Poisson, on-off and ramp traffic, sliding windows and buckets | `make accuracy` | no broken promise in 1,424,850 fields; largest excess of the decoded field 0.0046 of a call's time for buckets, and for sliding windows up to 1.2 calls' time at 3,600 s and 20.5 at 1 ms with `limit` 20,000, where a call's time is 50 ns and the field's rounding dominates |
