@@ -12,8 +12,8 @@ memory_map
 opt_clean
 
 [gate]
-!sed -i "342s/if (divisor\[k\]\[i\])/if ((i < COUNT_W) ? divisor[k][i] : 1'b0)/" rtl/retry/ldn_retry_recip.sv
-!sed -n 342p rtl/retry/ldn_retry_recip.sv | grep -qF "(i < COUNT_W) ? divisor[k][i] : 1'b0"
+!sed -i "s/if (divisor\[k\]\[i\])/if ((i < COUNT_W) ? divisor[k][i] : 1'b0)/" rtl/retry/ldn_retry_recip.sv
+!grep -qF "(i < COUNT_W) ? divisor[k][i] : 1'b0" rtl/retry/ldn_retry_recip.sv
 read_slang -F rtl/ldn_core.f --top ldn_retry_recip --allow-toplevel-iface-ports --keep-hierarchy
 prep -top ldn_retry_recip
 memory_map
