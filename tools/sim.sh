@@ -3,6 +3,7 @@
 #
 # Usage: tools/sim.sh check FILE_LIST TOP
 #        tools/sim.sh run FILE_LIST TOP SEED [PLUSARGS...]
+# SIM_THREADS, where set, caps the threads of a run and of its compile.
 set -euo pipefail
 
 mode=$1
@@ -22,7 +23,10 @@ case $mode in
     seed=$1
     shift
     mkdir -p "$cache"
-    exec poppy sim --cache "$cache" --timescale 1ns/1ps -F "$file_list" --top "$top" --seed "$seed" "$@"
+    threads=()
+    [ -z "${SIM_THREADS:-}" ] || threads=(--threads "$SIM_THREADS" --build-threads "$SIM_THREADS")
+    exec poppy sim --cache "$cache" --timescale 1ns/1ps "${threads[@]}" -F "$file_list" --top "$top" \
+      --seed "$seed" "$@"
     ;;
   *)
     echo "usage: $0 check|run FILE_LIST TOP [SEED]" >&2

@@ -62,13 +62,18 @@ EQUIV_GOLDEN_X ?= free
 equiv_run = EQUIV_LIBS='$(SYNTH_LIBS)' EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) EQUIV_THREADS=$(SYNTH_THREADS) \
 	EQUIV_GOLDEN_X=$(EQUIV_GOLDEN_X) tools/equiv.sh $(1) $(2) $(3) $(4)
 
+# Simulator threads of each run. Make and the test runners already run one simulation a
+# core, and more threads a run only contend for the same cores.
+SIM_THREADS ?= 1
+export SIM_THREADS
+
 # Top-level test smoke on the gate-level netlist: $(call gate_sim,FILE_LIST,SEED,START).
 # START zero clears every flip-flop of the cell models at time zero, and x
 # leaves them unknown, so that only the reset can make the outputs known.
 GATE_THREADS ?= 3
 GATE_START.zero := -initreg 0
 GATE_START.x :=
-gate_sim = tools/sim.sh run $(1) ldn_tb $(2) +test=smoke -nospecify --threads $(GATE_THREADS) \
+gate_sim = SIM_THREADS= tools/sim.sh run $(1) ldn_tb $(2) +test=smoke -nospecify --threads $(GATE_THREADS) \
 	$(GATE_START.$(3))
 
 # Top-level tests in the simulator: the run template of dv/tests/run_tests.py
