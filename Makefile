@@ -49,8 +49,14 @@ test: test-top-verilator test-top-sim $(VERILATOR_RUNS) $(SIM_RUNS)
 	@$(SUMMARY) test
 
 # Top-level tests of dv/tests/tests.list, each build compiled once per simulator
-TOP_JOBS ?= $(shell nproc)
-TOP_RUNNER := python3 dv/tests/run_tests.py --jobs $(TOP_JOBS)
+TOP_JOBS ?= $(JOBS)
+TOP_RUNNER = python3 dv/tests/run_tests.py --jobs $(TOP_JOBS)
+
+# Make test holds one core a job. The two top-level runners start together and share make's
+# jobs, and a unit build takes one job, because make keeps the other jobs busy.
+UNIT_BUILD_JOBS ?= $(JOBS)
+test: TOP_JOBS = $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
+test: UNIT_BUILD_JOBS = 1
 .PHONY: test-top-sim test-top-verilator test-verilator coverage-stamp
 
 test-top-sim: | fresh-test
@@ -73,7 +79,7 @@ $(SIM_RUNS): test-sim-%: | fresh-test
 	@dv/scripts/run_test.sh sim $* $(TEST.$*)
 
 $(VERILATOR_RUNS): test-verilator-%: | fresh-test coverage-stamp
-	@BUILD_JOBS=$(JOBS) dv/scripts/run_test.sh verilator $* $(TEST.$*)
+	@BUILD_JOBS=$(UNIT_BUILD_JOBS) dv/scripts/run_test.sh verilator $* $(TEST.$*)
 
 # Synthesis lint of every shipped build, macros as black boxes
 elab: $(ELAB_RUNS)

@@ -167,7 +167,7 @@ def main():
     if args.simulator == "verilator":
         builds = sorted({entry["build"] for entry in entries})
         workers = max(1, min(len(builds), args.build_jobs))
-        per_build = max(1, min(args.build_jobs, (2 * args.build_jobs) // workers))
+        per_build = max(1, args.build_jobs // workers)
 
         # Compile through ccache where it is installed
         environment = dict(os.environ)
