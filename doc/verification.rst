@@ -306,7 +306,7 @@ You run the list under Verilator with::
 
    python3 dv/tests/run_tests.py --jobs 2
 
-The runner compiles the builds side by side into ``build/dv``, sharing
+The runner compiles the builds side by side into ``build/dv``, dividing
 ``--build-jobs`` among them, runs every entry, prints one line per run and
 closes with ``N passed, M failed``. A run passes only when it exits 0 and its
 log closes with ``N passed, 0 failed``. The runs start longest first, using
@@ -322,10 +322,21 @@ all their seeds.
 ``dv/tests/tests.list`` in both simulators. Its Verilator runs are built with
 coverage on and leave one coverage database for each run that passes, so
 ``make coverage`` reads them and builds no testbench of its own.
-Each Verilator build of a unit test compiles with as many jobs as make was
-given (``make -j2``), or with one job without ``-j``. You can set the count
-of a single run with ``BUILD_JOBS`` when you call ``dv/scripts/run_test.sh``
-directly.
+Under ``make test`` every job that make was given (``make -j2``) holds one
+core. The two top-level runners start together and each takes half of the
+jobs (``TOP_JOBS``), and each unit build compiles with one job. A unit or
+top-level target that you call on its own takes all of make's jobs, or one
+job without ``-j``. You can set the count of a single run with
+``BUILD_JOBS`` when you call ``dv/scripts/run_test.sh`` directly. Each
+simulator run takes one thread.
+
+The unit builds split every generated function at 3,000 statements
+(``--output-split-cfuncs``), because g++ took minutes on each counter bank
+of the counter path bench as one function. The initial blocks of a testbench
+are compiled without optimization where Verilator writes them to files of
+their own (``dv/scripts/verilator_initial.mk``). Verilator inlines every
+task that such a block calls, and the largest block came to about 100,000
+lines of C++ that cannot be split, which took minutes at the usual level.
 
 .. list-table:: Plusargs
    :header-rows: 1

@@ -53,8 +53,12 @@ if [ "$mode" != sim ]; then
     export OBJCACHE=${OBJCACHE:-ccache} CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
   fi
   start=$SECONDS
+
+  # Split the large functions of the design, because g++ took minutes on each counter bank
+  # of 27,000 lines, and build the testbench initial blocks through the make include
   verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
     --x-assign unique --x-initial unique -j "$build_jobs" "${coverage[@]}" -F "$file_list" --top-module "$top" \
+    --output-split-cfuncs 3000 -MAKEFLAGS "-f $PWD/dv/scripts/verilator_initial.mk" \
     -Mdir "$dir/obj_dir" -o "$top" >"$dir/build.log" 2>&1 || built=0
   echo "$([ "$built" = 1 ] && echo built || echo "failed to build") test $name for $mode ($((SECONDS - start)) s, -j $build_jobs)"
 fi
