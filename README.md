@@ -253,6 +253,7 @@ and type, and the throughput is unchanged.
 | Check | Make target | Result |
 |---|---|---|
 | Directed tests of the field: each case of each policy type, design review cases A1, A4 and A5, late requests, cost 0, costs above the limit and `B`, `prev` 0, `curr'` at 2^24 - 1, `W` of 1 ms and 3,600 s, `e` of 0 and `W - 1`, mixed types, the join choosing each tier, the largest value, and the field's rounding at 1,023, 1,024, 2,047 and 2,048 ns | `make test` (CI) | 5 tests in 19 rows across the four builds (the tier test in the three builds with more than one tier), every row passes in both simulators; each test fails on a planted off-by-one expected value |
+| Directed tests of the field's corners, written from the specification alone: waits made of lateness up to 2047 x 2^53 ns, `W` of 2^41 with whole lanes, `W` of 3,600 s with the widest lane product, limit 0, the tier that allowed giving the largest wait, cost `B` against the reset time, the extreme bucket rates, rolled buckets, full rows of a token policy, coarse expiries that wrap, and disabled tiers | `make test` (CI) | 6 tests in 9 rows; 8 rows pass in both simulators. `retry_late_overflow` fails in both and is a known issue: a call of timestamp 0 whose wait is one nanosecond above 2047 x 2^53 gets `0xDC00`, as the encoding gives, which decodes to 2^64, so it cannot be presented again and the never-early promise cannot hold; the specification does not yet say what the field holds when the timestamp plus the decoded wait passes 2^64 - 1 |
 | Replay at the top level: every denied request of random traffic on sliding-window and bucket policies presented again alone at its timestamp plus the decoded field | `make test` (CI, `retry_replay`, default and one-tier builds) | every replay allowed (198 of 2,000 requests replayed in the default build) |
 | Reference model: the field bit for bit, and on every denied decision with a time the rounding, each tier's never-early and closeness bounds, and a replay of the request at its timestamp plus the decoded field on a copy of the model's state | `make test` (CI, every top-level test) | no failed check; under Verilator the top-level runs checked 346,718 denied decisions, each with its replay; the model self-test fails on each of 4 planted faults of the field |
 | Unit benches: the reciprocal over every one of the 2^23 normalized divisors and the divisor edges against exact division, and `ldn_retry` against a reference built on the model's lane, drain and encoder, with its promises | `make test` (CI) | `ldn_retry_recip` (42,943,421 checks) and `ldn_retry` (about 235,000 checks a seed, three seeds) pass in both simulators |
