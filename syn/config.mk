@@ -28,9 +28,11 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.72
 export MACRO_PLACE_HALO = 2 2
 
-# Handshake pins of the whole design on one edge, next to each other
+# Handshake pins of the whole design on one edge, next to each other, and less
+# of M6 in global route
 ifeq ($(DESIGN_NAME),ldn_top)
 export IO_CONSTRAINTS = $(dir $(DESIGN_CONFIG))ldn_top_io.tcl
+export FASTROUTE_TCL = $(dir $(DESIGN_CONFIG))ldn_top_route.tcl
 endif
 
 # Slack per corner and open nets after the final report
