@@ -473,10 +473,44 @@ the end of the detailed route, but 47 router violations were left after the
 three further router calls (20 shorts, 20 end-of-line faults and one
 spacing fault on M6, and 6 faults on M4 and M5), most of them where the
 router reported more nets than tracks near (221, 598) um. The final report
-then refused to extract parasitics, so this run gives no timing figure. The
-figures above stand from the revisions named there. The next step is to
-spread the congested area, for example with a lower placement density around
-it, and run the layout again.
+then refused to extract parasitics, so this run gives no timing figure.
+
+A second run on the same logic holds back half of M6 in the global route of
+the whole design (``syn/ldn_top_route.tcl``, which keeps the platform's other
+layer settings), because over the RAM macros M6 is the only horizontal layer
+and the platform holds back only a quarter. It took about 1 hour 50 minutes
+on three threads. The detailed route ended with no violation by its eighth
+pass, so the further router calls were not needed, and every net was routed.
+Timing missed at both corners:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Worst setup (ps)
+     - Worst hold (ps)
+   * - WC
+     - -769.2 (total -47,566)
+     - 28.3
+   * - BC
+     - -211.4
+     - 3.5
+
+The worst path at both corners runs from the timestamp pins of the request
+port (``s_req_tdata[184..247]``) through the write-time compare of
+``ldn_ingress_slot`` to ``s_req_tready``. The pins are on the left edge and
+the compare was placed about 580 um from them. At BC it is the only failing
+path. At WC register paths fail by up to 382 ps as well, in the write-back
+pool of the tier 1 and tier 2 counter banks (``avail``), into the read data
+of a counter bank from its forward match (-328 ps) and into the first
+ingress stage (-297 ps). These failures were already present after the clock
+tree, before the global route that the setting acts on. Every unit meets
+timing in its own layout, so the misses come from the distances of the whole
+floorplan, which has grown with the retry unit, and need placement
+constraints or a registered compare at the port, not a route setting. The
+figures above stand from the revisions named there. After two runs on this
+revision the whole-design layout is listed as missed, with the figures of
+the second run.
 
 Sign-off units
 ~~~~~~~~~~~~~~

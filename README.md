@@ -264,7 +264,7 @@ and type, and the throughput is unchanged.
 | Full design at 65,536 entries | `make synth` | meets 575 MHz in the layout estimate, 22 ps to spare |
 | Full design at 8,192 entries, synthesis step of the whole-design layout | `make gate` (the synthesis of `make pnr-full`) | meets 575 MHz in the layout estimate, 3 ps to spare, at the full synthesis effort that this build now takes (the default effort missed by 10 ps in a statistics path); the netlist passes `smoke` from zero and from X |
 | Sign-off layout and equivalence of the retry unit and of the unit that holds it | `make pnr UNIT=...` | `ldn_retry` alone and `ldn_ctr_path` pass, each routed netlist proved equivalent, worst setup 102.9 ps (WC, `ldn_ctr_path`), worst hold 5.5 ps (BC, `ldn_ctr_path`); `ldn_ctr_path` now synthesizes at the full effort, because at the default effort it missed by under 1 ps; `ldn_ingress` and `ldn_csr`, which changed with the field, pass again |
-| Layout of the whole design, 8,192 entries, run once in the background | `make pnr-full` | missed: the detailed route left 47 violations after the further router calls, most where more nets met than tracks in one area of M6, and the final report gave no timing figure (2 hours 12 minutes on four threads) |
+| Layout of the whole design, 8,192 entries, run twice in the background | `make pnr-full` | missed: the first run left 47 router violations, most where more nets met than tracks in one area of M6, and gave no timing figure; the second, with half of M6 held back in the global route, routed every net with no violation and missed setup by 769.2 ps at WC and 211.4 ps at BC (worst hold 28.3 ps WC, 3.5 ps BC), worst from the request's timestamp pins through the write-time compare to `s_req_tready`, with register paths of the counter banks' write-back pools at WC up to -382 ps |
 
 `.ci/run` on a fresh clone of the revision before the last document changes,
 with an empty home folder and held to two cores (`taskset -c 0,1`), passed
@@ -300,7 +300,7 @@ given for comparison.
 | Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 65.6 ps (WC, `ldn_policy`), worst hold 5.5 ps (BC, `ldn_ctr_path`); the three units that the retry field changed (`ldn_ctr_path` with the retry unit, `ldn_ingress`, `ldn_csr`) were laid out again, and `ldn_retry` alone passes as well | `make pnr` |
 | Routed netlists equal to the RTL | every sign-off unit | all nine proved equivalent | `make pnr` |
 | Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` |
-| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | missed on this revision: run once, it left 47 router violations after the further router calls (most in one congested area on M6), and the final report gave no timing. Met on the revision before the exact drain: every net routed with no router violation, worst setup 28.4 ps (WC), worst hold 6.6 ps (BC); the routed netlist is not checked for equivalence. Release 1.0 missed hold at BC by 2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` (resumed at its detailed route once the further router calls were added) |
+| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | missed on this revision after two runs: every net routed with no router violation in the second, worst setup -769.2 ps (WC) and -211.4 ps (BC), worst hold 3.5 ps (BC); the first left 47 router violations on M6 and gave no timing. Met on the revision before the exact drain: every net routed with no router violation, worst setup 28.4 ps (WC), worst hold 6.6 ps (BC); the routed netlist is not checked for equivalence. Release 1.0 missed hold at BC by 2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` (resumed at its detailed route once the further router calls were added) |
 | Line and branch coverage of `rtl/` | 90% | 99.7% of lines, 99.8% of branches (`rtl/retry` 100% of both) | `make coverage` |
 | Cover points of the test plan | every point hit or waived with its reason | 122 of 123 hit, the other one waived with its reason | `make coverage` |
 
