@@ -267,15 +267,21 @@ and type, and the throughput is unchanged.
 | Layout of the whole design, 8,192 entries, run twice in the background | `make pnr-full` | missed: the first run left 47 router violations, most where more nets met than tracks in one area of M6, and gave no timing figure; the second, with half of M6 held back in the global route, routed every net with no violation and missed setup by 769.2 ps at WC and 211.4 ps at BC (worst hold 28.3 ps WC, 3.5 ps BC), worst from the request's timestamp pins through the write-time compare to `s_req_tready`, with register paths of the counter banks' write-back pools at WC up to -382 ps |
 
 `.ci/run` on a fresh clone of the revision before the last document changes,
-with an empty home folder and held to two cores (`taskset -c 0,1`), passed
-`make lint` (31 s), `make test` (6,599 s: the unit tests and the 177
-top-level rows in each simulator), `make elab` (2 s) and `make coverage`
-(238 s: 99.7% of lines, 99.8% of branches, 122 of 123 cover points hit and
-the other one waived). It was stopped inside `make formal` 2 hours 26
-minutes after its start, when the disk of the machine had filled with the
-outputs of layout and mutant runs beside it, so the two-core run takes well
-above the 90 minutes aimed at and above the two hours at which CI is stopped;
-`dv/known_issues.txt` lists it. FORMAL_MUTANTS
+with an empty home folder and held to six cores (`taskset -c 2-7`), passed in
+42 minutes 40 seconds: 549 checks passed and 0 failed, with the two runs of
+`retry_late_overflow` counted as known issues. Coverage is 99.7% of lines
+and 99.8% of branches, with 122 of 123 cover points hit and the other one
+waived. The eight proofs passed and the 46 mutant rows gave 39 killed, 5
+proved equivalent and 2 waived. Held to two cores (`taskset -c 0,1`) beside
+it, on the revision before the known issue was named as the results name it,
+the same run took 102 minutes 57 seconds (lint 21 s, test 3,983 s, elab 1 s,
+coverage 174 s, formal 1,415 s, mutants 583 s) with every check passed but the
+two runs of that test and the coverage report that counted them. That is
+inside the two hours at which CI is stopped and above the 90 minutes aimed
+at, and `dv/known_issues.txt` lists it. The unit builds now split their large
+functions and compile the testbench initial blocks without optimization, and
+each simulation runs on one thread with the job counts fitted to the cores,
+which took `make test` on two cores from 6,599 s to 3,983 s.
 
 ## Measured results
 
