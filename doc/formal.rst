@@ -66,12 +66,26 @@ Results
      - pass
      - 230 s
    * - ``ldn_ctr_path_order`` prove
-     - Decisions leave in acceptance order, and every slot commits within a
-       fixed bound
+     - Verdicts leave the commit in acceptance order, and every slot commits
+       within a fixed bound
      - smtbmc yices, k-induction
      - unbounded (k = 18)
      - pass
      - 21 s
+   * - ``ldn_retry_beat`` prove
+     - The retry unit passes the verdict to the decision beat 12 cycles
+       later, unchanged but for ``retry``, which is zero unless denied
+     - smtbmc yices, k-induction
+     - unbounded (k = 16)
+     - pass
+     - 6 s
+   * - ``ldn_retry_recip`` first, last
+     - The reciprocal is never above the exact one, on the first and last
+       seed intervals
+     - smtbmc bitwuzla, BMC
+     - 10 cycles
+     - pass
+     - 268 s
    * - ``ldn_ctr_path_count`` bmc
      - No update is lost or duplicated
      - smtbmc bitwuzla, BMC
@@ -101,7 +115,9 @@ Results
 Every cover task passes as well (``ldn_event`` 26 s to 40 cycles,
 ``ldn_ctr_bank`` 38 s to 20, ``ldn_ctr_path_order`` 27 s to 22,
 ``ldn_ctr_path_count`` 152 s to 26, ``ldn_ctr_path_bucket`` 337 s to 20,
-``ldn_csr_decoder`` 36 s to 24). The
+``ldn_csr_decoder`` 36 s to 24). The two retry rows are the whole times of
+``make formal-ldn_retry_beat`` and ``make formal-ldn_retry_recip`` (both
+tasks, cover included) in the CI run of the present revision on six cores. The
 times are the wall-clock times of each task in one run of ``make -j5
 formal`` on an eight-core machine, where the whole run took 5 minutes 16
 seconds. The ``ldn_event`` times come from a later run of ``make
