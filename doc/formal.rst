@@ -116,8 +116,8 @@ Every cover task passes as well (``ldn_event`` 26 s to 40 cycles,
 ``ldn_ctr_bank`` 38 s to 20, ``ldn_ctr_path_order`` 27 s to 22,
 ``ldn_ctr_path_count`` 152 s to 26, ``ldn_ctr_path_bucket`` 337 s to 20,
 ``ldn_csr_decoder`` 36 s to 24). The two retry rows are the whole times of
-``make formal-ldn_retry_beat`` and ``make formal-ldn_retry_recip`` (both
-tasks, cover included) in the CI run of the present revision on six cores. The
+``make formal-ldn_retry_beat`` and ``make formal-ldn_retry_recip`` (all
+their tasks) in the CI run of the present revision on six cores. The
 times are the wall-clock times of each task in one run of ``make -j5
 formal`` on an eight-core machine, where the whole run took 5 minutes 16
 seconds. The ``ldn_event`` times come from a later run of ``make
