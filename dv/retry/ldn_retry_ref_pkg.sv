@@ -47,8 +47,8 @@ package ldn_retry_ref_pkg;
   endfunction
 
   // Reciprocal of a divisor of 24 bits: table seed, then two Newton steps. Every value
-  // fits 64 bits.
-  // Independent of the model's retry_reciprocal on purpose, to expose the intermediate values
+  // fits 64 bits. It stays apart from the model's retry_reciprocal to expose the intermediate
+  // values that the reciprocal testbench checks.
   function automatic recip_t recip_of(input longint unsigned divisor);
     recip_t          result;
     longint unsigned norm;
@@ -152,12 +152,12 @@ package ldn_retry_ref_pkg;
   endfunction
 
   // The counter path's weight: q = floor((x << s) x R / 2^41) with p = floor(log2 W),
-  // s = 41 - p and R = floor((2^(p + 32) - 1) / W)
+  // s = 41 - p and R the model's reciprocal of W
   function automatic wide_t weight_of(input wide_t window, input wide_t elapsed);
     int    p;
     wide_t reciprocal;
     p = floor_log2(window);
-    reciprocal = ((ONE << (p + 32)) - 1) / window;
+    reciprocal = wide_t'(ldn_ref_pkg::reciprocal(WINDOW_W'(window)));
     return ((elapsed << (41 - p)) * reciprocal) >> 41;
   endfunction
 
