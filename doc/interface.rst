@@ -823,9 +823,10 @@ Join and encoding
 
    no_time = an enabled tier gives no time
    v       = late + max over the enabled tiers of wait_t            (below 2^65)
+   past    = enc(v) > enc_down(2^64 - 1 - ts)                       (16-bit codes)
 
    retry   = 0x0000       when the verdict is allow or mark
-           = 0xFFFF       when the request is denied and no_time
+           = 0xFFFF       when the request is denied and no_time or past
            = enc(v)       otherwise
 
 The field is ``{exp[5:0], frac[9:0]}``. It decodes to ``frac`` nanoseconds
@@ -843,8 +844,61 @@ otherwise, and all ones means no time. ``enc(v)`` rounds up:
                  when exp > 63, or exp = 63 and frac = 1023, enc(v) = 0xFFFF
 
 The decoded value is at least ``v`` and below ``v x (1 + 2^-10)``, and equals
-``v`` below 2,048 ns. Because ``v`` is below 2^65, ``exp`` is at most 56, and
-a denied request that has a time never reads all ones.
+``v`` below 2,048 ns. Because ``v`` is below 2^65, ``exp`` is at most 56, so
+``enc(v)`` never reads all ones.
+
+A denied request also gets no time (``past``) when its ``ts`` plus the decoded
+field passes 2^64 - 1, because that call could never be presented. The decoded
+value can itself reach 2^64 and more, so the test is made on the codes.
+``enc_down`` encodes the room left after ``ts`` and rounds down, where ``enc``
+rounds up:
+
+.. code-block:: text
+
+   r < 2048:     enc_down(r) = r
+   r >= 2048:    L    = floor(log2(r))                        (11 to 63)
+                 exp  = L - 9
+                 frac = floor(r / 2^(L - 10)) - 1024
+
+``enc_down(r)`` is the largest code that decodes to at most ``r``. Decoding is
+monotonic, because a larger code never decodes to a smaller time, so
+``enc(v) > enc_down(2^64 - 1 - ts)`` holds exactly when ``ts`` plus the decoded
+``enc(v)`` is above 2^64 - 1. Note that the rounding up of ``v`` counts, and a
+wait that fits before the rounding can still give no time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``ts``
+     - ``v`` (ns)
+     - ``enc(v)``
+     - ``enc_down(2^64 - 1 - ts)``
+     - ``retry``
+   * - 2^64 - 2,048
+     - 2,047
+     - ``0x07FF``
+     - ``0x07FF``
+     - ``0x07FF``
+   * - 2^64 - 2,048
+     - 2,048
+     - ``0x0800``
+     - ``0x07FF``
+     - ``0xFFFF``
+   * - 2^64 - 4,097
+     - 4,095
+     - ``0x0C00``
+     - ``0x0C00``
+     - ``0x0C00``
+   * - 2^64 - 4,096
+     - 4,095
+     - ``0x0C00``
+     - ``0x0BFF``
+     - ``0xFFFF``
+   * - 0
+     - 2^64 - 2^50 + 10^6
+     - ``0xDC00``
+     - ``0xDBFF``
+     - ``0xFFFF``
 
 .. list-table::
    :header-rows: 1
