@@ -1,5 +1,6 @@
 // Packages
 pkg/ldn_pkg.sv
+retry/ldn_retry_pkg.sv
 ingress/ldn_hash_pkg.sv
 policy/ldn_policy_pkg.sv
 csr/ldn_csr_pkg.sv
@@ -54,6 +55,7 @@ ctr/ldn_hazard.sv
 ctr/ldn_interp.sv
 commit/ldn_commit.sv
 commit/ldn_commit_tier.sv
+retry/ldn_retry_seed_table.sv
 retry/ldn_retry_recip.sv
 retry/ldn_retry_lane.sv
 retry/ldn_retry_encode.sv

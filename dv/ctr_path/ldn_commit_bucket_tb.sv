@@ -292,7 +292,7 @@ module ldn_commit_bucket_tb;
     if (c.op != OP_REQUEST) return;
     check(rt.late_ns == late_of(c), $sformatf(
           "%s: lane late_ns %0d, expected %0d", c.name, rt.late_ns, late_of(c)));
-    check(rt.ts_fine == time_of(c) % (TS_W'(1) << EXPIRY_SHIFT), {c.name, ": lane ts_fine"});
+    check(rt.ts_eff == time_of(c), {c.name, ": lane ts_eff"});
     expected = '{
         active: 1'b1,
         has_way: 1'b1,

@@ -29,7 +29,7 @@ package ldn_ctr_path_model_pkg;
     logic                    ctr_valid;
     ctr_result_t             ctr[MAX_TIERS];
     logic [TS_W-1:0]         late_ns;
-    logic [EXPIRY_SHIFT-1:0] ts_fine;
+    logic [TS_W-1:0]         ts_eff;
     rt_lane_t                lane[MAX_TIERS];
     logic                    no_time;
     // Intermediate values for directed checks
@@ -158,7 +158,7 @@ package ldn_ctr_path_model_pkg;
       e.read_policy = item.slot.stat_policy;
       e.dec_valid = (item.slot.op == OP_REQUEST);
       e.late_ns = item.slot.late_ns;
-      e.ts_fine = item.slot.ts_eff[EXPIRY_SHIFT-1:0];
+      e.ts_eff = item.slot.ts_eff;
       e.ctr_valid = (item.slot.op inside {OP_CTR_READ, OP_CTR_CLEAR});
       cost = item.slot.cost;
 

@@ -120,10 +120,17 @@ function automatic void push_request(input key_t keys[MAX_TIERS],
                                      input logic [MAX_TIERS-1:0] enable,
                                      input logic [COST_W-1:0] cost, input logic [TS_W-1:0] ts);
   slot_item_t item;
+  logic [TS_W-1:0] late_ns;
   item = empty_item(OP_REQUEST, ts);
   item.slot.cost = cost;
-  item.slot.late_ts = ($urandom_range(9) == 0);
-  if (item.slot.late_ts) item.slot.late_ns = (TS_W'($urandom_range(255)) << 32) + TS_W'($urandom()) + 1;
+  item.slot.late_ts = ($urandom_range(9) == 0) && ts != 0;
+
+  // Keep the late time within ts_eff, because the request's own timestamp is ts_eff - late_ns
+  if (item.slot.late_ts) begin
+    late_ns = (TS_W'($urandom_range(255)) << 32) + TS_W'($urandom());
+    late_ns = late_ns % ts;
+    item.slot.late_ns = late_ns + 1;
+  end
   for (int t = 0; t < NUM_TIERS; t++) begin
     if (enable[t]) item.tier[t] = tier_at(t, keys[t], ts);
   end

@@ -410,8 +410,8 @@ module ldn_ctr_path_tb #(
         if (p.exp.dec_valid) begin
           check(u_dut.rt.late_ns === p.exp.late_ns, $sformatf(
                 "lane late_ns %0d, expected %0d", u_dut.rt.late_ns, p.exp.late_ns));
-          check(u_dut.rt.ts_fine === p.exp.ts_fine, $sformatf(
-                "lane ts_fine %h, expected %h", u_dut.rt.ts_fine, p.exp.ts_fine));
+          check(u_dut.rt.ts_eff === p.exp.ts_eff, $sformatf(
+                "lane ts_eff %h, expected %h", u_dut.rt.ts_eff, p.exp.ts_eff));
           for (int t = 0; t < NUM_TIERS; t++) begin
             lane = u_dut.rt.lane[t];
             expected = p.exp.lane[t];

@@ -1,5 +1,6 @@
 +incdir+.
 ../../rtl/pkg/ldn_pkg.sv
+../../rtl/retry/ldn_retry_pkg.sv
 ../../rtl/if/ldn_fe_if.sv
 ../../rtl/if/ldn_ctr_rd_if.sv
 ../../rtl/if/ldn_ctr_wr_if.sv
@@ -16,6 +17,7 @@
 ../../rtl/ctr/ldn_interp.sv
 ../../rtl/commit/ldn_commit_tier.sv
 ../../rtl/commit/ldn_commit.sv
+../../rtl/retry/ldn_retry_seed_table.sv
 ../../rtl/retry/ldn_retry_recip.sv
 ../../rtl/retry/ldn_retry_lane.sv
 ../../rtl/retry/ldn_retry_encode.sv

@@ -10,10 +10,10 @@ module ldn_retry_beat_formal
     input logic rst_n,
 
     // Retry lanes from the commit
-    input logic                        rt_valid,
-    input logic     [        TS_W-1:0] rt_late_ns,
-    input logic     [EXPIRY_SHIFT-1:0] rt_ts_fine,
-    input rt_lane_t [   NUM_TIERS-1:0] rt_lane,
+    input logic                     rt_valid,
+    input logic     [     TS_W-1:0] rt_late_ns,
+    input logic     [     TS_W-1:0] rt_ts_eff,
+    input rt_lane_t [NUM_TIERS-1:0] rt_lane,
 
     // Verdict from the commit
     input logic      verdict_valid,
@@ -29,7 +29,7 @@ module ldn_retry_beat_formal
 
   assign rt.valid = rt_valid;
   assign rt.late_ns = rt_late_ns;
-  assign rt.ts_fine = rt_ts_fine;
+  assign rt.ts_eff = rt_ts_eff;
   assign rt.lane = rt_lane;
   assign verdict.valid = verdict_valid;
   assign verdict.beat = verdict_beat;

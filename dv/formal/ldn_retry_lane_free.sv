@@ -3,9 +3,9 @@
 
 module ldn_retry_lane
   import ldn_pkg::*;
+  import ldn_retry_pkg::*;
 #(
-    parameter  int unsigned LATENCY = 14,
-    localparam int unsigned WAIT_W  = EXPIRY_W + EXPIRY_SHIFT
+    parameter int unsigned LATENCY = 14
 ) (
     input  logic                        clk,
     input  logic                        rst_n,

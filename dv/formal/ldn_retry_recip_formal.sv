@@ -36,11 +36,11 @@ module ldn_retry_recip_formal
   ldn_retry_recip #(
       .LATENCY(LATENCY)
   ) u_dut (
-      .clk    (clk),
-      .divisor({other, divisor}),
-      .pick   (1'b0),
-      .recip  (recip),
-      .zeros  (zeros)
+      .clk       (clk),
+      .divisor   ({other, divisor}),
+      .pick      (1'b0),
+      .reciprocal(recip),
+      .zeros     (zeros)
   );
 
   // Follow each divisor to its reciprocal

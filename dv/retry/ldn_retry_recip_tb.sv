@@ -35,11 +35,11 @@ module ldn_retry_recip_tb;
   ldn_retry_recip #(
       .LATENCY(LATENCY)
   ) u_dut (
-      .clk    (clk),
-      .divisor(divisor),
-      .pick   (pick),
-      .recip  (recip),
-      .zeros  (zeros)
+      .clk       (clk),
+      .divisor   (divisor),
+      .pick      (pick),
+      .reciprocal(recip),
+      .zeros     (zeros)
   );
 
   always #1 clk = ~clk;

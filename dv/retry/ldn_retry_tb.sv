@@ -20,15 +20,15 @@ module ldn_retry_tb;
   localparam longint unsigned DC_TOP = 64'd1 << (EXPIRY_W - 1);
 
   typedef struct {
-    bit                      valid;
-    bit                      dropped;
-    logic [TS_W-1:0]         late_ns;
-    logic [EXPIRY_SHIFT-1:0] ts_fine;
-    rt_lane_t                lane[NUM_TIERS];
-    tier_wait_t              tier[NUM_TIERS];
-    dec_beat_t               beat;
-    bit                      reset;
-    string                   phase;
+    bit              valid;
+    bit              dropped;
+    logic [TS_W-1:0] late_ns;
+    logic [TS_W-1:0] ts_eff;
+    rt_lane_t        lane[NUM_TIERS];
+    tier_wait_t      tier[NUM_TIERS];
+    dec_beat_t       beat;
+    bit              reset;
+    string           phase;
   } slot_t;
 
   logic clk = 1'b0;
@@ -59,6 +59,7 @@ module ldn_retry_tb;
   int unsigned window_cases[3] = '{0, 0, 0};
   int unsigned bucket_waits = 0;
   int unsigned free_waits = 0;
+  int unsigned past_end_count = 0;
 
   // Draw log-uniformly from [low, high]
   function automatic longint unsigned log_uniform(input longint unsigned low,
@@ -267,6 +268,21 @@ module ldn_retry_tb;
     endcase
   endfunction
 
+  // Draw the request's timestamp so that ts + late fits 64 bits, near the top now and then
+  function automatic logic [TS_W-1:0] pick_ts(input logic [TS_W-1:0] late_ns);
+    logic [TS_W-1:0] top;
+    top = ~late_ns;
+    case ($urandom_range(
+        7
+    ))
+      0: return '0;
+      1: return top;
+      2: return top < 64'd2047 ? '0 : top - TS_W'($urandom_range(2047));
+      3: return top < 64'd1 << 46 ? '0 : top - (64'(log_uniform(1, 64'd1 << 46)));
+      default: return {$urandom, $urandom} % (top == '1 ? top : top + 1);
+    endcase
+  endfunction
+
   function automatic dec_beat_t random_beat();
     dec_beat_t beat;
     beat = {$urandom, $urandom, $urandom, $urandom};
@@ -287,7 +303,7 @@ module ldn_retry_tb;
     slot.dropped = 1'b0;
     slot.reset   = 1'b0;
     slot.late_ns = pick_late();
-    slot.ts_fine = EXPIRY_SHIFT'($urandom);
+    slot.ts_eff  = pick_ts(slot.late_ns) + slot.late_ns;
     foreach (slot.lane[t]) slot.lane[t] = random_lane();
     slot.beat = random_beat();
     return slot;
@@ -299,6 +315,7 @@ module ldn_retry_tb;
     slot = random_slot();
     slot.valid = 1'b1;
     slot.late_ns = late_ns;
+    slot.ts_eff = late_ns;
     foreach (slot.lane[t]) slot.lane[t] = idle_lane();
     slot.beat.verdict = VERDICT_DENY;
     return slot;
@@ -308,6 +325,7 @@ module ldn_retry_tb;
   function automatic logic [RETRY_W-1:0] expected_retry(input slot_t slot);
     bit any_no_time;
     wide_t longest;
+    logic [RETRY_W-1:0] code;
     any_no_time = 1'b0;
     longest = '0;
     if (slot.beat.verdict != VERDICT_DENY) return '0;
@@ -316,7 +334,9 @@ module ldn_retry_tb;
       longest = max_of(longest, slot.tier[t].wait_ns);
     end
     if (any_no_time) return RETRY_NO_TIME;
-    return retry_encode(wide_t'(slot.late_ns) + longest);
+    code = retry_encode(wide_t'(slot.late_ns) + longest);
+    if (past_end(code, slot.ts_eff - slot.late_ns)) return RETRY_NO_TIME;
+    return code;
   endfunction
 
   function automatic string describe(input rt_lane_t lane);
@@ -444,7 +464,7 @@ module ldn_retry_tb;
       actual = lane_wait(t);
       ok = lane_no_time(t) == expected.no_time && (expected.no_time || actual == expected.wait_ns);
       check(ok, ok ? "" : $sformatf(
-            "tier %0d: wait %0d no time %0b, expected %0d no time %0b (%s ts_fine %0d)",
+            "tier %0d: wait %0d no time %0b, expected %0d no time %0b (%s ts_eff %0d)",
             t,
             actual,
             lane_no_time(
@@ -455,7 +475,7 @@ module ldn_retry_tb;
             describe(
                 slot.lane[t]
             ),
-            slot.ts_fine
+            slot.ts_eff
             ));
       if (!slot.valid || !slot.lane[t].active || expected.no_time) continue;
       if (slot.lane[t].has_way && is_bucket(slot.lane[t].ptype)) begin
@@ -474,6 +494,8 @@ module ldn_retry_tb;
     dec_beat_t expected;
     wide_t value;
     wide_t decoded;
+    wide_t ts;
+    bit any_no_time;
     bit ok;
     ok = dec.valid == (slot.valid && !slot.dropped);
     check(ok, ok ? "" : $sformatf("beat valid %0b, expected %0b", dec.valid, !dec.valid));
@@ -491,14 +513,29 @@ module ldn_retry_tb;
           ));
     if (slot.beat.verdict != VERDICT_DENY) return;
     denied++;
+    value = wide_t'(slot.late_ns);
+    any_no_time = 1'b0;
+    foreach (slot.tier[t]) begin
+      value = max_of(value, wide_t'(slot.late_ns) + slot.tier[t].wait_ns);
+      any_no_time |= slot.tier[t].no_time;
+    end
+    ts = '0;
+    ts[TS_W-1:0] = slot.ts_eff - slot.late_ns;
+
+    // A field with a time can be presented, and one past 2^64 - 1 could not be
+    if (!any_no_time) begin
+      decoded = retry_decode(retry_encode(value));
+      ok = (dec.beat.retry == RETRY_NO_TIME) == (ts + decoded > (ONE << TS_W) - 1);
+      check(ok, ok ? "" : $sformatf(
+            "field %h for ts %0d and wait %0d, decoded %0d", dec.beat.retry, ts, value, decoded));
+      if (dec.beat.retry == RETRY_NO_TIME) past_end_count++;
+    end
     if (dec.beat.retry == RETRY_NO_TIME) begin
       no_time++;
       return;
     end
 
     // The decoded field is never below the wait and within 2^-10 of it
-    value = wide_t'(slot.late_ns);
-    foreach (slot.tier[t]) value = max_of(value, wide_t'(slot.late_ns) + slot.tier[t].wait_ns);
     decoded = retry_decode(dec.beat.retry);
     ok = decoded >= value && (decoded << 10) < (value << 10) + value + (value == 0);
     check(ok, ok ? "" : $sformatf("field %h decodes to %0d for %0d", dec.beat.retry, decoded, value
@@ -509,7 +546,9 @@ module ldn_retry_tb;
   function automatic void present(input slot_t slot);
     int count;
     slot_t behind;
-    for (int t = 0; t < NUM_TIERS; t++) slot.tier[t] = tier_wait_of(slot.lane[t], slot.ts_fine);
+    for (int t = 0; t < NUM_TIERS; t++) begin
+      slot.tier[t] = tier_wait_of(slot.lane[t], slot.ts_eff[EXPIRY_SHIFT-1:0]);
+    end
     if (slot.reset && rst_n) begin
       for (int i = 1; i < flight.size(); i++) flight[i].dropped = 1'b1;
     end
@@ -520,7 +559,7 @@ module ldn_retry_tb;
     if (count > LANE_DELAY) check_lanes(flight[count-1-LANE_DELAY]);
     rt.valid   = slot.valid && !slot.dropped;
     rt.late_ns = slot.late_ns;
-    rt.ts_fine = slot.ts_fine;
+    rt.ts_eff  = slot.ts_eff;
     for (int t = 0; t < NUM_TIERS; t++) begin
       rt.lane[t] = slot.lane[t];
     end
@@ -570,6 +609,47 @@ module ldn_retry_tb;
     end
   endfunction
 
+  // Late times alone whose decoded field added to ts ends exactly at 2^64 - 1, or one past
+  // it where the rounding leaves room, and waits that decode to 2^64 and above
+  function automatic void plan_room();
+    slot_t slot;
+    wide_t decoded;
+    longint unsigned values[10] = '{
+        0,
+        2047,
+        2048,
+        2049,
+        4095,
+        4096,
+        1_000_000,
+        64'hFFFF_FFFF_FFFF_FFFF,
+        64'hFFFC_0000_000F_4240,
+        64'h8000_0000_0000_0001
+    };
+    foreach (values[i]) begin
+      decoded = retry_decode(retry_encode(wide_t'(values[i])));
+      slot = late_slot(values[i]);
+      if (decoded > (ONE << TS_W) - 1) begin
+        plan_slot(slot, "room");
+        continue;
+      end
+      slot.ts_eff = TS_W'((ONE << TS_W) - 1 - decoded) + values[i];
+      plan_slot(slot, "room");
+      if (decoded > wide_t'(values[i])) begin
+        slot.ts_eff = slot.ts_eff + 1;
+        plan_slot(slot, "room");
+      end
+    end
+    for (int k = 11; k < 64; k++) begin
+      slot = late_slot((64'd1 << k) + 1);
+      decoded = retry_decode(retry_encode(wide_t'(slot.late_ns)));
+      slot.ts_eff = TS_W'((ONE << TS_W) - 1 - decoded) + slot.late_ns;
+      plan_slot(slot, "room");
+      slot.ts_eff = slot.ts_eff + 1;
+      plan_slot(slot, "room");
+    end
+  endfunction
+
   // Full sets with each own flag pair, action and nearest expiry
   function automatic void plan_full_sets();
     slot_t slot;
@@ -580,7 +660,8 @@ module ldn_retry_tb;
             slot = random_slot();
             slot.valid = 1'b1;
             slot.beat.verdict = VERDICT_DENY;
-            slot.ts_fine = fine == 0 ? '0 : '1;
+            slot.late_ns = '0;
+            slot.ts_eff[EXPIRY_SHIFT-1:0] = fine == 0 ? '0 : '1;
             slot.lane[0] = full_lane();
             slot.lane[0].action = action_e'(action);
             slot.lane[0].own_same = flags[0];
@@ -646,7 +727,7 @@ module ldn_retry_tb;
     rst_n = 1'b0;
     rt.valid = 1'b0;
     rt.late_ns = '0;
-    rt.ts_fine = '0;
+    rt.ts_eff = '0;
     rt.lane = '0;
     verdict.valid = 1'b0;
     verdict.beat = '0;
@@ -654,6 +735,7 @@ module ldn_retry_tb;
     rst_n = 1'b1;
 
     plan_encoding();
+    plan_room();
     plan_full_sets();
     plan_window_corners();
     plan_random(RANDOM_SLOTS / 2);
@@ -674,8 +756,9 @@ module ldn_retry_tb;
       @(negedge clk);
     end
 
-    $display("%0d slots, %0d denied, %0d with no time, %0d promises checked", slots, denied,
-             no_time, promises);
+    $display(
+        "%0d slots, %0d denied, %0d with no time, %0d of them past 2^64 - 1, %0d promises checked",
+        slots, denied, no_time, past_end_count, promises);
     $display(
         "sliding waits: %0d none, %0d in the window, %0d into the next; %0d bucket, %0d full set",
         window_cases[0], window_cases[1], window_cases[2], bucket_waits, free_waits);

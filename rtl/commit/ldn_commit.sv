@@ -246,7 +246,7 @@ module ldn_commit
   always_comb begin
     rt.valid   = lane_valid_q;
     rt.late_ns = slot_q[AT_LANE].late_ns;
-    rt.ts_fine = slot_q[AT_LANE].ts_eff[EXPIRY_SHIFT-1:0];
+    rt.ts_eff  = slot_q[AT_LANE].ts_eff;
     for (int t = 0; t < NUM_TIERS; t++) begin
       rt.lane[t] = lane[t];
       rt.lane[t].active = lane[t].active && lane_valid_q;

@@ -6,12 +6,12 @@ interface ldn_rt_if #(
   import ldn_pkg::*;
 
   // Lanes of one slot, registered at STAGE_LANE
-  logic                        valid;
-  logic     [        TS_W-1:0] late_ns;
-  logic     [EXPIRY_SHIFT-1:0] ts_fine;
-  rt_lane_t [   NUM_TIERS-1:0] lane;
+  logic                     valid;
+  logic     [     TS_W-1:0] late_ns;
+  logic     [     TS_W-1:0] ts_eff;
+  rt_lane_t [NUM_TIERS-1:0] lane;
 
-  modport commit(output valid, output late_ns, output ts_fine, output lane);
+  modport commit(output valid, output late_ns, output ts_eff, output lane);
 
-  modport retry(input valid, input late_ns, input ts_fine, input lane);
+  modport retry(input valid, input late_ns, input ts_eff, input lane);
 endinterface

@@ -2,6 +2,7 @@
 
 module ldn_retry
   import ldn_pkg::*;
+  import ldn_retry_pkg::*;
 #(
     parameter int unsigned NUM_TIERS = MAX_TIERS
 ) (
@@ -19,12 +20,14 @@ module ldn_retry
   localparam int unsigned STAGE_JOIN = STAGE_WAIT + 1;
   localparam int unsigned STAGE_SUM = STAGE_JOIN + 1;
   localparam int unsigned STAGE_CODE = STAGE_SUM + ENCODE_LATENCY;
+  localparam int unsigned STAGE_ROOM = STAGE_LANE + 1;
+  localparam int unsigned STAGE_ROOM_CODE = STAGE_ROOM + ENCODE_LATENCY + 1;
   localparam int unsigned VERDICT_STAGES = STAGE_BEAT - STAGE_DECISION - 1;
   localparam int unsigned LATE_STAGES = STAGE_JOIN - STAGE_LANE;
   localparam int unsigned NO_TIME_STAGES = STAGE_CODE - STAGE_WAIT;
 
-  localparam int unsigned WAIT_W = EXPIRY_W + EXPIRY_SHIFT;
   localparam int unsigned VALUE_W = TS_W + 1;
+  localparam int unsigned KEPT_W = $bits(dec_beat_t) - RETRY_W;
 
   if (STAGE_CODE + 1 != STAGE_BEAT) begin : g_stage_plan
     $error(
@@ -48,12 +51,19 @@ module ldn_retry
   logic      [      WAIT_W-1:0]             longest;
   logic      [      WAIT_W-1:0]             longest_q;
   logic      [NO_TIME_STAGES:1]             no_time_q;
-  logic      [        TS_W-1:0]             late_q          [   1:LATE_STAGES];
+  logic      [        TS_W-1:0]             late_q          [             1:LATE_STAGES];
   logic      [     VALUE_W-1:0]             value_q;
   logic      [     RETRY_W-1:0]             code;
 
+  // Room left after the request's timestamp
+  logic      [        TS_W-1:0]             room_q;
+  logic      [     RETRY_W-1:0]             room_code;
+  logic      [     RETRY_W-1:0]             room_code_q     [STAGE_ROOM_CODE:STAGE_CODE];
+  logic                                     past;
+
   logic      [VERDICT_STAGES:1]             verdict_valid_q;
-  dec_beat_t                                verdict_beat_q  [1:VERDICT_STAGES];
+  logic      [      KEPT_W-1:0]             verdict_kept_q  [          1:VERDICT_STAGES];
+  dec_beat_t                                held;
   logic                                     denied;
   logic                                     dec_valid_q;
   dec_beat_t                                dec_beat_q;
@@ -67,7 +77,7 @@ module ldn_retry
         .rst_n  (rst_n),
         .valid  (rt.valid),
         .lane   (rt.lane[t]),
-        .ts_fine(rt.ts_fine),
+        .ts_fine(rt.ts_eff[EXPIRY_SHIFT-1:0]),
         .wait_ns(lane_wait[t]),
         .no_time(lane_no_time[t])
     );
@@ -107,15 +117,42 @@ module ldn_retry
   end
 
   ldn_retry_encode #(
-      .VALUE_W(VALUE_W),
-      .LATENCY(ENCODE_LATENCY)
+      .VALUE_W (VALUE_W),
+      .ROUND_UP(1'b1),
+      .LATENCY (ENCODE_LATENCY)
   ) u_encode (
       .clk  (clk),
       .value(value_q),
       .code (code)
   );
 
-  // Delay the verdict to the beat stage
+  // Take 2^64 - 1 - ts, which is ~ts_eff + late and never wraps, and encode it rounded down
+  always_ff @(posedge clk) begin
+    room_q <= ~rt.ts_eff + rt.late_ns;
+  end
+
+  ldn_retry_encode #(
+      .VALUE_W (TS_W),
+      .ROUND_UP(1'b0),
+      .LATENCY (ENCODE_LATENCY)
+  ) u_room_encode (
+      .clk  (clk),
+      .value(room_q),
+      .code (room_code)
+  );
+
+  // Carry the room's code to the beat
+  always_ff @(posedge clk) begin
+    room_code_q[STAGE_ROOM_CODE] <= room_code;
+    for (int s = STAGE_ROOM_CODE + 1; s <= STAGE_CODE; s++) begin
+      room_code_q[s] <= room_code_q[s-1];
+    end
+  end
+
+  // A code above the room decodes past 2^64 - 1 when added to ts
+  assign past = code > room_code_q[STAGE_CODE];
+
+  // Delay the verdict to the beat stage, without its zero field
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       verdict_valid_q <= '0;
@@ -125,14 +162,15 @@ module ldn_retry
   end
 
   always_ff @(posedge clk) begin
-    verdict_beat_q[1] <= verdict.beat;
+    verdict_kept_q[1] <= KEPT_W'(verdict.beat);
     for (int s = 2; s <= VERDICT_STAGES; s++) begin
-      verdict_beat_q[s] <= verdict_beat_q[s-1];
+      verdict_kept_q[s] <= verdict_kept_q[s-1];
     end
   end
 
   // Fill the field of a denied decision
-  assign denied = verdict_beat_q[VERDICT_STAGES].verdict == VERDICT_DENY;
+  assign held   = dec_beat_t'({RETRY_W'(0), verdict_kept_q[VERDICT_STAGES]});
+  assign denied = held.verdict == VERDICT_DENY;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -143,10 +181,10 @@ module ldn_retry
   end
 
   always_ff @(posedge clk) begin
-    dec_beat_q <= verdict_beat_q[VERDICT_STAGES];
+    dec_beat_q <= held;
     if (!denied) begin
       dec_beat_q.retry <= '0;
-    end else if (no_time_q[NO_TIME_STAGES]) begin
+    end else if (no_time_q[NO_TIME_STAGES] || past) begin
       dec_beat_q.retry <= RETRY_NO_TIME;
     end else begin
       dec_beat_q.retry <= code;

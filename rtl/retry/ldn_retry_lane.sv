@@ -2,9 +2,9 @@
 
 module ldn_retry_lane
   import ldn_pkg::*;
+  import ldn_retry_pkg::*;
 #(
-    parameter  int unsigned LATENCY = 14,
-    localparam int unsigned WAIT_W  = EXPIRY_W + EXPIRY_SHIFT
+    parameter int unsigned LATENCY = 14
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -21,22 +21,20 @@ module ldn_retry_lane
   localparam int unsigned AT_SELECT = 3;
   localparam int unsigned RECIP_LATENCY = 9;
   localparam int unsigned AT_RECIP = AT_INPUT + RECIP_LATENCY - 1;
+  localparam int unsigned AT_WINDOW_PARTS = AT_RECIP - 1;
   localparam int unsigned AT_PARTS = AT_RECIP + 1;
   localparam int unsigned AT_ROWS = AT_PARTS + 1;
   localparam int unsigned AT_SUM = AT_ROWS + 1;
   localparam int unsigned AT_LANE = AT_SUM + 1;
   localparam int unsigned STAGES = AT_LANE + 1;
-  localparam int unsigned AT_WK = AT_SELECT + 2;
   localparam int unsigned AT_DRAIN = AT_SELECT + 3;
   localparam int unsigned AT_OTHER = AT_DRAIN + 1;
 
   // Headroom and the two numerators
-  localparam int unsigned HEAD_W = COUNT_W + 2;
+  localparam int unsigned HEADROOM_W = COUNT_W + 2;
   localparam int unsigned NUMERATOR_W = COUNT_W + 3;
   localparam int unsigned TWICE_W = WINDOW_W + 1;
   localparam int unsigned LANE_W = WINDOW_W + 1;
-  localparam int unsigned ZEROS_W = $clog2(COUNT_W);
-  localparam int unsigned INV_W = 35;
 
   // W x (32a + 1) in six 14 x 15 parts
   localparam int unsigned K_W = COUNT_W + 5;
@@ -50,26 +48,26 @@ module ldn_retry_lane
   // W x (32a + 1) x Y in eighteen 12 x 12 parts
   localparam int unsigned WK_PARTS = 6;
   localparam int unsigned WK_SLICE_W = 12;
-  localparam int unsigned INV_PARTS = 3;
-  localparam int unsigned INV_SLICE_W = 12;
-  localparam int unsigned LANE_PART_W = WK_SLICE_W + INV_SLICE_W;
-  localparam int unsigned LANE_ROW_W = WK_SLICE_W + INV_W;
-  localparam int unsigned LANE_PROD_W = WK_W + INV_W;
+  localparam int unsigned Y_PARTS = 3;
+  localparam int unsigned Y_SLICE_W = 12;
+  localparam int unsigned LANE_PART_W = WK_SLICE_W + Y_SLICE_W;
+  localparam int unsigned LANE_ROW_W = WK_SLICE_W + RECIPROCAL_W;
+  localparam int unsigned LANE_PRODUCT_W = WK_W + RECIPROCAL_W;
   localparam int unsigned LANE_ONE = 62;
   localparam int unsigned LANE_SHIFT_W = $clog2(LANE_ONE + 1);
 
   // Bucket drain Nq x T in nine 12 x 11 parts. The policy's rate shift already holds z + 10,
   // the shift of a level in units of 2^-10, as in the reset time.
   localparam int unsigned NEED_W = BKT_W + 2;
-  localparam int unsigned NEED_MAG_W = BKT_W + 1;
+  localparam int unsigned NEED_POSITIVE_W = BKT_W + 1;
   localparam int unsigned PARTS = 3;
   localparam int unsigned NEED_PART_W = 12;
   localparam int unsigned RATE_PART_W = 11;
   localparam int unsigned DRAIN_PART_W = NEED_PART_W + RATE_PART_W;
   localparam int unsigned DRAIN_ROW_W = NEED_PART_W + RATE_W;
-  localparam int unsigned DRAIN_SUM_W = NEED_MAG_W + RATE_W + 1;
+  localparam int unsigned DRAIN_SUM_W = NEED_POSITIVE_W + RATE_W + 1;
 
-  typedef logic signed [HEAD_W-1:0] head_t;
+  typedef logic signed [HEADROOM_W-1:0] headroom_t;
   typedef logic signed [NUMERATOR_W-1:0] numerator_t;
   typedef logic signed [NEED_W-1:0] need_t;
 
@@ -82,91 +80,95 @@ module ldn_retry_lane
     $error("ldn_retry_lane: the parts of W x (32a + 1) do not cover W and K");
   end
 
-  if (WK_PARTS * WK_SLICE_W < WK_W || INV_PARTS * INV_SLICE_W < INV_W) begin : g_lane_parts
+  if (WK_PARTS * WK_SLICE_W < WK_W || Y_PARTS * Y_SLICE_W < RECIPROCAL_W) begin : g_lane_parts
     $error("ldn_retry_lane: the parts of W x (32a + 1) x Y do not cover the operands");
   end
 
-  if (PARTS * NEED_PART_W < NEED_MAG_W || PARTS * RATE_PART_W < RATE_W) begin : g_drain_parts
+  if (PARTS * NEED_PART_W < NEED_POSITIVE_W || PARTS * RATE_PART_W < RATE_W) begin : g_drain_parts
     $error("ldn_retry_lane: the parts of Nq x T do not cover the operands");
   end
 
   // Lane registers, and the kind of wait
-  rt_lane_t                        in_q;
-  logic        [ EXPIRY_SHIFT-1:0] ts_fine_q;
-  logic                            valid_q;
-  logic        [  AT_LANE:AT_HEAD] active_q;
-  logic        [   STAGES:AT_HEAD] no_time_q;
-  logic        [  AT_LANE:AT_HEAD] sliding_q;
-  logic        [ AT_DRAIN:AT_HEAD] bucket_way_q;
-  logic        [ AT_DRAIN:AT_HEAD] full_deny_q;
-  logic                            bucket;
-  logic                            deny;
-  logic                            over;
+  rt_lane_t                         in_q;
+  logic       [   EXPIRY_SHIFT-1:0] ts_fine_q;
+  logic                             valid_q;
+  logic       [    AT_LANE:AT_HEAD] active_q;
+  logic       [     STAGES:AT_HEAD] no_time_q;
+  logic       [    AT_LANE:AT_HEAD] sliding_q;
+  logic       [   AT_DRAIN:AT_HEAD] bucket_way_q;
+  logic       [   AT_DRAIN:AT_HEAD] full_deny_q;
+  logic                             bucket;
+  logic                             deny;
+  logic                             over;
 
-  // Times within the window
-  logic        [     WINDOW_W-1:0] window_q      [     AT_HEAD:AT_DRAIN];
-  logic        [     WINDOW_W-1:0] elapsed_q     [      AT_HEAD:AT_LANE];
-  logic        [     WINDOW_W-1:0] left_q        [      AT_HEAD:AT_LANE];
-  logic        [      TWICE_W-1:0] left_next_q   [      AT_HEAD:AT_LANE];
+  // Window and elapsed time
+  logic       [       WINDOW_W-1:0] window_q      [             AT_HEAD:AT_SUM];
+  logic       [       WINDOW_W-1:0] elapsed_q     [             AT_HEAD:AT_SUM];
+  logic       [       WINDOW_W-1:0] left_q;
+  logic       [        TWICE_W-1:0] left_next_q;
 
-  // Sliding window headroom and divisor
-  head_t                           head_q;
-  numerator_t                      within_q;
-  logic        [      COUNT_W-1:0] next_q;
-  logic                            into_next;
-  logic        [      COUNT_W-1:0] numerator;
-  logic        [AT_LANE:AT_SELECT] next_window_q;
-  logic        [AT_LANE:AT_SELECT] clear_q;
+  // Sliding window headroom and numerator
+  headroom_t                        headroom_q;
+  numerator_t                       within_q;
+  logic       [        COUNT_W-1:0] next_q;
+  logic                             into_next;
+  logic       [        COUNT_W-1:0] numerator;
+  logic       [        COUNT_W-1:0] numerator_q   [AT_SELECT:AT_WINDOW_PARTS-1];
+  logic       [  AT_LANE:AT_SELECT] next_window_q;
+  logic       [  AT_LANE:AT_SELECT] clear_q;
 
   // Reciprocal of the divisor
-  logic        [        INV_W-1:0] recip;
-  logic        [      ZEROS_W-1:0] zeros;
+  logic       [   RECIPROCAL_W-1:0] reciprocal;
+  logic       [        ZEROS_W-1:0] zeros;
 
   // Products of the sliding window lane
-  logic        [          K_W-1:0] k_q;
-  logic        [    WK_PART_W-1:0] wk_part_q     [              W_PARTS] [        2];
-  logic        [         WK_W-1:0] wk_sum;
-  logic        [         WK_W-1:0] wk_q          [       AT_WK:AT_RECIP];
-  logic        [      ZEROS_W-1:0] zeros_q       [     AT_PARTS:AT_ROWS];
-  logic        [  LANE_PART_W-1:0] lane_part_q   [             WK_PARTS] [INV_PARTS];
-  logic        [   LANE_ROW_W-1:0] lane_row      [             WK_PARTS];
-  logic        [   LANE_ROW_W-1:0] lane_row_q    [             WK_PARTS];
-  logic        [  LANE_PROD_W-1:0] lane_round_q;
-  logic        [  LANE_PROD_W-1:0] lane_sum;
-  logic        [  LANE_PROD_W-1:0] lane_sum_q;
-  logic        [ LANE_SHIFT_W-1:0] lane_shift_q;
-  logic        [  LANE_PROD_W-1:0] lane_full;
-  logic        [       LANE_W-1:0] lane_q;
-  logic                            lane_over_q;
-  logic signed [         LANE_W:0] lane_ahead;
-  logic        [         LANE_W:0] lane_after;
-  logic        [       WAIT_W-1:0] lane_wait;
+  logic       [            K_W-1:0] k;
+  logic       [      WK_PART_W-1:0] wk_part_q     [                    W_PARTS] [      2];
+  logic       [           WK_W-1:0] wk_sum;
+  logic       [           WK_W-1:0] wk_q;
+  logic       [        ZEROS_W-1:0] zeros_q       [           AT_PARTS:AT_ROWS];
+  logic       [    LANE_PART_W-1:0] lane_part_q   [                   WK_PARTS] [Y_PARTS];
+  logic       [     LANE_ROW_W-1:0] lane_row      [                   WK_PARTS];
+  logic       [     LANE_ROW_W-1:0] lane_row_q    [                   WK_PARTS];
+  logic       [ LANE_PRODUCT_W-1:0] lane_round_q;
+  logic       [ LANE_PRODUCT_W-1:0] lane_sum;
+  logic       [ LANE_PRODUCT_W-1:0] lane_sum_q;
+  logic       [   LANE_SHIFT_W-1:0] lane_shift_q;
+  logic       [ LANE_PRODUCT_W-1:0] lane_full;
+  logic       [       WINDOW_W-1:0] lane_time;
+  logic                             reached;
+  logic       [       WINDOW_W-1:0] capped_q;
+  logic                             ahead_q;
+  logic       [         LANE_W-1:0] addend_q;
+  logic       [         LANE_W-1:0] lane_end;
+  logic       [         WAIT_W-1:0] lane_wait;
 
   // Bucket drain
-  need_t                           need_q;
-  logic        [       RATE_W-1:0] rate_q;
-  logic        [ RATE_SHIFT_W-1:0] rate_shift_q;
-  logic        [   NEED_MAG_W-1:0] need_mag;
-  logic        [ DRAIN_PART_W-1:0] drain_part_q  [                PARTS] [    PARTS];
-  logic        [  DRAIN_ROW_W-1:0] drain_row     [                PARTS];
-  logic        [  DRAIN_ROW_W-1:0] drain_row_q   [                PARTS];
-  logic        [ RATE_SHIFT_W-1:0] drain_shift_q [AT_SELECT:AT_SELECT+2];
-  logic        [  DRAIN_SUM_W-1:0] drain_round_q;
-  logic        [  DRAIN_SUM_W-1:0] drain_sum;
-  logic        [  DRAIN_SUM_W-1:0] drain_sum_q;
-  logic        [  DRAIN_SUM_W-1:0] drain_full;
-  logic        [      TWICE_W-1:0] drain_q;
-  logic                            drain_over_q;
-  logic        [      TWICE_W-1:0] drain_wait;
+  need_t                            need_q;
+  logic       [         RATE_W-1:0] rate_q;
+  logic       [   RATE_SHIFT_W-1:0] rate_shift_q;
+  logic       [NEED_POSITIVE_W-1:0] need_positive;
+  logic       [   DRAIN_PART_W-1:0] drain_part_q  [                      PARTS] [  PARTS];
+  logic       [    DRAIN_ROW_W-1:0] drain_row     [                      PARTS];
+  logic       [    DRAIN_ROW_W-1:0] drain_row_q   [                      PARTS];
+  logic       [   RATE_SHIFT_W-1:0] drain_shift_q [      AT_SELECT:AT_SELECT+2];
+  logic       [    DRAIN_SUM_W-1:0] drain_round_q;
+  logic       [    DRAIN_SUM_W-1:0] drain_sum;
+  logic       [    DRAIN_SUM_W-1:0] drain_sum_q;
+  logic       [    DRAIN_SUM_W-1:0] drain_full;
+  logic       [        TWICE_W-1:0] drain_q;
+  logic                             drain_over_q;
+  logic       [        TWICE_W-1:0] twice;
+  logic       [        TWICE_W-1:0] drain_wait;
 
   // Full set
-  logic        [       WAIT_W-1:0] coarse_q;
-  logic                            own_same_q;
-  logic                            own_next_q;
-  logic        [       WAIT_W-1:0] free_q        [   AT_SELECT:AT_DRAIN];
+  logic       [         WAIT_W-1:0] coarse_q;
+  logic                             own_same_q;
+  logic                             own_next_q;
+  logic       [         WAIT_W-1:0] free_q        [         AT_SELECT:AT_DRAIN];
 
-  logic        [       WAIT_W-1:0] other_q       [     AT_OTHER:AT_LANE];
-  logic        [       WAIT_W-1:0] wait_q;
+  logic       [         WAIT_W-1:0] other_q       [           AT_OTHER:AT_LANE];
+  logic       [         WAIT_W-1:0] wait_q;
 
   // Register the lane fields again before the wide adds of the headroom and the window ends.
   // The reciprocal normalizes its divisors straight from the commit, because a further stage
@@ -199,36 +201,35 @@ module ldn_retry_lane
     full_deny_q <= {full_deny_q[AT_DRAIN-1:AT_HEAD], !in_q.has_way && in_q.full && deny};
   end
 
-  // Take the time left in this window and to the end of the next
+  // Carry the window and the elapsed time, and take the time left for a full set
   always_ff @(posedge clk) begin
     window_q[AT_HEAD] <= in_q.window;
     elapsed_q[AT_HEAD] <= in_q.elapsed;
-    left_q[AT_HEAD] <= in_q.window - in_q.elapsed;
-    left_next_q[AT_HEAD] <= {in_q.window, 1'b0} - TWICE_W'(in_q.elapsed);
-    for (int s = AT_HEAD + 1; s <= AT_LANE; s++) begin
-      elapsed_q[s]   <= elapsed_q[s-1];
-      left_q[s]      <= left_q[s-1];
-      left_next_q[s] <= left_next_q[s-1];
-    end
-    for (int s = AT_HEAD + 1; s <= AT_DRAIN; s++) begin
-      window_q[s] <= window_q[s-1];
+    left_q <= in_q.window - in_q.elapsed;
+    left_next_q <= {in_q.window, 1'b0} - TWICE_W'(in_q.elapsed);
+    for (int s = AT_HEAD + 1; s <= AT_SUM; s++) begin
+      window_q[s]  <= window_q[s-1];
+      elapsed_q[s] <= elapsed_q[s-1];
     end
   end
 
   // Form the headroom and both numerators
   always_ff @(posedge clk) begin
-    head_q <= head_t'(in_q.limit) - head_t'(in_q.cost) - head_t'(in_q.curr);
+    headroom_q <= headroom_t'(in_q.limit) - headroom_t'(in_q.cost) - headroom_t'(in_q.curr);
     within_q <= numerator_t'(in_q.prev) + numerator_t'(in_q.curr) + numerator_t'(in_q.cost) -
         numerator_t'(in_q.limit);
     next_q <= in_q.curr + COUNT_W'(in_q.cost) - in_q.limit;
   end
 
   // Pick the numerator. A negative headroom waits for the next window, where curr' decays.
-  assign into_next = head_q < 0;
+  assign into_next = headroom_q < 0;
   assign numerator = into_next ? next_q : COUNT_W'(within_q);
 
   always_ff @(posedge clk) begin
-    k_q <= {numerator, 5'b00001};
+    numerator_q[AT_SELECT] <= numerator;
+    for (int s = AT_SELECT + 1; s < AT_WINDOW_PARTS; s++) begin
+      numerator_q[s] <= numerator_q[s-1];
+    end
     clear_q[AT_SELECT] <= (within_q <= 0);
     next_window_q[AT_SELECT] <= into_next;
     for (int s = AT_SELECT + 1; s <= AT_LANE; s++) begin
@@ -241,24 +242,26 @@ module ldn_retry_lane
   ldn_retry_recip #(
       .LATENCY(RECIP_LATENCY)
   ) u_recip (
-      .clk    (clk),
-      .divisor({lane.curr, lane.prev}),
-      .pick   (into_next),
-      .recip  (recip),
-      .zeros  (zeros)
+      .clk       (clk),
+      .divisor   ({lane.curr, lane.prev}),
+      .pick      (into_next),
+      .reciprocal(reciprocal),
+      .zeros     (zeros)
   );
 
-  // Multiply W by 32a + 1 in parts
+  // Multiply W by 32a + 1 in parts, late enough that only the numerator waits for the
+  // reciprocal
+  assign k = {numerator_q[AT_WINDOW_PARTS-1], 5'b00001};
+
   always_ff @(posedge clk) begin
     for (int i = 0; i < W_PARTS; i++) begin
-      wk_part_q[i][0] <= WK_PART_W'(window_q[AT_SELECT][i*W_PART_W+:W_PART_W]) *
-          WK_PART_W'(k_q[K_LOW_W-1:0]);
-      wk_part_q[i][1] <= WK_PART_W'(window_q[AT_SELECT][i*W_PART_W+:W_PART_W]) *
-          WK_PART_W'(k_q[K_LOW_W+:K_HIGH_W]);
+      wk_part_q[i][0] <= WK_PART_W'(window_q[AT_WINDOW_PARTS-1][i*W_PART_W+:W_PART_W]) *
+          WK_PART_W'(k[K_LOW_W-1:0]);
+      wk_part_q[i][1] <= WK_PART_W'(window_q[AT_WINDOW_PARTS-1][i*W_PART_W+:W_PART_W]) *
+          WK_PART_W'(k[K_LOW_W+:K_HIGH_W]);
     end
   end
 
-  // Add the parts, then hold the product until the reciprocal is out
   always_comb begin
     wk_sum = '0;
     for (int i = 0; i < W_PARTS; i++) begin
@@ -268,18 +271,15 @@ module ldn_retry_lane
   end
 
   always_ff @(posedge clk) begin
-    wk_q[AT_WK] <= wk_sum;
-    for (int s = AT_WK + 1; s <= AT_RECIP; s++) begin
-      wk_q[s] <= wk_q[s-1];
-    end
+    wk_q <= wk_sum;
   end
 
   // Multiply by the reciprocal in parts
   always_ff @(posedge clk) begin
     for (int i = 0; i < WK_PARTS; i++) begin
-      for (int j = 0; j < INV_PARTS; j++) begin
-        lane_part_q[i][j] <= LANE_PART_W'(WK_SLICE_W'(wk_q[AT_RECIP] >> (i * WK_SLICE_W))) *
-            LANE_PART_W'(INV_SLICE_W'(recip >> (j * INV_SLICE_W)));
+      for (int j = 0; j < Y_PARTS; j++) begin
+        lane_part_q[i][j] <= LANE_PART_W'(WK_SLICE_W'(wk_q >> (i * WK_SLICE_W))) *
+            LANE_PART_W'(Y_SLICE_W'(reciprocal >> (j * Y_SLICE_W)));
       end
     end
     zeros_q[AT_PARTS] <= zeros;
@@ -290,15 +290,15 @@ module ldn_retry_lane
   always_comb begin
     for (int i = 0; i < WK_PARTS; i++) begin
       lane_row[i] = '0;
-      for (int j = 0; j < INV_PARTS; j++) begin
-        lane_row[i] += LANE_ROW_W'(lane_part_q[i][j]) << (j * INV_SLICE_W);
+      for (int j = 0; j < Y_PARTS; j++) begin
+        lane_row[i] += LANE_ROW_W'(lane_part_q[i][j]) << (j * Y_SLICE_W);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     lane_row_q <= lane_row;
-    lane_round_q <= ~(LANE_PROD_W'('1) << (LANE_SHIFT_W'(LANE_ONE) -
+    lane_round_q <= ~(LANE_PRODUCT_W'('1) << (LANE_SHIFT_W'(LANE_ONE) -
         LANE_SHIFT_W'(zeros_q[AT_PARTS])));
   end
 
@@ -306,7 +306,7 @@ module ldn_retry_lane
   always_comb begin
     lane_sum = lane_round_q;
     for (int i = 0; i < WK_PARTS; i++) begin
-      lane_sum += LANE_PROD_W'(lane_row_q[i]) << (i * WK_SLICE_W);
+      lane_sum += LANE_PRODUCT_W'(lane_row_q[i]) << (i * WK_SLICE_W);
     end
   end
 
@@ -315,34 +315,33 @@ module ldn_retry_lane
     lane_shift_q <= LANE_SHIFT_W'(LANE_ONE) - LANE_SHIFT_W'(zeros_q[AT_ROWS]);
   end
 
-  // Shift to nanoseconds. Bits above W's range are kept as one flag, so that the
-  // min with W holds for every input.
+  // Shift to nanoseconds and stop at W. Bits above W's range count as reaching W, so that
+  // the min with W holds for every input.
   assign lane_full = lane_sum_q >> lane_shift_q;
+  assign lane_time = WINDOW_W'(lane_full);
+  assign reached   = |(lane_full >> WINDOW_W) || lane_time >= window_q[AT_SUM];
 
+  // Keep the time within the window, and the part of the wait that does not depend on it.
+  // The add waits for the next stage to keep the compare and the add apart.
   always_ff @(posedge clk) begin
-    lane_q <= LANE_W'(lane_full);
-    lane_over_q <= |(lane_full >> LANE_W);
+    capped_q <= reached ? window_q[AT_SUM] : lane_time;
+    ahead_q  <= reached || lane_time > elapsed_q[AT_SUM];
+    if (next_window_q[AT_SUM]) begin
+      addend_q <= LANE_W'(window_q[AT_SUM] - elapsed_q[AT_SUM]);
+    end else begin
+      addend_q <= ~LANE_W'(elapsed_q[AT_SUM]);
+    end
   end
 
-  // Wait within this window, or into the next
-  assign lane_ahead = $signed({1'b0, lane_q}) - $signed((LANE_W + 1)'(elapsed_q[AT_LANE]));
-  assign lane_after = (LANE_W + 1)'(left_q[AT_LANE]) + (LANE_W + 1)'(lane_q);
+  // Wait into the next window, or within this one. The second adds the complement of the
+  // elapsed time and one.
+  assign lane_end = LANE_W'(capped_q) + addend_q + LANE_W'(!next_window_q[AT_LANE]);
 
   always_comb begin
-    if (clear_q[AT_LANE]) begin
+    if (clear_q[AT_LANE] || (!next_window_q[AT_LANE] && !ahead_q)) begin
       lane_wait = '0;
-    end else if (next_window_q[AT_LANE]) begin
-      if (lane_over_q || lane_after >= (LANE_W + 1)'(left_next_q[AT_LANE])) begin
-        lane_wait = WAIT_W'(left_next_q[AT_LANE]);
-      end else begin
-        lane_wait = WAIT_W'(lane_after);
-      end
-    end else if (lane_over_q || lane_ahead >= $signed((LANE_W + 1)'(left_q[AT_LANE]))) begin
-      lane_wait = WAIT_W'(left_q[AT_LANE]);
-    end else if (lane_ahead > 0) begin
-      lane_wait = WAIT_W'(lane_ahead);
     end else begin
-      lane_wait = '0;
+      lane_wait = WAIT_W'(lane_end);
     end
   end
 
@@ -355,12 +354,12 @@ module ldn_retry_lane
   end
 
   // Multiply a positive drain by the rate in parts
-  assign need_mag = (need_q < 0) ? '0 : NEED_MAG_W'(need_q);
+  assign need_positive = (need_q < 0) ? '0 : NEED_POSITIVE_W'(need_q);
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < PARTS; i++) begin
       for (int j = 0; j < PARTS; j++) begin
-        drain_part_q[i][j] <= DRAIN_PART_W'(NEED_PART_W'(need_mag >> (i * NEED_PART_W))) *
+        drain_part_q[i][j] <= DRAIN_PART_W'(NEED_PART_W'(need_positive >> (i * NEED_PART_W))) *
             DRAIN_PART_W'(RATE_PART_W'(rate_q >> (j * RATE_PART_W)));
       end
     end
@@ -404,9 +403,11 @@ module ldn_retry_lane
   end
 
   // Stop at 2W, then take the elapsed time off
+  assign twice = {window_q[AT_DRAIN], 1'b0};
+
   always_comb begin
-    if (drain_over_q || drain_q >= {window_q[AT_DRAIN], 1'b0}) begin
-      drain_wait = left_next_q[AT_DRAIN];
+    if (drain_over_q || drain_q >= twice) begin
+      drain_wait = twice - TWICE_W'(elapsed_q[AT_DRAIN]);
     end else if (drain_q > TWICE_W'(elapsed_q[AT_DRAIN])) begin
       drain_wait = drain_q - TWICE_W'(elapsed_q[AT_DRAIN]);
     end else begin
@@ -422,10 +423,10 @@ module ldn_retry_lane
   end
 
   always_ff @(posedge clk) begin
-    if (own_next_q && WAIT_W'(left_q[AT_HEAD]) < coarse_q) begin
-      free_q[AT_SELECT] <= WAIT_W'(left_q[AT_HEAD]);
-    end else if (own_same_q && WAIT_W'(left_next_q[AT_HEAD]) < coarse_q) begin
-      free_q[AT_SELECT] <= WAIT_W'(left_next_q[AT_HEAD]);
+    if (own_next_q && WAIT_W'(left_q) < coarse_q) begin
+      free_q[AT_SELECT] <= WAIT_W'(left_q);
+    end else if (own_same_q && WAIT_W'(left_next_q) < coarse_q) begin
+      free_q[AT_SELECT] <= WAIT_W'(left_next_q);
     end else begin
       free_q[AT_SELECT] <= coarse_q;
     end
