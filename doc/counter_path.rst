@@ -664,7 +664,7 @@ Outputs
        expired way: all zero.
    * - Retry lanes
      - 21
-     - One ``rt_lane_t`` per tier, and ``late_ns`` and ``ts_fine`` of the
+     - One ``rt_lane_t`` per tier, and ``late_ns`` and ``ts_eff`` of the
        slot.
    * - Decision
      - 27
@@ -692,7 +692,7 @@ retry unit computes the tier's wait (see *Retry unit*). They are the tier's
 type, action, cost, limit, burst, window, elapsed time, rate and rate shift,
 the new ``curr`` and the rolled ``prev`` or the new bucket level, and the
 three full-set fields of the hazard unit. ``valid``, ``late_ns`` and
-``ts_fine`` (``ts_eff`` modulo 2^20) are common to the slot. The decision of
+``ts_eff`` are common to the slot. The decision of
 stage 27 leaves with ``retry`` zero, and the retry unit fills the field and
 presents the beat at stage 39.
 

@@ -4,7 +4,9 @@ Retry unit
 ``ldn_retry`` fills the 16-bit ``retry`` field of the decision beat. It takes
 the lane fields that the commit registers for every slot at ``STAGE_LANE``
 (21) on ``ldn_rt_if``, runs one lane per tier, joins the tiers by the longest
-wait, adds the slot's late time and encodes the sum. Beside that it delays the
+wait, adds the slot's late time and encodes the sum. It also encodes the room
+left after the request's timestamp and gives no time when the code of the sum
+is above it. Beside that it delays the
 commit's beat, which arrives at ``STAGE_DECISION`` (27) with a zero field, and
 registers it with the field at ``STAGE_BEAT`` (39), so ``DECISION_LATENCY`` is
 40 for every request and type. Nothing feeds back, and nothing stalls.
@@ -20,8 +22,12 @@ registers it with the field at ``STAGE_BEAT`` (39), so ``DECISION_LATENCY`` is
      - One tier's wait and no-time flag.
    * - ``ldn_retry_recip``
      - Reciprocal of the sliding window divisor.
+   * - ``ldn_retry_seed_table``
+     - The reciprocal's seed table, generated.
    * - ``ldn_retry_encode``
-     - The field's code of a 65-bit wait.
+     - The field's code of a wait, rounded up, or of the room, rounded down.
+   * - ``ldn_retry_pkg``
+     - Widths shared by the modules (``WAIT_W``, ``RECIPROCAL_W``).
 
 Ports
 -----
@@ -37,7 +43,7 @@ Ports
      - Clock and synchronous active-low reset.
    * - ``rt``
      - ``ldn_rt_if.retry``
-     - ``valid``, ``late_ns``, ``ts_fine`` and ``lane[t]`` of each slot at
+     - ``valid``, ``late_ns``, ``ts_eff`` and ``lane[t]`` of each slot at
        stage 21. A lane takes part when ``valid`` and its ``active`` are set.
    * - ``verdict``
      - ``ldn_dec_if.sink``
@@ -55,10 +61,11 @@ The field
 ---------
 
 ``retry`` is 0 when the verdict is allow or mark. On a deny it is
-``16'hFFFF`` when any enabled tier has no time, and otherwise the code of
-``late_ns`` plus the longest tier wait. A tier has no time when its cost is
-above its limit (sliding window) or above its burst (token bucket and GCRA),
-whether it has a way or a full set and under every action.
+``16'hFFFF`` when any enabled tier has no time or when the code passes the
+end of time (below), and otherwise the code of ``late_ns`` plus the longest
+tier wait. A tier has no time when its cost is above its limit (sliding
+window) or above its burst (token bucket and GCRA), whether it has a way or a
+full set and under every action.
 
 A wait ``v`` below 2,048 ns is its own code. Above it, with ``L`` the index of
 the leading one of ``v``, the exponent is ``L - 9`` and the mantissa is ``v``
@@ -94,6 +101,23 @@ The sum fits 65 bits, so the exponent reaches 56 at most and the all-ones code
 is left to no time. ``ldn_retry_encode`` stops elaboration if it is given a
 width at which that would no longer hold.
 
+A request whose ``ts`` plus the decoded field would pass 2^64 - 1 could never
+be presented, so it gets no time as well. The decoded field can reach 2^64,
+which 64 bits cannot hold, so the unit compares codes instead. At stage 22 it
+forms the room ``2^64 - 1 - ts`` as ``~ts_eff + late_ns``, which never wraps
+because ``late_ns`` is at most ``ts_eff``. A second ``ldn_retry_encode``
+encodes the room rounded down, which gives the largest code that decodes to
+at most the room. The code of the sum, rounded up, gives no time when it is
+above the room's code. Decoding is monotonic, so this holds exactly when
+``ts`` plus the decoded field passes 2^64 - 1. The room's code is carried to
+the beat stage, where the 16-bit compare sits beside the round-up and away
+from the critical paths.
+
+The encoder counts leading zeros in groups of eight bits, takes the highest
+group that holds a one, and registers the count with the value. The shift,
+the rounding and the compare with the room follow in the beat stage, which
+has the most slack of the unit.
+
 Tier lanes
 ----------
 
@@ -115,7 +139,8 @@ window, ``e`` the elapsed time, ``c`` the cost and ``h = limit - c - curr'``.
    * - Bucket
      - ``max(0, min(e_b, 2W) - e)``
    * - Full set, action deny
-     - ``min(dc x 2^20 - ts_fine, W - e, 2W - e)``
+     - ``min(dc x 2^20 - ts_fine, W - e, 2W - e)``, with ``ts_fine`` the
+       low 20 bits of ``ts_eff``
 
 ``lane(W, d, a)`` is ``ceil(W x (32a + 1) x Y / 2^(62 - lz))``, with ``Y`` and
 ``lz`` from the reciprocal of ``d``. For a bucket, ``Nq = Uq' + (c - B) x 2^10``,
@@ -129,13 +154,22 @@ every live way gives at least 1, which ``ldn_hazard_checker`` asserts
 
 The two divisors of a sliding window, ``prev`` and ``curr'``, both enter the
 reciprocal at stage 22, because the sign of ``h`` that chooses between them
-takes a stage of its own. ``W x (32a + 1)`` is formed while the reciprocal
-runs. The products are taken in registered parts: 14 x 15 for
+takes a stage of its own. ``W x (32a + 1)`` is formed in the two stages
+before ``Y`` is out, so only the numerator ``a`` waits for the reciprocal. The products are taken in registered parts: 14 x 15 for
 ``W x (32a + 1)``, 12 x 12 for the product with ``Y``, and 12 x 11 for the
 bucket's ``Nq x T``. The sum of each product carries the round-up mask of its
 shift, so the shift rounds up. Bits of a shifted result above the range of
 ``W`` or ``2W`` are kept as one flag, so the minimum with ``W`` or ``2W``
 holds for every input.
+
+The last two stages of a sliding lane keep the compare apart from the add.
+At stage 34 the lane is compared with ``W`` and with ``e``, and the unit
+registers ``min(W, lane)``, whether it is above ``e``, and the addend, which
+is ``W - e`` into the next window and ``~e`` within this one. At stage 35 one
+43-bit add of the two, with a carry in of 1 within the window, gives the
+wait, or 0 when the lane is not above ``e``. The delay lines carry ``W`` and
+``e`` alone. The full set takes ``W - e`` and ``2W - e`` at stage 23, and the
+bucket forms ``2W - e`` where it needs it.
 
 The bucket lane forms ``Nq x T`` with its own multiplier rather than from the
 commit's ``Uq' x T``, which gives the reset time. The reuse would still need
@@ -159,8 +193,11 @@ The steps are computed in the form ``y0 x 2^33 + y0 x (2^33 - dn x y0)`` and
 smaller products. The errors ``2^33 - dn x y0`` and ``2^43 - dn x y1`` are
 held in 26 signed and 27 unsigned bits. Both widths hold over every
 normalized divisor, which the reciprocal testbench checks with the result.
-The seed table is written into the module by
-``rtl/retry/gen_recip_table.py``.
+
+The seed table is the module ``ldn_retry_seed_table``, which holds only the
+256 constants as a ``unique case``. ``dv/scripts/reciprocal_seeds.py`` writes
+it, and with ``--check`` the script reports whether the file in the
+repository still matches. Do not edit the table by hand.
 
 The module takes two divisors and a ``pick`` input two cycles after them.
 Both are normalized and looked up, and the picked one goes on through the
@@ -179,27 +216,28 @@ Stage plan
    * - Stage
      - Registers
    * - 21
-     - Lane fields, ``late_ns`` and ``ts_fine`` (in the commit).
+     - Lane fields, ``late_ns`` and ``ts_eff`` (in the commit).
    * - 22
-     - Lane fields again, and both divisors normalized.
+     - Lane fields again, both divisors normalized, the room.
    * - 23
-     - ``h`` and both numerators, ``Nq``, ``W - e``, ``2W - e``,
-       ``dc x 2^20 - ts_fine``, kind of wait, no time. Both seeds.
+     - ``h`` and both numerators, ``Nq``, ``W``, ``e``, ``W - e``, ``2W - e``,
+       ``dc x 2^20 - ts_fine``, kind of wait, no time. Both seeds. Leading
+       zeros of the room.
    * - 24
-     - ``32a + 1``, full set wait, parts of ``Nq x T``. The picked divisor's
-       parts of ``dn x y0``.
+     - Numerator ``a``, full set wait, parts of ``Nq x T``. The picked
+       divisor's parts of ``dn x y0``. The room's code.
    * - 25
-     - Parts of ``W x (32a + 1)``, rows of ``Nq x T``, the first error.
+     - Rows of ``Nq x T``, the first error.
    * - 26
-     - ``W x (32a + 1)``, sum of ``Nq x T``, ``y1``.
+     - Sum of ``Nq x T``, ``y1``.
    * - 27
      - ``e_b`` and its overflow flag, parts of ``dn x y1``.
    * - 28
      - Bucket or full set wait, the second error.
    * - 29
-     - Parts of ``y1`` times the second error.
+     - Parts of ``W x (32a + 1)``, parts of ``y1`` times the second error.
    * - 30
-     - ``Y``.
+     - ``W x (32a + 1)``, ``Y``.
    * - 31
      - Parts of ``W x (32a + 1) x Y``.
    * - 32
@@ -207,7 +245,7 @@ Stage plan
    * - 33
      - Sum of the product, shift ``62 - lz``.
    * - 34
-     - ``lane`` and its overflow flag.
+     - ``min(W, lane)``, whether it is above ``e``, the addend.
    * - 35
      - Tier wait and no-time flag.
    * - 36
@@ -215,12 +253,13 @@ Stage plan
    * - 37
      - ``late_ns`` plus the longest wait.
    * - 38
-     - Exponent, fraction and round-up bit of the code.
+     - Leading zeros of the sum, and the sum.
    * - 39
      - Beat with ``retry``.
 
-The verdict beat goes through eleven registers from stage 28 to 38 and is
-registered with the field at 39. ``ldn_retry`` stops elaboration unless the
+The verdict beat goes through eleven registers from stage 28 to 38, without
+its ``retry`` bits, which the commit leaves zero, and is registered with the
+field at 39. ``ldn_retry`` stops elaboration unless the
 lanes (14 stages), the join, the sum and the encoder (one stage each) end at
 ``STAGE_BEAT``. Each submodule checks its own depth against the latency that
 ``ldn_retry`` gives it.
@@ -249,6 +288,11 @@ Verification
        stay within ``ceil(W (a + 1/32) / d)``. Each bucket wait must let the
        exact drain reach ``Nq`` and stay within the real-valued time for
        ``Nq + 1/32``. The decoded field must lie in ``[v, v (1 + 2^-10))``.
+       The timestamps reach the top of their range, and directed slots put
+       ``ts`` plus the decoded field exactly at 2^64 - 1 and one past it. The
+       bench compares the codes with its own rounded-down encoding of the
+       room, and checks on the decoded values that a field with a time fits
+       and that every other field would not.
 
 You run them with ``make test-verilator-ldn_retry_recip``,
 ``make test-sim-ldn_retry_recip``, ``make test-verilator-ldn_retry`` and
@@ -274,11 +318,16 @@ Results
      - 8,588,684 divisors, 42,943,421 checks passed. ``Y x dn`` comes
        within 8 of 2^57.
    * - ``ldn_retry``, seeds 1 to 3, both simulators
-     - 31,040 slots and about 235,000 checks a seed passed, with about
-       54,000 promise checks.
+     - 31,160 slots and about 245,000 checks a seed passed, with about
+       54,800 promise checks. About 6,000 denials a seed pass the end of
+       the timestamp range.
    * - Proof, first and last seed intervals
-     - Pass, in about 7.5 minutes and 33 s. The same check fails at once
-       when the last Newton shift is cut by one.
+     - Pass, in 166 s for both on the present revision. The same check fails
+       at once when the last Newton shift is cut by one.
+   * - ``make formal-ldn_retry_beat``
+     - Pass at depth 16, both covers reached at step 14.
+   * - Mutants M041 to M046 (``dv/mutants/run.sh``)
+     - Five killed, M042 proved equivalent.
    * - ``make pnr UNIT=ldn_retry``
      - 83,388 cells, 18,743 registers, 12,647 um2. The synthesis estimate
        meets 575 MHz with 23 ps to spare (the netlist timing before the

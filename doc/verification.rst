@@ -1931,7 +1931,10 @@ document "Retry unit" gives the checks of the two retry benches in full.
        lane's inputs with the model's lane, drain and encoder, each wait
        against its promise (the counter path's own compare allows at ``e``
        plus the wait, the bucket drain reaches ``Nq``, and both closeness
-       bounds), and a reset in mid-traffic.
+       bounds), and a reset in mid-traffic. The room after ``ts`` is checked
+       on the codes, with the bench's own rounded-down encoding, and again on
+       the decoded values: ``ts`` plus the decoded field ends exactly at
+       2^64 - 1 and one past it, and waits decode to 2^64 and above.
    * - ``ldn_ctr_path``
      - 1 to 3
      - The lanes against the bench model and the beat at stage 39. Every
