@@ -165,7 +165,8 @@ holds for every input.
 The last two stages of a sliding lane keep the compare apart from the add.
 At stage 34 the lane is compared with ``W`` and with ``e``, and the unit
 registers ``min(W, lane)``, whether it is above ``e``, and the addend, which
-is ``W - e`` into the next window and ``~e`` within this one. At stage 35 one
+is ``W - e`` into the next window and ``~e`` within this one. ``W - e`` is
+taken a stage earlier, so that stage 34 holds no subtraction. At stage 35 one
 43-bit add of the two, with a carry in of 1 within the window, gives the
 wait, or 0 when the lane is not above ``e``. The delay lines carry ``W`` and
 ``e`` alone. The full set takes ``W - e`` and ``2W - e`` at stage 23, and the
@@ -243,7 +244,7 @@ Stage plan
    * - 32
      - Rows of the product, round-up mask.
    * - 33
-     - Sum of the product, shift ``62 - lz``.
+     - Sum of the product, shift ``62 - lz``, ``W - e``.
    * - 34
      - ``min(W, lane)``, whether it is above ``e``, the addend.
    * - 35

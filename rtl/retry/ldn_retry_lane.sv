@@ -137,6 +137,7 @@ module ldn_retry_lane
   logic       [ LANE_PRODUCT_W-1:0] lane_full;
   logic       [       WINDOW_W-1:0] lane_time;
   logic                             reached;
+  logic       [         LANE_W-1:0] lane_left_q;
   logic       [       WINDOW_W-1:0] capped_q;
   logic                             ahead_q;
   logic       [         LANE_W-1:0] addend_q;
@@ -313,6 +314,7 @@ module ldn_retry_lane
   always_ff @(posedge clk) begin
     lane_sum_q   <= lane_sum;
     lane_shift_q <= LANE_SHIFT_W'(LANE_ONE) - LANE_SHIFT_W'(zeros_q[AT_ROWS]);
+    lane_left_q  <= LANE_W'(window_q[AT_ROWS] - elapsed_q[AT_ROWS]);
   end
 
   // Shift to nanoseconds and stop at W. Bits above W's range count as reaching W, so that
@@ -327,7 +329,7 @@ module ldn_retry_lane
     capped_q <= reached ? window_q[AT_SUM] : lane_time;
     ahead_q  <= reached || lane_time > elapsed_q[AT_SUM];
     if (next_window_q[AT_SUM]) begin
-      addend_q <= LANE_W'(window_q[AT_SUM] - elapsed_q[AT_SUM]);
+      addend_q <= lane_left_q;
     end else begin
       addend_q <= ~LANE_W'(elapsed_q[AT_SUM]);
     end
