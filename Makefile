@@ -212,7 +212,7 @@ pnr_step = result=build/results/pnr/$(1)/$(2).res; log=$(PNR_DIR)/$(1)/$(2).log;
 # Synthesize, lay out, check the corners and prove the routed netlist equal
 # to the RTL. A failed step fails the unit but lets the other units run on.
 # The counter path holds the retry unit, and at the default effort its
-# synthesis missed the clock by under 1 ps in the layout estimate
+# synthesis misses the clock in the layout estimate, in the interpolation
 pnr-unit-ldn_ctr_path: SYNTH_EFFORT = $(FULL_SYNTH_EFFORT)
 pnr-unit-%: SYNTH_THREADS = $(PNR_THREADS)
 pnr-unit-%: SYNTH_EQUIV = 1

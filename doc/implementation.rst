@@ -339,7 +339,9 @@ change had touched. The retry unit made the design larger by about 97,000
 cells at 65,536 entries. The build at 65,536 entries meets the clock at the
 default effort. ``ldn_ctr_path``, which holds the retry unit, takes the full
 effort for its sign-off synthesis as well, because at the default effort it
-missed by less than 1 ps from ``prod_q`` to ``sum16_q`` in ``ldn_interp``.
+misses by 14 ps from ``prod_q`` to ``sum16_q`` in ``ldn_interp``
+(``make pnr UNIT=ldn_ctr_path SYNTH_EFFORT=``, which then stops before the
+layout). At the full effort it meets the clock with 1 ps to spare.
 
 Before the retry unit, three fixes in the RTL took the design to the clock
 after the exact drain. On its
@@ -586,25 +588,25 @@ routed netlist is proved equivalent to its RTL.
      - 45 s
      - 644 s
    * - ``ldn_ctr_path``
-     - 237,157
+     - 232,988
      - 0
-     - 3
-     - 102.9
-     - 30.1
-     - 454.2
-     - 5.5
-     - 278 s
-     - 799 s
+     - 1
+     - 105.5
+     - 33.1
+     - 412.4
+     - 11.1
+     - 144 s
+     - 488 s
    * - ``ldn_retry`` (alone)
-     - 83,388
+     - 79,265
      - 0
-     - 23
-     - 122.9
-     - 34.4
-     - 753.8
-     - 10.2
-     - 115 s
-     - 419 s
+     - 13
+     - 109.2
+     - 38.4
+     - 676.7
+     - 11.4
+     - 68 s
+     - 288 s
    * - ``ldn_event``
      - 27,190
      - 6

@@ -329,10 +329,12 @@ Results
      - Pass at depth 16, both covers reached at step 14.
    * - Mutants M041 to M046 (``dv/mutants/run.sh``)
      - Five killed, M042 proved equivalent.
-   * - ``make pnr UNIT=ldn_retry``
-     - 83,388 cells, 18,743 registers, 12,647 um2. The synthesis estimate
-       meets 575 MHz with 23 ps to spare (the netlist timing before the
-       estimate's repair misses by 227 ps, from ``Y`` into the 12 x 12
-       parts). The layout routes every net with no router violation, with
-       worst setup 122.9 ps (WC) and worst hold 10.2 ps (BC), and the routed
-       netlist is proved equivalent to the RTL.
+   * - ``make pnr UNIT=ldn_retry UNIT_PARAMS='NUM_TIERS=3'``
+     - 79,265 cells, 16,709 registers, 12,009 um2. The synthesis estimate
+       meets 575 MHz with 13 ps to spare. The layout routes every net with no
+       router violation, with worst setup 109.2 ps (WC) and worst hold
+       11.4 ps (BC), and the routed netlist is proved equivalent to the RTL.
+   * - ``make pnr UNIT=ldn_ctr_path``
+     - 232,988 cells at the full synthesis effort, estimate 1 ps. Worst setup
+       105.5 ps (WC), worst hold 11.1 ps (BC), no router violation, and the
+       routed netlist is proved equivalent to the RTL.
