@@ -522,6 +522,16 @@ package ldn_ref_pkg;
     return {6'(exponent), 10'(mantissa - 128'd1024)};
   endfunction
 
+  // Round a time down onto the field's grid, the largest code that decodes to at most it
+  function automatic logic [15:0] retry_encode_down(input logic [63:0] value);
+    int top;
+    logic [63:0] mantissa;
+    if (value < RETRY_EXACT_END) return 16'(value);
+    top = floor_log2(value);
+    mantissa = value >> (top - 10);
+    return {6'(top - 9), 10'(mantissa - 64'd1024)};
+  endfunction
+
   function automatic logic [127:0] retry_decode(input logic [15:0] field);
     if (field[15:RETRY_FRAC_W] == 0) return 128'(field[RETRY_FRAC_W-1:0]);
     return (128'd1024 + 128'(field[RETRY_FRAC_W-1:0])) << (field[15:RETRY_FRAC_W] - 1);
@@ -1672,6 +1682,7 @@ package ldn_ref_pkg;
       logic [127:0] longest;
       logic [127:0] total;
       logic [63:0] late;
+      logic [15:0] code;
       logic [15:0] field;
       bit no_time;
       int chosen;
@@ -1689,12 +1700,15 @@ package ldn_ref_pkg;
       late  = t - request.ts;
       total = longest;
       if (retry_fault != RETRY_FAULT_NO_LATE) total = total + 128'(late);
-      field = no_time ? RETRY_NO_TIME : retry_encode(total);
+      code  = no_time ? RETRY_NO_TIME : retry_encode(total);
+
+      // Give no time when ts plus the decoded wait passes 2^64 - 1, compared as codes
+      field = code > retry_encode_down(~request.ts) ? RETRY_NO_TIME : code;
       if (probing) return field;
 
       // Count the cases, then check what a client is promised
       for (int tier = 0; tier < num_tiers; tier++) hits[int'(retry_cover(kind[tier]))+tier]++;
-      if (field == RETRY_NO_TIME) return field;
+      if (no_time) return field;
       retry_checked++;
       if (late != 0) hits[COVER_RETRY_LATE]++;
       if (chosen >= 0) hits[int'(COVER_RETRY_JOIN_TIER0)+chosen]++;
@@ -1702,11 +1716,11 @@ package ldn_ref_pkg;
       if (total == 128'd1024) hits[COVER_RETRY_1024]++;
       if (total == 128'd2047) hits[COVER_RETRY_2047]++;
       if (total == 128'd2048) hits[COVER_RETRY_2048]++;
-      if (total > retry_max_wait) begin
+      if (field != RETRY_NO_TIME && total > retry_max_wait) begin
         retry_max_wait  = total;
         retry_max_field = field;
       end
-      check_retry(request, t, cost, info, kind, waits, total, field);
+      check_retry(request, t, cost, info, kind, waits, total, code, field);
       return field;
     endfunction
 
@@ -1840,14 +1854,16 @@ package ldn_ref_pkg;
     function void check_retry(input request_t request, input logic [63:0] t, input logic [31:0] cost,
                               input retry_tier_t info[MAX_TIERS], input retry_case_e kind[MAX_TIERS],
                               input logic [127:0] waits[MAX_TIERS], input logic [127:0] total,
-                              input logic [15:0] field);
+                              input logic [15:0] code, input logic [15:0] field);
       logic [127:0] shown;
+      bit beyond;
       request_t replay_request;
       decision_t replay;
       string where;
-      shown = retry_decode(field);
-      where = $sformatf("retry of tag %h (ts %0d, ts_eff %0d, cost %0d, wait %0d, field %h)",
-                        request.tag, request.ts, t, cost, total, field);
+      shown = retry_decode(code);
+      beyond = 128'(request.ts) + shown > 128'(64'hFFFF_FFFF_FFFF_FFFF);
+      where = $sformatf("retry of tag %h (ts %0d, ts_eff %0d, cost %0d, wait %0d, code %h, field %h)",
+                        request.tag, request.ts, t, cost, total, code, field);
 
       // Field rounds up by less than 2^-10 of the wait
       if (shown < total || 128'd1024 * shown >= 128'd1025 * total + 128'd1024) begin
@@ -1866,12 +1882,21 @@ package ldn_ref_pkg;
         end
       end
 
-      // Replay on a copy of the tables with nothing between
-      if (65'(request.ts) + 65'(shown) > 65'(64'hFFFF_FFFF_FFFF_FFFF)) begin
-        retry_failures.push_back({where, ": ts plus the retry is beyond 2^64, so it cannot be replayed"});
-        return;
+      // A time exactly when ts plus the decoded wait is at most 2^64 - 1, found by adding
+      if (field == RETRY_NO_TIME && !beyond) begin
+        retry_failures.push_back($sformatf(
+                                 "%s: no time, but ts plus %0d is %0d, within 2^64 - 1",
+                                 where, shown, 128'(request.ts) + shown));
       end
-      // Restart in the replay only the policies of the request, to keep it fast
+      if (field != RETRY_NO_TIME && beyond) begin
+        retry_failures.push_back($sformatf(
+                                 "%s: ts plus %0d is %0d, beyond 2^64 - 1, so expected no time",
+                                 where, shown, 128'(request.ts) + shown));
+      end
+      if (field == RETRY_NO_TIME || beyond) return;
+
+      // Replay on a copy of the tables with nothing between, restarting only the request's
+      // policies to keep it fast
       replay_request = request;
       replay_request.ts = request.ts + 64'(shown);
       probe_policies.delete();

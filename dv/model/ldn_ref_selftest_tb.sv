@@ -978,7 +978,111 @@ module ldn_ref_selftest_tb;
     place_way(model, 2, 0, 3, t, 2, 0);
     expect_field(model, "full set under allow beside a full count", t, 1, VERDICT_DENY, 16'h2233);
     expect_field(model, "cost above the limit", t, 11, VERDICT_DENY, RETRY_NO_TIME);
+    retry_reach_cases(model);
     model.retry_fault = RETRY_FAULT_NONE;
+  endtask
+
+  // Fill limit 5 per 1 ms at a jump, so that a call of cost 5 at ts_eff = jump waits 2W and
+  // ts + v is jump + 2 ms
+  task automatic reach_jump(ldn_ref_model model, input string name, input logic [63:0] jump);
+    policy_fields_t fields[$];
+    fields = '{sliding_policy(MS, 5)};
+    retry_profile(model, fields);
+    expect_field(model, {name, ": jump"}, jump, 5, VERDICT_ALLOW, 16'h0000);
+  endtask
+
+  // The field is a time exactly when ts plus its decoded value is at most 2^64 - 1
+  task automatic retry_reach_cases(ldn_ref_model model);
+    logic [63:0] values[16];
+    logic [15:0] codes [16];
+    logic [63:0] jump;
+
+    // Round down at code values and one below them
+    values = '{
+        0,
+        2047,
+        2048,
+        2049,
+        2050,
+        4095,
+        4096,
+        2_000_895,
+        2_000_896,
+        64'h7FFF_FFFF_FFFF_FFFF,
+        64'h8000_0000_0000_0000,
+        64'h8020_0000_0000_0000 - 1,
+        64'h8020_0000_0000_0000,
+        64'hFFE0_0000_0000_0000 - 1,
+        64'hFFE0_0000_0000_0000,
+        64'hFFFF_FFFF_FFFF_FFFF
+    };
+    codes = '{
+        16'h0000,
+        16'h07FF,
+        16'h0800,
+        16'h0800,
+        16'h0801,
+        16'h0BFF,
+        16'h0C00,
+        16'h2FA1,
+        16'h2FA2,
+        16'hD7FF,
+        16'hD800,
+        16'hD800,
+        16'hD801,
+        16'hDBFE,
+        16'hDBFF,
+        16'hDBFF
+    };
+    foreach (values[i]) begin
+      expect_retry(
+          retry_encode_down(values[i]) == codes[i], $sformatf(
+          "encode down %0d: %h, expected %h", values[i], retry_encode_down(values[i]), codes[i]));
+    end
+
+    // Check the largest code at or below a time on the edges and at random
+    for (int i = 0; i < 4000; i++) begin
+      logic [63:0] value;
+      logic [15:0] code;
+      int top_bit;
+      top_bit = $urandom_range(63);
+      value   = {$urandom, $urandom} >> (63 - top_bit);
+      if (i < 128) value = (64'd1 << (i / 2)) - 64'(i % 2);
+      code = retry_encode_down(value);
+      expect_retry(retry_decode(code) <= 128'(value) && retry_decode(code + 16'd1) > 128'(value),
+                   $sformatf("encode down %0d: %h decodes to %0d", value, code, retry_decode(code)
+                   ));
+    end
+
+    // Waits worth 2^64 and above
+    expect_retry(retry_encode(128'd1 << 64) == 16'hDC00 && retry_encode((128'd1 << 64) + 1
+                 ) == 16'hDC01 && retry_encode((128'd1 << 64) + 500_000) == 16'hDC01,
+                 "encode of 2^64, 2^64 + 1 or 2^64 + 500,000");
+
+    // Sum ts + v = 2^64 - 2^53 + 1: v = 2^63 + 2 rounds up to 1025 x 2^53, one more with v - 1
+    jump = 64'hFFE0_0000_0000_0001 - 2 * MS;
+    reach_jump(model, "sum 2^64 - 1 at 2^63", jump);
+    expect_field(model, "ts 2^63 - 2^53 - 1, sum 2^64 - 1", 64'h7FE0_0000_0000_0000 - 1, 5,
+                 VERDICT_DENY, 16'hD801);
+    expect_field(model, "ts 2^63 - 2^53, sum 2^64", 64'h7FE0_0000_0000_0000, 5, VERDICT_DENY,
+                 RETRY_NO_TIME);
+    expect_field(model, "ts 1, v 2047 x 2^53", 64'd1, 5, VERDICT_DENY, 16'hDBFF);
+    expect_field(model, "ts 0, v 2047 x 2^53 + 1 worth 2^64", 64'd0, 5, VERDICT_DENY,
+                 RETRY_NO_TIME);
+
+    // Small wait of 2 ms worth 2,000,896 ns ending at 2^64 - 1, then one more at e 1
+    jump = 64'hFFFF_FFFF_FFFF_FFFF - 64'd2_000_896;
+    reach_jump(model, "sum 2^64 - 1 with 2 ms", jump);
+    expect_field(model, "ts 2^64 - 2,000,897, sum 2^64 - 1", jump, 5, VERDICT_DENY, 16'h2FA2);
+    expect_field(model, "ts 2^64 - 2,000,896, sum 2^64", jump + 1, 5, VERDICT_DENY, RETRY_NO_TIME);
+    expect_field(model, "ts 0, v 2^64 - 897 worth 2^64", 64'd0, 5, VERDICT_DENY, RETRY_NO_TIME);
+
+    // Window start 1.5 ms below 2^64: the wait of 2W ends 500,000 ns past it
+    jump = 64'hFFFF_FFFF_FFFF_FFFF - 64'd1_499_999;
+    reach_jump(model, "wait past 2^64", jump);
+    expect_field(model, "ts 2^64 - 1,500,000 with 2 ms", jump, 5, VERDICT_DENY, RETRY_NO_TIME);
+    expect_field(model, "ts 0, v 2^64 + 500,000", 64'd0, 5, VERDICT_DENY, RETRY_NO_TIME);
+    if (!planting) $display("retry reach of ts plus the field: three jumps near 2^64 done");
   endtask
 
   // Reciprocal against 2^57 / dn at the ends of every octave and at random
