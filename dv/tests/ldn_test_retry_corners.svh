@@ -10,10 +10,10 @@ class ldn_test_retry_corners extends ldn_test_retry;
     super.new(env);
   endfunction
 
-  // Limit 5 filled at a jump close to 2^64, then late calls of cost 5 that each wait 2W after
-  // ts_eff (h -5, d 5, a 5, lane above W), so v = late + 2 ms and ts = top - v
-  task late_calls(input longint unsigned top, input longint unsigned values[$], input int fields[$],
-                  input string what, output int key);
+  // Limit 5 filled at a jump, then calls of cost 5 at the given timestamps. Each waits 2W after
+  // ts_eff (h -5, d 5, a 5, lane above W), so ts + v is ts_eff + 2 ms.
+  task jump_calls(input longint unsigned jump, input longint unsigned stamps[$],
+                  input int fields[$], input string what, output int key);
     retry_call_t calls[$];
     bucket_bring_up();
     env.program_policy(1, 5, 5, MS);
@@ -22,10 +22,18 @@ class ldn_test_retry_corners extends ldn_test_retry;
     env.enable(1'b1);
     anchor();
 
-    env.note($sformatf("jump to %0d, then calls late by up to %0d ns", top - 2 * MS, top));
-    calls.push_back('{key, top - 2 * MS, 5, ALLOW, 0});
-    foreach (values[i]) calls.push_back('{key, top - values[i], 5, DENY, fields[i]});
+    env.note($sformatf("jump to %0d, then %0d calls of cost 5", jump, stamps.size()));
+    calls.push_back('{key, jump, 5, ALLOW, 0});
+    foreach (stamps[i]) calls.push_back('{key, stamps[i], 5, DENY, fields[i]});
     run_retry(calls, what, 64'd0);
+  endtask
+
+  // Late calls whose v is given, from ts = top - v after a jump to top - 2 ms
+  task late_calls(input longint unsigned top, input longint unsigned values[$], input int fields[$],
+                  input string what, output int key);
+    longint unsigned stamps[$];
+    foreach (values[i]) stamps.push_back(top - values[i]);
+    jump_calls(top - 2 * MS, stamps, fields, what, key);
   endtask
 
   // Field steps far above 2^11 and the largest value that a replay can reach
@@ -58,14 +66,57 @@ class ldn_test_retry_corners extends ldn_test_retry;
     env.check_events();
   endtask
 
-  // A wait of 2047 x 2^53 + 1 rounds up to 2^64 (0xDC00), which no timestamp can reach
+  // A wait of 2047 x 2^53 + 1 from ts 0 rounds up to 2^64 (0xDC00), which passes 2^64 - 1
   task test_retry_late_overflow();
     longint unsigned values[$];
     int fields[$];
     int key;
     values = '{LATE_TOP + 1};
-    fields = '{16'hDC00};
+    fields = '{NO_TIME};
     late_calls(LATE_TOP + 1, values, fields, "late call beyond the reach of a timestamp", key);
+    env.check_events();
+  endtask
+
+  // Calls whose ts plus decoded field is exactly 2^64 - 1, and one more
+  task test_retry_late_sum();
+    longint unsigned values[$];
+    longint unsigned stamps[$];
+    longint unsigned jump;
+    int fields[$];
+    int key;
+
+    // ts + v = 2^64 - 2^53 + 1. v = 2^63 + 2 rounds up to 1025 x 2^53 (0xD801), which reaches
+    // 2^64 - 1 from ts 2^63 - 2^53 - 1. From 1 ns later v = 2^63 + 1 has the same code and reaches
+    // 2^64, so 2^64 - 1 - ts rounds down to 0xD800.
+    values = '{64'h8000_0000_0000_0002, 64'h8000_0000_0000_0001};
+    fields = '{16'hD801, NO_TIME};
+    late_calls(LATE_TOP + 1, values, fields, "sums 2^64 - 1 and 2^64 with 0xD801", key);
+    env.check_events();
+
+    // Jump to 2^64 - 2,000,897. The call at e 0 waits 2 ms, worth 2,000,896 (0x2FA2), to 2^64 - 1.
+    // At e 1 the wait is 1,999,999 with the same code, to 2^64. Late from ts 0, v = 2^64 - 897
+    // rounds up to 2^64 (0xDC00).
+    jump   = 64'hFFFF_FFFF_FFFF_FFFF - 64'd2_000_896;
+    stamps = '{jump, jump + 1, 0};
+    fields = '{16'h2FA2, NO_TIME, NO_TIME};
+    jump_calls(jump, stamps, fields, "sums 2^64 - 1 and 2^64 with 0x2FA2", key);
+    env.check_events();
+  endtask
+
+  // Waits worth 2^64 and above, and a small wait that ends past 2^64 - 1
+  task test_retry_late_beyond();
+    longint unsigned stamps[$];
+    longint unsigned jump;
+    int fields[$];
+    int key;
+
+    // Jump to 2^64 - 1,500,000, whose second window ends 500,000 ns past 2^64. On time the wait
+    // is 2 ms (0x2FA2). From ts 0, v = 2^64 + 500,000 rounds up to 1025 x 2^54 (0xDC01), and
+    // from ts 2^53 it rounds up to 2^64 (0xDC00). Every one passes 2^64 - 1.
+    jump   = 64'hFFFF_FFFF_FFFF_FFFF - 64'd1_499_999;
+    stamps = '{jump, 0, 64'h0020_0000_0000_0000};
+    fields = '{NO_TIME, NO_TIME, NO_TIME};
+    jump_calls(jump, stamps, fields, "waits past 2^64", key);
     env.check_events();
   endtask
 

@@ -511,6 +511,8 @@ class ldn_tests extends ldn_test_retry_corners;
       "retry_replay": test_retry_replay();
       "retry_late_limits": test_retry_late_limits();
       "retry_late_overflow": test_retry_late_overflow();
+      "retry_late_sum": test_retry_late_sum();
+      "retry_late_beyond": test_retry_late_beyond();
       "retry_sliding_edges": test_retry_sliding_edges();
       "retry_bucket_edges": test_retry_bucket_edges();
       "retry_full_edges": test_retry_full_edges();

@@ -31,6 +31,33 @@ def late_limits(first_beyond=False):
     return s
 
 
+def jump_calls(s, jump, stamps):
+    """Fill limit 5 at a jump, then calls of cost 5 at the given timestamps."""
+    s.block.program(1, Policy(5, MS))
+    s.anchor()
+    s.send("fill", tier0(1, "k"), 5, jump)
+    for ts in stamps:
+        s.send("ts %d" % ts, tier0(1, "k"), 5, ts)
+
+
+def late_sum():
+    top = LATE_TOP + 1
+    s = Scenario("retry_late_sum, sums 2^64 - 1 and 2^64 with 0xD801")
+    jump_calls(s, top - 2 * MS, [top - ((1 << 63) + 2), top - ((1 << 63) + 1)])
+    first = s
+    s = Scenario("retry_late_sum, sums 2^64 - 1 and 2^64 with 0x2FA2")
+    jump = (1 << 64) - 1 - 2_000_896
+    jump_calls(s, jump, [jump, jump + 1, 0])
+    return [first, s]
+
+
+def late_beyond():
+    s = Scenario("retry_late_beyond")
+    jump = (1 << 64) - 1 - 1_499_999
+    jump_calls(s, jump, [jump, 0, 1 << 53])
+    return [s]
+
+
 def sliding_edges():
     s = Scenario("retry_sliding_edges")
     b = s.block
@@ -155,8 +182,8 @@ def tier_enables(tiers):
 
 
 def main():
-    runs = [late_limits(), late_limits(True), sliding_edges(), bucket_edges(), full_edges(),
-            tier_enables(3), tier_enables(1)]
+    runs = [late_limits(), late_limits(True), *late_sum(), *late_beyond(), sliding_edges(),
+            bucket_edges(), full_edges(), tier_enables(3), tier_enables(1)]
     failures = sum(s.failures for s in runs)
     print("\n%d replays denied" % failures)
     sys.exit(1 if failures else 0)

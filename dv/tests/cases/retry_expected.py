@@ -310,6 +310,10 @@ class Block:
         else:
             value = late + max([wt for wt, _ in waits] + [0])
             field = encode(value)
+
+            # No time when ts plus the decoded field passes 2^64 - 1
+            if ts + decode(field) > (1 << 64) - 1:
+                field = NO_TIME
         result = dict(name=name, ts=ts, t=t, late=late, verdict=verdict, value=value, field=field,
                       waits=waits, lanes=lanes)
         self.log.append(result)
