@@ -976,10 +976,23 @@ fails.
        before that wait and allowed at it.
      -
    * - ``retry_late_overflow``
-     - A call of timestamp 0 whose wait is 2047 x 2^53 + 1. The field is
-       ``0xDC00``, which decodes to 2^64, so the call cannot be presented
-       again and the model reports the broken promise. The test fails (see
-       ``dv/known_issues.txt``).
+     - A call of timestamp 0 whose wait is 2047 x 2^53 + 1. The wait rounds
+       up to 2^64 (``0xDC00``), which passes 2^64 - 1, so the field is no
+       time.
+     -
+   * - ``retry_late_sum``
+     - Calls whose timestamp plus decoded field is exactly 2^64 - 1, which
+       keep their time, and calls 1 ns later with the same code, which
+       reach 2^64 and get no time. This is done at ``0xD801`` (a late call
+       with a wait of 2^63 + 2) and at ``0x2FA2`` (a wait of 2 ms after a
+       jump to 2^64 - 2,000,897), where ``2^64 - 1 - ts`` falls exactly on a
+       code and 1 ns below it.
+     -
+   * - ``retry_late_beyond``
+     - A jump to 2^64 - 1,500,000, after which every wait ends past 2^64 - 1:
+       a wait of 2 ms on time, a late call from timestamp 0 whose wait of
+       2^64 + 500,000 rounds up to ``0xDC01``, and one from 2^53 that rounds
+       up to 2^64. Every field is no time.
      -
    * - ``retry_sliding_edges``
      - ``W = 2^41`` with ``d = 4``, where each lane is a whole multiple of
@@ -1773,8 +1786,8 @@ field are given in this section.
 Checks on every denied decision
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For every denied decision whose field is not no time, in every top-level
-test, the model applies the checks below. ``v`` is the wait before the
+For every denied decision on which no tier gives no time, in every
+top-level test, the model applies the checks below. ``v`` is the wait before the
 encoding, and ``a``, ``d``, ``e``, ``Nq`` are the lane values of the
 interface specification. A broken check reaches the scoreboard as a failed
 check once the placement of table writes (see `Reference model`_) can no
@@ -1800,10 +1813,16 @@ longer change the decision.
        next. A bucket wait is at most ``ceil((Nq / 2^10 + 1/32) W / limit) -
        e``. A full-set wait ends exactly when the first way of the row
        frees, and a way is not free 1 ns before.
+   * - Reach
+     - The field is a time exactly when ``ts`` plus the decoded wait is at
+       most 2^64 - 1. The model sets the field by comparing codes and checks
+       it by adding in 128 bits. When the sum passes 2^64 - 1, the rounding
+       and per-tier checks still apply to the wait's own code.
    * - Replay
      - The same request at ``ts`` plus the decoded field, decided by the
        model on its own tables under its journal and with nothing between,
        must be allowed or marked. The journal restores the tables afterwards.
+       No replay is made when the field is no time.
 
 A replay is decided like any other request and costs about as much as one
 decision, 15 to 35 us. The replay restarts only the policies of the request,
@@ -1850,7 +1869,7 @@ decision, and the other counts on the denied decisions with a time.
 Top-level tests
 ~~~~~~~~~~~~~~~
 
-The twelve retry tests are described in `Tests`_. Their expected fields were
+The fourteen retry tests are described in `Tests`_. Their expected fields were
 worked out apart from the model, with ``dv/tests/cases/retry_expected.py``,
 ``retry_scenarios.py`` and ``retry_corners.py``, and every directed test compares them with the
 block's decisions beside the model's comparison.
@@ -1885,6 +1904,12 @@ block's decisions beside the model's comparison.
    * - ``retry_late_overflow``
      - ``default``
      - 223
+   * - ``retry_late_sum``
+     - ``default``, ``1tier``
+     - 246 and 247
+   * - ``retry_late_beyond``
+     - ``default``, ``1tier``
+     - 248 and 249
    * - ``retry_sliding_edges``
      - ``default``
      - 224
@@ -1949,9 +1974,11 @@ document "Retry unit" gives the checks of the two retry benches in full.
        worked by hand, A4 (``0x1E1B``, denied at 1,600,000 ns and allowed at
        1,600,001 ns), A4 10,000 ns late, ``h = 0``, A1, A5 and two other
        full sets, a GCRA, a token bucket at exactly 1,023, 1,024, 2,047 and
-       2,048 ns, and no time. Then the reciprocal on 100,000 divisors and six
-       random streams in which the model checks every denied call, and the
-       planted faults below.
+       2,048 ns, and no time. The rounding down of ``2^64 - 1 - ts`` at
+       code values and 1 ns below them, and three jumps near 2^64 with sums
+       of exactly 2^64 - 1 and 2^64 and waits worth 2^64 and above. Then the
+       reciprocal on 100,000 divisors and six random streams in which the
+       model checks every denied call, and the planted faults below.
    * - ``ldn_ref_retry_full_allow``
      - 1
      - A cost of 11 on a full tier 0 under allow (limit 10) beside a denying
@@ -1973,6 +2000,26 @@ a time, and fails unless each breaks at least one check.
      - 189 to 1,707
    * - ``min`` with ``W`` left out
      - 1
+
+The rule for ``ts`` plus the field was checked apart, by faults planted in
+copies of the model that were not kept. Each copy failed ``ldn_ref_selftest``
+(seed 1) at its first broken check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planted fault
+     - First failed check
+   * - No compare with ``2^64 - 1 - ts``
+     - Reach, for the sum of 2^64 with ``0xD801``
+   * - ``>=`` in place of ``>``
+     - Reach, for the sum of exactly 2^64 - 1 with ``0xD801``
+   * - The compare made with ``enc(2^64 - 1 - ts)``, which rounds up
+     - Reach, for the sum of 2^64 with ``0xD801``
+   * - No compare, and the Reach check left out
+     - The worked field of the sum of 2^64
+   * - The rounding down made to round up
+     - The worked code of 2,049 ns
 
 ``ldn_ref_retry_full_allow`` records why the rule for a cost above a tier's
 cap was widened. Under the first definition a full set under allow or mark
