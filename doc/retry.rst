@@ -289,10 +289,11 @@ Verification
        exact drain reach ``Nq`` and stay within the real-valued time for
        ``Nq + 1/32``. The decoded field must lie in ``[v, v (1 + 2^-10))``.
        The timestamps reach the top of their range, and directed slots put
-       ``ts`` plus the decoded field exactly at 2^64 - 1 and one past it. The
-       bench compares the codes with its own rounded-down encoding of the
-       room, and checks on the decoded values that a field with a time fits
-       and that every other field would not.
+       ``ts`` plus the decoded field exactly at 2^64 - 1 and one past it,
+       some with a late time alone and 2,000 with lanes that give the wait.
+       The bench compares the codes with the model's rounded-down encoding
+       of the room, and checks on the decoded values that a field with a
+       time fits and that every other field would not.
 
 You run them with ``make test-verilator-ldn_retry_recip``,
 ``make test-sim-ldn_retry_recip``, ``make test-verilator-ldn_retry`` and

@@ -1957,9 +1957,10 @@ document "Retry unit" gives the checks of the two retry benches in full.
        against its promise (the counter path's own compare allows at ``e``
        plus the wait, the bucket drain reaches ``Nq``, and both closeness
        bounds), and a reset in mid-traffic. The room after ``ts`` is checked
-       on the codes, with the bench's own rounded-down encoding, and again on
+       on the codes, with the model's rounded-down encoding, and again on
        the decoded values: ``ts`` plus the decoded field ends exactly at
-       2^64 - 1 and one past it, and waits decode to 2^64 and above.
+       2^64 - 1 and one past it, with late times alone and with 2,000 slots
+       whose lanes give the wait, and waits decode to 2^64 and above.
    * - ``ldn_ctr_path``
      - 1 to 3
      - The lanes against the bench model and the beat at stage 39. Every

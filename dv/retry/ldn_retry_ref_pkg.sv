@@ -4,6 +4,7 @@ package ldn_retry_ref_pkg;
   import ldn_pkg::*;
   import ldn_ref_pkg::retry_lane;
   import ldn_ref_pkg::retry_bucket_time;
+  import ldn_ref_pkg::retry_encode_down;
 
   typedef logic [127:0] wide_t;
   typedef logic signed [127:0] signed_wide_t;
@@ -175,19 +176,10 @@ package ldn_retry_ref_pkg;
     return (elapsed * limit / window) << BKT_FRAC_W;
   endfunction
 
-  // Code of the room left after ts, rounded down, which is the largest code that decodes to
-  // at most the room
-  function automatic logic [RETRY_W-1:0] encode_down(input wide_t room);
-    int top;
-    if (room < 2048) return RETRY_W'(room);
-    top = floor_log2(room);
-    return {RETRY_EXP_W'(top - 9), RETRY_FRAC_W'((room >> (top - 10)) - 1024)};
-  endfunction
-
   // A code gives no time when ts plus its decoded value passes 2^64 - 1, which the codes
-  // compare with the room rounded down
+  // compare with the room left after ts rounded down by the model
   function automatic bit past_end(input logic [RETRY_W-1:0] code, input logic [TS_W-1:0] ts);
-    return code > encode_down((ONE << TS_W) - 1 - wide_t'(ts));
+    return code > retry_encode_down(~ts);
   endfunction
 
 endpackage

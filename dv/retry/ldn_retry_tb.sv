@@ -650,6 +650,44 @@ module ldn_retry_tb;
     end
   endfunction
 
+  // Denied slots with active lanes whose joined wait, decoded and added to ts, ends exactly at
+  // 2^64 - 1 or 1 ns past it. Full sets under deny are drawn again, because their wait depends
+  // on the low bits of ts_eff, which the target timestamp changes.
+  function automatic void plan_room_lanes(input int unsigned count);
+    slot_t slot;
+    wide_t value;
+    wide_t decoded;
+    bit any_no_time;
+    int unsigned placed;
+    placed = 0;
+    while (placed < count) begin
+      slot = random_slot();
+      slot.valid = 1'b1;
+      slot.beat.verdict = VERDICT_DENY;
+      foreach (slot.lane[t]) begin
+        while (slot.lane[t].active && !slot.lane[t].has_way) slot.lane[t] = random_lane();
+      end
+
+      // Join the waits as the field does
+      value = wide_t'(slot.late_ns);
+      any_no_time = 1'b0;
+      foreach (slot.lane[t]) begin
+        tier_wait_t wait_of;
+        wait_of = tier_wait_of(slot.lane[t], '0);
+        value   = max_of(value, wide_t'(slot.late_ns) + wait_of.wait_ns);
+        any_no_time |= wait_of.no_time;
+      end
+      decoded = retry_decode(retry_encode(value));
+      if (any_no_time || decoded > (ONE << TS_W) - 1) continue;
+      if (decoded < wide_t'(slot.late_ns) + wide_t'(placed % 2)) continue;
+
+      // Put ts where the decoded field ends at 2^64 - 1, then 1 ns later
+      slot.ts_eff = TS_W'((ONE << TS_W) - 1 - decoded) + TS_W'(placed % 2) + slot.late_ns;
+      plan_slot(slot, "room with lanes");
+      placed++;
+    end
+  endfunction
+
   // Full sets with each own flag pair, action and nearest expiry
   function automatic void plan_full_sets();
     slot_t slot;
@@ -736,6 +774,7 @@ module ldn_retry_tb;
 
     plan_encoding();
     plan_room();
+    plan_room_lanes(2000);
     plan_full_sets();
     plan_window_corners();
     plan_random(RANDOM_SLOTS / 2);
