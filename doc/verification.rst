@@ -2146,13 +2146,19 @@ Results
        integrated RTL
      - ``dv/tests/run_tests.py``
      - 21 passed, 0 failed
+   * - The 34 retry rows and ``smoke`` (``default``, seed 1) after the
+       end-of-range rule, both simulators
+     - ``dv/tests/run_tests.py``
+     - 35 passed, 0 failed in each simulator
    * - ``ldn_retry_recip``, seed 1, both simulators
      - ``make test``
      - 8,588,684 divisors, 42,943,421 checks passed. ``Y x dn`` comes within
        8 of 2^57. About 34 s under Verilator and 4 s in the simulator.
    * - ``ldn_retry``, seeds 1 to 3, both simulators
-     - ``make test``
-     - About 31,000 slots and 235,000 checks a seed, all passed
+     - ``make test-verilator-ldn_retry`` and ``make test-sim-ldn_retry``
+     - 33,160 slots and about 263,500 checks a seed, all passed, with about
+       7,000 fields a seed past 2^64 - 1. Copies of the reference with no
+       end-of-range rule, or with ``>=`` in place of ``>``, failed on seed 1.
    * - ``ldn_ref_selftest``, seeds 1 and 2, and
        ``ldn_ref_retry_full_allow``, seed 1, both simulators
      - ``make test``
