@@ -320,8 +320,8 @@ Results
      - 8,588,684 divisors, 42,943,421 checks passed. ``Y x dn`` comes
        within 8 of 2^57.
    * - ``ldn_retry``, seeds 1 to 3, both simulators
-     - 31,160 slots and about 245,000 checks a seed passed, with about
-       54,800 promise checks. About 6,000 denials a seed pass the end of
+     - 33,160 slots and about 263,000 checks a seed passed, with about
+       60,000 promise checks. About 6,900 denials a seed pass the end of
        the timestamp range.
    * - Proof, first and last seed intervals
      - Pass, in 166 s for both on the present revision. The same check fails
