@@ -18,13 +18,14 @@ TESTS := $(sort $(patsubst TEST.%,%,$(filter TEST.%,$(.VARIABLES))))
 VERILATOR_LINT := $(BUILDS:%=lint-verilator-%)
 SLANG_LINT := $(BUILDS:%=lint-slang-%)
 ELAB_RUNS := $(BUILDS:%=elab-%)
+IO_PATH_RUNS := $(BUILDS:%=io-paths-%)
 SIM_RUNS := $(TESTS:%=test-sim-%)
 VERILATOR_RUNS := $(TESTS:%=test-verilator-%)
 MODEL_RUNS := $(MODELS:%=model-%)
 FRESH := fresh-lint fresh-test fresh-elab fresh-model
 
 .PHONY: all lint test elab model mutants clean check-tools print-test $(FRESH)
-.PHONY: lint-regs $(VERILATOR_LINT) $(SLANG_LINT) $(ELAB_RUNS) $(SIM_RUNS) $(VERILATOR_RUNS) $(MODEL_RUNS)
+.PHONY: lint-regs $(VERILATOR_LINT) $(SLANG_LINT) $(ELAB_RUNS) $(IO_PATH_RUNS) $(SIM_RUNS) $(VERILATOR_RUNS) $(MODEL_RUNS)
 
 all: lint test elab
 
@@ -81,12 +82,17 @@ $(SIM_RUNS): test-sim-%: | fresh-test
 $(VERILATOR_RUNS): test-verilator-%: | fresh-test coverage-stamp
 	@BUILD_JOBS=$(UNIT_BUILD_JOBS) dv/scripts/run_test.sh verilator $* $(TEST.$*)
 
-# Synthesis lint of every shipped build, macros as black boxes
-elab: $(ELAB_RUNS)
+# Synthesis lint of every shipped build, macros as black boxes, and the input-to-output paths
+elab: $(ELAB_RUNS) $(IO_PATH_RUNS)
 	@$(SUMMARY) elab
 
 $(ELAB_RUNS): elab-%: | fresh-elab
 	@$(CHECK) elab $* -- $(call syn_lint,$(TOP),rtl/$*.f)
+
+# Only rst_n may reach an output without a register between
+$(IO_PATH_RUNS): io-paths-%: | fresh-elab
+	@$(CHECK) elab io-paths-$* -- python3 dv/scripts/check_io_paths.py --top $(TOP) \
+		--list rtl/$*.f --work build/elab/io-paths-$* --allow rst_n
 
 # Check the Murphi models, outside CI
 model: $(MODEL_RUNS)

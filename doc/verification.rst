@@ -386,8 +386,12 @@ aim is thirty minutes on eight cores. The job is stopped after two hours.
        with assertions and coverage on. Every checker is bound in every run.
      - 2,436 s
    * - ``make elab``
-     - Synthesis lint of the four shipped builds.
-     - 2 s
+     - Synthesis lint of the four shipped builds, and a check that no input
+       of ``ldn_top`` but ``rst_n`` reaches an output through logic alone.
+       The check flattens each build, cuts it at registers and memory
+       writes, and lists every input-output pair it finds
+       (``dv/scripts/check_io_paths.py``).
+     - 2 s, before the path check
    * - ``make coverage``
      - Inventories of the four builds, then the merged report of the
        databases of ``make test``.
