@@ -882,6 +882,13 @@ raises its hold.
    * - Scrub
      - Expired, live and invalid ways, and scrubs next to requests in flight
        on the same way.
+   * - Scrub ahead
+     - Ways 1 to 5 labels ahead of their policy's label in the window of
+       ``now`` and a way of the current label are kept. Ways 2, 3, 4, 5 and
+       2^19 labels behind are cleared, and a way 3 behind whose expiry is
+       still to come is kept. The scrub slots carry the policy's label. A
+       request then finds the way four ahead with its count, once the
+       policy's label has moved on by four.
    * - Counter
      - Reads and clears between requests of the same key.
    * - Reset
@@ -895,8 +902,8 @@ raises its hold.
 Bound checkers assert, in both simulators, that every slot writes exactly
 once per tier at stage 21, that decisions leave in slot order and every slot
 leaves after 15 cycles, that a key holds at most one way of a row, that a hit
-takes its way and a miss the lowest free one, that every pending slot writes
-a way, and that the forwarded count equals the youngest committed value of
+takes its way and a miss the lowest free one, that a scrub clears only a way
+whose expiry has passed, that every pending slot writes a way, and that the forwarded count equals the youngest committed value of
 the way. For a bucket tier they assert that the new level is below
 ``(limit + B) * 2^10`` and carries the slot's label bit, that a tier allows
 only when ``c <= B``, that the level follows the add, restart and keep rules

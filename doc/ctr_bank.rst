@@ -202,7 +202,11 @@ the die. The copy is marked ``keep`` to avoid synthesis merging it with
 ``scrub.way``, ``scrub.bank`` and ``scrub.row`` name the next way the
 scrubber checks. Each ``take`` advances the way, then the bank, then the row,
 and the walk wraps after the last row. The position is zero after reset. The
-check and the clear run through the counter path like any other slot.
+check and the clear run through the counter path like any other slot. The
+bank only names the way. The counter path clears it when it is valid and
+expired at the scrub's ``now``, whatever its label, so a gate beat's way that
+runs up to four labels ahead of its policy's label is kept (interface
+specification, section "Counter tables").
 
 Throughput
 ----------

@@ -610,10 +610,28 @@ event-sent bit and the new expiry.
 A scrubber clears expired ways in the background. Its clearing cannot change
 a decision, because an expired way is already treated as free and rolled to
 zero. It can change which way a returning key takes, which only the counter
-read shows. Timestamps are taken to follow the PTP clock: a timestamp step
-of more than 2^45 ns (about 9.8 hours) ahead of an idle way, with too few
-cycles for the scrubber to pass, makes that way look unexpired to other
-policies until the scrubber clears it.
+read shows.
+
+A scrub clears the way it visits exactly when the way is valid and expired at
+``now``. It reads no label, so the label of the way's policy does not decide.
+Note that a gate beat's way can run up to four labels ahead of the label that
+the policy table holds (one for the window that contains ``now`` and three for
+an advance or a restart), from the gate beat's commit until its sweeper pass
+has advanced the anchor. Such a way is live, because its window contains
+``now`` and its expiry is ``start + 2W`` or later, so the scrubber keeps it.
+The same holds for a way of any other label, ahead or behind, whose expiry is
+still to come. A way whose window started ``2W`` or more before ``now`` is
+cleared at the scrubber's next visit once ``c(now)`` has reached its expiry,
+which is at most 2^20 ns after ``start + 2W``.
+
+The label difference ``d`` is used only for a way that is not expired, so a
+label that has moved on by 2^20 or more since the way was written never
+revives it. The forced scrub keeps the walk going under a request in every
+cycle, so the scrubber visits every way of a tier within about
+``CTR_ENTRIES x 131,072`` cycles (15 s at 575 MHz and the default size).
+Timestamps are taken to follow the PTP clock: a timestamp step of more than 2^45 ns (about 9.8
+hours) ahead of an idle way, with too few cycles for the scrubber to pass,
+makes that way look unexpired to other policies until the scrubber clears it.
 
 Decision rules
 --------------

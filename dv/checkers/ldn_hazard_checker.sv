@@ -167,6 +167,18 @@ module ldn_hazard_checker
   c_scrub_clear :
   cover property (@(posedge clk) disable iff (checks_off) me_uses && (me_op == OP_SCRUB) && wr_en);
 
+  // A scrub clears only a way whose expiry has passed. A gate beat's way can run up to four
+  // labels ahead of its policy's stored label while its pass runs, and the expiry keeps it.
+  logic [EXPIRY_W-1:0] scrub_overdue;
+  assign scrub_overdue = me_now - expected_expiry[way][EXPIRY_W+1:2];
+
+  a_scrub_only_expired :
+  assert property (@(posedge clk) disable iff (checks_off)
+      me_uses && (me_op == OP_SCRUB) && wr_en |-> !scrub_overdue[EXPIRY_W-1]);
+  c_scrub_keep :
+  cover property (@(posedge clk) disable iff (checks_off)
+      me_uses && (me_op == OP_SCRUB) && !wr_en && scrub_overdue[EXPIRY_W-1]);
+
 endmodule
 
 bind ldn_hazard ldn_hazard_checker #(

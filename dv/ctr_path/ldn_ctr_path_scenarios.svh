@@ -609,6 +609,95 @@ task automatic scenario_scrub();
   run_plan();
 endtask
 
+// Way with its own epoch and the expiry of a window that starts at a time
+function automatic ctr_way_t way_in_window(
+    input key_t key, input logic [EPOCH_W-1:0] epoch, input logic [TS_W-1:0] start,
+    input logic [WINDOW_W-1:0] window, input logic [COUNT_W-1:0] curr);
+  ctr_way_t data;
+  data = '0;
+  data.valid = 1'b1;
+  data.expiry = EXPIRY_W'((start + 2 * TS_W'(window) + (TS_W'(1) << EXPIRY_SHIFT) - 1)
+                           >> EXPIRY_SHIFT);
+  data.entry = '{prev: 0, curr: curr, epoch: epoch, policy: key.policy, key_tag: key.tag};
+  return data;
+endfunction
+
+// Scrub ways whose epoch runs ahead of or behind the policy's label
+task automatic scenario_scrub_ahead();
+  localparam int unsigned CASES = 12;
+  localparam logic [EPOCH_W-1:0] LABEL = 20'd3;
+  localparam logic [WINDOW_W-1:0] WINDOW = 5 * MS;
+  key_t keys[MAX_TIERS];
+  key_t case_key[CASES];
+  logic [EPOCH_W-1:0] case_epoch[CASES];
+  logic [TS_W-1:0] case_start[CASES];
+  slot_item_t item;
+  logic [TS_W-1:0] start;
+  logic [TS_W-1:0] ts;
+  ctr_way_t data;
+  int steps[CASES];
+  begin_scenario("scrub of ways ahead of and behind their label");
+  start = now_ts;
+  for (int t = 0; t < MAX_TIERS; t++) begin
+    add_policy(t, 62, make_policy(100, 100, WINDOW, ACTION_DENY, 1'b0), start, LABEL);
+  end
+  ts = start + TS_W'(2 * MS);
+  now_ts = ts;
+
+  // Place one case in each way: 1 to 5 labels ahead in the window of now, as a gate
+  // beat writes them, then 2, 3, 4, 5 and 2^19 labels behind in their own windows, and
+  // 3 behind with its expiry still to come, as after a restart
+  steps = '{1, 2, 3, 4, 5, -2, -3, -4, -5, -(1 << 19), -3, 0};
+  for (int c = 0; c < CASES; c++) begin
+    case_key[c]   = make_key(48'hA00 + c, 62, 2, 20 + c / NUM_WAYS);
+    case_epoch[c] = LABEL + EPOCH_W'(steps[c]);
+    case_start[c] = (steps[c] > 0) ? start : start + TS_W'(longint'(steps[c]) * longint'(WINDOW));
+  end
+  case_start[10] = ts;
+  for (int c = 0; c < CASES; c++) begin
+    for (int t = 0; t < MAX_TIERS; t++) begin
+      data = way_in_window(case_key[c], case_epoch[c], case_start[c], WINDOW, COUNT_W'(30 + c));
+      preload(t, case_key[c], c % NUM_WAYS, data);
+    end
+  end
+
+  // Scrub every case with the policy's label on the slot
+  for (int c = 0; c < CASES; c++) begin
+    item = empty_item(OP_SCRUB, now_ts);
+    for (int t = 0; t < NUM_TIERS; t++) begin
+      item.tier[t].en = 1'b1;
+      item.tier[t].policy = 62;
+      item.tier[t].label = LABEL;
+      item.tier[t].now_coarse = coarse(now_ts);
+      item.scrub_bank[t] = case_key[c].bank;
+      item.scrub_row[t] = case_key[c].row;
+      item.scrub_way[t] = WAY_IDX_W'(c % NUM_WAYS);
+    end
+    push_item(item);
+    push_gap(c % 3);
+  end
+  push_gap(12);
+
+  // Advance the policy as the gate beat's pass does, then take the way four ahead again
+  for (int t = 0; t < MAX_TIERS; t++) begin
+    policies[t][62].label = LABEL + 20'd4;
+  end
+  same_keys(keys, case_key[3]);
+  push_request(keys, '1, 1, ts + 1);
+  run_plan();
+
+  // Expect the live ways kept and the expired ones cleared
+  for (int c = 0; c < CASES; c++) begin
+    logic live;
+    live = (steps[c] >= 0) || (c == 10);
+    data = model.get_way(0, case_key[c].bank, case_key[c].row, c % NUM_WAYS);
+    $display("[%0t]   case %0d, epoch %0d labels from the policy's: %s", $time, c, steps[c],
+             data.valid ? "kept" : "cleared");
+    check(data.valid == live, $sformatf(
+          "case %0d of the scrub rule: way %s", c, data.valid ? "kept" : "cleared"));
+  end
+endtask
+
 // Counter read and clear between requests of the same key
 task automatic scenario_counter();
   key_t keys[MAX_TIERS];
@@ -832,6 +921,7 @@ initial begin
   if (!REAL_BANK) begin
     scenario_limits();
     scenario_scrub();
+    scenario_scrub_ahead();
     scenario_reset();
     scenario_accuracy(20000);
   end
