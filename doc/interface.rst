@@ -204,11 +204,11 @@ Exhaustion records, statistics updates and counter results keep their
 timing relative to acceptance, so they leave the counter path 12 cycles
 ahead of the decision beat of the same slot.
 
-``s_req_tready`` is the AND of a registered term, the open ports (see
-`Reset and initialization`_) and the time gate. The time gate is
-combinational from ``s_req_tdata`` (the timestamp) to ``s_req_tready``. Apart
-from ``rst_n``, which closes every port in the cycle in which it falls, it is
-the only combinational path from an input port to an output port.
+``s_req_tready`` is a register ANDed only with the open-port term of reset
+(see `Reset and initialization`_). The register is decided one cycle ahead
+from the holds below. No path runs from ``s_req_tdata``, or from any input
+port other than ``rst_n``, to an output port. ``rst_n`` closes every port in
+the cycle in which it falls.
 
 The request port has no skid buffer, because a taken beat would wait in it
 behind the handshake while the decision latency counts from the handshake.
@@ -224,9 +224,7 @@ in flight, so no beat needs one.
      - From reset until the initialization pass has cleared every table
        (``STATUS.init_done`` high).
    * - Disabled
-     - ``CTRL.enable`` is low. A beat whose time gate pass has begun is the
-       exception, and is accepted at the end of the pass as if the disable
-       had come after it (see below).
+     - ``CTRL.enable`` is low.
    * - Decision credits
      - The decision queue could not take one more decision.
    * - Write-back space
@@ -242,22 +240,54 @@ in flight, so no beat needs one.
      - From a classification write's or a policy read's or write's stolen
        slot until its register response is presented.
    * - Time gate
-     - The presented timestamp is at or above ``T_done + 1,000,000`` (1 ms).
-       The hold ends after one sweeper pass, at most 4,200 cycles.
+     - From the cycle after a gate beat until its sweeper pass has ended,
+       4,120 cycles (see `Time gate`_).
 
 With random keys, with a single hot key, and with random policies none of
-these holds occurs in steady traffic apart from the time gate. Distinct keys
-aimed at one bank are held to about one request every second cycle.
+these holds occurs in steady traffic with timestamps that advance no faster
+than real time. Distinct keys aimed at one bank are held to about one request
+every second cycle.
 
-A beat that the time gate holds while the block is enabled starts a sweeper
-pass, and ``STATUS`` bit 1 is high while the pass runs. Once its pass has
-begun, the beat is accepted after the pass even when ``CTRL.enable`` is
-cleared during the pass or while the beat still waits after it (for a
-decision credit, for example). The disable then holds every later beat.
-Table commands and control requests wait behind such a beat in either case,
-so they never wait for the block to be enabled again. Whether a disable that
-lands before ``STATUS`` bit 1 rises for the beat still lets it in is not
-specified.
+Time gate
+~~~~~~~~~
+
+A beat whose timestamp is at or above ``T_done + 1,000,000`` (1 ms) is a
+gate beat. ``T_done`` is the reference time of the last sweeper pass that has
+ended (see `Time`_), and it is zero after reset. The compare is made on the
+accepted beat after the handshake, so a gate beat is accepted like any other
+beat and its decision comes after the usual latency.
+
+When a gate beat is accepted in cycle ``a``, ``s_req_tready`` is low and no
+stolen slot is taken in cycles ``a + 1`` to ``a + 4,120``. In that time the
+sweeper runs one pass with ``T`` equal to the gate beat's ``ts_eff``, and
+``T_done`` becomes that time when the pass ends. The 4,120 cycles are a quiet
+wait of 14 cycles, in which the gate beat reads its policies, the pass of
+4,096 cycles, and 10 cycles in which the last row is written and ``T_done``
+is published. From cycle ``a + 4,121`` on, the other holds alone decide
+``s_req_tready`` and the stolen slots. ``STATUS`` bit 1 is high while a gate
+beat's pass is pending or running.
+
+A gate beat is decided with the windows that its pass will write (see
+`Restart rule`_), so its decision does not depend on the pass.
+
+The gate fires at the first beat that comes 1 ms or more after the last pass,
+so after every pause in the timestamps of 1 ms or more, also one that spans a
+disable. In steady traffic ``T_done`` trails ``now`` by at most two passes,
+about 8,200 cycles (14.3 us). The gate therefore also fires without a pause
+when the timestamps advance by more than 1 ms in about 8,200 cycles, which is
+about 70 times faster than real time. A replay at that rate or faster is held
+for 4,120 cycles once every ``1 ms / d`` beats, with ``d`` the step between
+timestamps. With a beat in every cycle and ``d`` of 1 us, one beat in about
+1,000 is a gate beat and the throughput falls to about 0.2 requests per
+cycle. The throughput targets are stated for timestamps that advance no
+faster than real time, where the gate never fires in steady traffic.
+
+A gate beat is accepted only while the block is enabled, as every beat is.
+Once it is accepted, its pass always runs to its end and its decision is
+presented as usual, also when ``CTRL.enable`` falls in the same cycle or
+during the hold. Control requests and table commands that wait on the hold
+are served after it whether or not the block is enabled. Beats wait for the
+block to be enabled again.
 
 Time
 ----
@@ -283,8 +313,11 @@ continue. The rule depends on the request stream alone. A request's label is
 the window that contains ``t``, ``elapsed = t - start`` of that window, and
 ``0 <= elapsed < W``.
 
-A restart can happen only on a timestamp that also closes the time gate, and
-the block applies it during the gate's sweeper pass.
+A restart or an advance of more than one window can happen only on a gate
+beat, because ``now`` stays below ``T_done + 1 ms`` and every policy's
+``S + W`` is above ``T_done``. The gate beat is decided with the windows that
+this rule gives, and its sweeper pass writes the same windows for every
+policy, so the requests after it see them.
 
 A policy write that changes ``W`` restarts that policy at ``now``: ``S``
 becomes ``now`` and ``A`` becomes ``A_n + 3``. So does a write that changes
@@ -1182,7 +1215,7 @@ Global
    * - ``0x014``
      - ``STATUS``
      - RO
-     - [0] ``init_done``, [1] time gate pass running.
+     - [0] ``init_done``, [1] time gate pass pending or running.
    * - ``0x018``
      - ``IRQ_STATUS``
      - RW1C
@@ -1210,8 +1243,8 @@ with the seeds and templates as they were when it was accepted. A control
 request is keyed with those of every write answered before its command write
 was accepted, and whether a write issued while the command is unanswered
 applies to it is free. To keep this, a write while disabled waits, with its
-response, while a beat held by the time gate has still to be accepted and
-until the requests and control requests taken before it have been hashed.
+response, until the requests and control requests taken before it have been
+hashed.
 You can therefore write seeds as soon as the write that clears
 ``CTRL.enable`` has been answered.
 
@@ -1302,9 +1335,8 @@ write response is presented use the new policy. For requests accepted in
 between the order is free. ``W`` outside 1 ms to 3,600 s, type 3, and a bucket
 type with ``B`` of zero or above ``limit`` answer SLVERR and write nothing.
 A policy read also takes a stolen slot. Policy commands, classification
-commands and control requests wait while a beat is held by the time gate
-and while its sweeper pass runs, and the held beat is accepted before any of
-them, also after a disable (see `Flow control and latency`_).
+commands and control requests wait during a time gate hold, also while the
+block is disabled (see `Time gate`_).
 
 .. list-table::
    :header-rows: 1
@@ -1365,10 +1397,12 @@ never changes that command.
 
 ``POL_LABEL`` and ``POL_START`` show the anchor that the sweeper keeps for
 the policy, which is the window that contains ``now`` or the window before
-it. The sweeper moves an anchor by at most one window per visit, once per
-pass of about 4,100 cycles, so after ``now`` crosses a window boundary the
-anchor keeps the old window until the next visit. Requests are not affected,
-because each one chooses between the anchor's window and the next. To get the
+it. Outside a time gate pass the sweeper moves an anchor by at most one
+window per visit, once per pass of about 4,100 cycles, so after ``now``
+crosses a window boundary the anchor keeps the old window until the next
+visit. Requests are not affected, because each one chooses between the
+anchor's window and the next, and a gate beat applies the rule of its own
+pass. To get the
 window at ``now``, read ``NOW_LO`` and ``NOW_HI`` after the read command's
 response and compute ``k = floor((now - S) / W)``. The window at ``now`` is
 then ``A + k`` and starts at ``S + k x W``, unless the policy has restarted
@@ -1403,11 +1437,12 @@ handshakes (the AR handshake for a read) to the first one at which ``BVALID``
 Only the wait for a stolen slot can make a read command or an accepted write
 command later. A classification command granted its slot in the same cycle
 adds one cycle. A command that meets a time gate hold is answered at most 11
-cycles (read) or 25 cycles (accepted write) after the held beat is accepted.
-A refused write takes no slot, so neither wait applies to it. While no other command
-or control request waits, a classification write command that meets a time
-gate hold presents ``BVALID`` at most 10 cycles after the held beat is
-accepted, and a counter read or clear at most 32 cycles after it.
+cycles (read) or 27 cycles (accepted write) after the last cycle of the hold
+(``a + 4,120`` for a gate beat accepted in cycle ``a``). A refused write takes
+no slot, so neither wait applies to it. While no other command or control
+request waits, a classification write command that meets a time gate hold
+presents ``BVALID`` at most 9 cycles after the last cycle of the hold, and a
+counter read or clear at most 31 cycles after it.
 
 Counters
 ~~~~~~~~
@@ -1616,7 +1651,7 @@ Errors
    * - Timestamp below ``now``
      - Counted at ``now``, ``late`` flag.
    * - Timestamp 1 ms or more beyond ``T_done``
-     - Time gate hold for one sweeper pass.
+     - Accepted, then a time gate hold of 4,120 cycles.
    * - Ring full, engine stopped or disabled
      - Record dropped and counted.
    * - SLVERR or DECERR on a record write
