@@ -8,6 +8,8 @@ interface ldn_pol_if #(
   logic                                      lookup_valid;
   op_e                                       lookup_op;
   logic    [     TS_W-1:0]                   lookup_ts;
+  logic                                      lookup_gate;
+  logic    [     TS_W-1:0]                   lookup_now;
   logic    [NUM_TIERS-1:0][POLICY_IDX_W-1:0] lookup_policy;
 
   policy_t [NUM_TIERS-1:0]                   result_pol;
@@ -21,6 +23,8 @@ interface ldn_pol_if #(
       output lookup_valid,
       output lookup_op,
       output lookup_ts,
+      output lookup_gate,
+      output lookup_now,
       output lookup_policy,
       input result_pol,
       input result_label,
@@ -34,6 +38,8 @@ interface ldn_pol_if #(
       input lookup_valid,
       input lookup_op,
       input lookup_ts,
+      input lookup_gate,
+      input lookup_now,
       input lookup_policy,
       output result_pol,
       output result_label,

@@ -52,6 +52,7 @@ module ldn_ingress
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                              slot_valid;
   logic                                              beat_slot;
+  logic                                              gate_beat;
   logic                                              ctl_slot;
   logic                                              scrub_slot;
   logic                                              slot_pending;
@@ -59,6 +60,7 @@ module ldn_ingress
 
   // Stage 1
   logic                                              s1_valid;
+  logic                                              s1_gate;
   input_slot_t                                       s1;
   logic        [         TS_W-1:0]                   now;
   logic                                              s1_newer;
@@ -66,8 +68,14 @@ module ldn_ingress
   logic        [         TS_W-1:0]                   s1_ts_eff;
   logic        [         TS_W-1:0]                   s1_late_ns;
 
+  // Gate beat's times for the sweeper and the lookup
+  logic                                              gate_req_q;
+  logic        [         TS_W-1:0]                   gate_ts_q;
+  logic        [         TS_W-1:0]                   gate_now_q;
+
   // Stages 2 to 5
   logic                                              front_valid  [         2:FRONT_LAST];
+  logic                                              front_gate   [         2:FRONT_LAST];
   slot_t                                             front_slot   [         2:FRONT_LAST];
   logic        [   TEMPLATE_W-1:0]                   front_key    [         2:FRONT_LAST];
   slot_t                                             s5_slot;
@@ -121,10 +129,9 @@ module ldn_ingress
       .init_done   (init_done),
       .t_done      (time_base.t_done),
       .gate_busy   (time_base.gate_busy),
-      .gate_req    (time_base.gate_req),
-      .gate_ts     (time_base.gate_ts),
       .slot_valid  (slot_valid),
       .beat_slot   (beat_slot),
+      .gate_beat   (gate_beat),
       .ctl_slot    (ctl_slot),
       .scrub_slot  (scrub_slot),
       .slot_pending(slot_pending)
@@ -144,12 +151,14 @@ module ldn_ingress
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
+      s1_gate  <= 1'b0;
     end else begin
       s1_valid <= slot_valid;
+      s1_gate  <= gate_beat;
     end
   end
 
-  // Load the data fields on registered selects to keep the time gate off their enables
+  // Load the data fields on registered selects
   always_ff @(posedge clk) begin
     if (ctl.ready) begin
       s1.key <= {ctl.method, ctl.route, ctl.tenant, ctl.digest};
@@ -185,14 +194,33 @@ module ldn_ingress
     end
   end
 
-  assign time_base.now  = now;
+  assign time_base.now = now;
+
+  // Hand the gate beat's time and the now before it to the sweeper and the lookup
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gate_req_q <= 1'b0;
+      gate_ts_q  <= '0;
+      gate_now_q <= '0;
+    end else begin
+      gate_req_q <= s1_gate;
+      if (s1_gate) begin
+        gate_ts_q  <= s1_ts_eff;
+        gate_now_q <= now;
+      end
+    end
+  end
+
+  assign time_base.gate_req = gate_req_q;
+  assign time_base.gate_ts  = gate_ts_q;
+  assign time_base.gate_now = gate_now_q;
 
   // Send the key to the classification table
-  assign cls.req_valid  = s1_valid;
-  assign cls.req_tenant = s1.key[DIGEST_W+:TENANT_W];
-  assign cls.req_route  = s1.key[DIGEST_W+TENANT_W+:ROUTE_W];
-  assign cls.req_method = s1.key[DIGEST_W+TENANT_W+ROUTE_W+:METHOD_W];
-  assign cls.seed       = cls_seed;
+  assign cls.req_valid      = s1_valid;
+  assign cls.req_tenant     = s1.key[DIGEST_W+:TENANT_W];
+  assign cls.req_route      = s1.key[DIGEST_W+TENANT_W+:ROUTE_W];
+  assign cls.req_method     = s1.key[DIGEST_W+TENANT_W+ROUTE_W+:METHOD_W];
+  assign cls.seed           = cls_seed;
 
   // Carry the slot while it is classified
   always_ff @(posedge clk) begin
@@ -204,6 +232,19 @@ module ldn_ingress
       front_valid[2] <= s1_valid;
       for (int k = 3; k <= FRONT_LAST; k++) begin
         front_valid[k] <= front_valid[k-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 2; k <= FRONT_LAST; k++) begin
+        front_gate[k] <= 1'b0;
+      end
+    end else begin
+      front_gate[2] <= s1_gate;
+      for (int k = 3; k <= FRONT_LAST; k++) begin
+        front_gate[k] <= front_gate[k-1];
       end
     end
   end
@@ -248,6 +289,8 @@ module ldn_ingress
   assign pol.lookup_valid = front_valid[FRONT_LAST];
   assign pol.lookup_op    = s5_slot.op;
   assign pol.lookup_ts    = s5_slot.ts_eff;
+  assign pol.lookup_gate  = front_gate[FRONT_LAST];
+  assign pol.lookup_now   = gate_now_q;
   for (genvar t = 0; t < NUM_TIERS; t++) begin : g_lookup
     assign pol.lookup_policy[t] = s5_profile.policy[t];
   end

@@ -26,24 +26,22 @@ module ldn_ingress_slot
     input logic init_done,
 
     // Time gate
-    input  logic [TS_W-1:0] t_done,
-    input  logic            gate_busy,
-    output logic            gate_req,
-    output logic [TS_W-1:0] gate_ts,
+    input logic [TS_W-1:0] t_done,
+    input logic            gate_busy,
 
     // The slot taken in this cycle
     output logic slot_valid,
     output logic beat_slot,
+    output logic gate_beat,
     output logic ctl_slot,
     output logic scrub_slot,
 
-    // A beat or control request may take this cycle, or a held beat waits on its gate pass
+    // A beat or control request may take this cycle
     output logic slot_pending
 );
 
   localparam int unsigned CREDIT_W = $clog2(EGRESS_DEPTH + 1);
   localparam int unsigned SCRUB_COUNT_W = $clog2(SCRUB_FORCE_INTERVAL + 1);
-  localparam int unsigned QUIET_W = $clog2(STAGE_TIER + 1);
   localparam logic [SCRUB_COUNT_W-1:0] SCRUB_IDLE = SCRUB_COUNT_W'(SCRUB_IDLE_INTERVAL);
   localparam logic [SCRUB_COUNT_W-1:0] SCRUB_FORCE = SCRUB_COUNT_W'(SCRUB_FORCE_INTERVAL);
 
@@ -82,22 +80,11 @@ module ldn_ingress_slot
 
   // Time gate
   logic [         TS_W-1:0] gate_limit;
-  logic                     gate_open;
-  logic                     beat_gated;
-  logic                     gate_req_q;
-  logic [         TS_W-1:0] gate_ts_q;
   logic                     gate_wait;
-  logic                     gate_busy_q;
-  logic                     gate_pass;
-  logic                     gate_block;
-  logic                     gate_release;
-  logic                     release_beat;
-  logic [      QUIET_W-1:0] quiet;
-  logic                     stolen_now;
+  logic                     gate_hold;
 
   // Form this cycle's handshake and slot
-  assign gate_open    = (s_req_ts < gate_limit);
-  assign s_req_tready = rst_n && tready_q && gate_open;
+  assign s_req_tready = rst_n && tready_q;
   assign beat_slot    = s_req_tvalid && s_req_tready;
   assign ctl_ready    = rst_n && ctl_ready_q;
   assign ctl_slot     = ctl_ready && ctl_valid;
@@ -106,10 +93,10 @@ module ldn_ingress_slot
   assign scrub_slot   = rst_n && (force_scrub_q || (idle_scrub_q && !beat_slot));
   assign slot_valid   = beat_slot || ctl_slot || scrub_slot;
 
-  // Hold stolen slots and control requests off a running or pending gate pass
-  assign beat_gated   = s_req_tvalid && enable && init_done && !gate_open;
-  assign gate_pass    = gate_busy || gate_busy_q || gate_wait || gate_req_q;
-  assign gate_block   = gate_pass || beat_gated || gate_release;
+  // Hold beats and stolen slots from a gate beat until its pass ends. The compare
+  // runs from the port into the next cycle's decisions only, never to TREADY itself.
+  assign gate_beat    = beat_slot && (s_req_ts >= gate_limit);
+  assign gate_hold    = gate_beat || gate_wait || gate_busy;
 
   // Credits for the next cycle, counting this cycle's beat and pop
   assign credits_next = credits - CREDIT_W'(beat_slot) + CREDIT_W'(dec_pop);
@@ -140,7 +127,7 @@ module ldn_ingress_slot
   assign cls_pending = cls_req && !cls_granted && !cls_gnt_q;
   assign pol_pending = pol_req && !pol_granted && !pol_gnt_q;
   assign ctl_pending = ctl_valid && !ctl_ready_q;
-  assign grant_ok = rst_n && init_done && !gate_block;
+  assign grant_ok = rst_n && init_done && !gate_hold;
 
   assign cls_gnt_d = grant_ok && cls_pending;
   assign pol_gnt_d = grant_ok && pol_pending && !cls_gnt_d;
@@ -149,14 +136,10 @@ module ldn_ingress_slot
       !ctl_ready_d;
   assign stolen_d = cls_gnt_d || pol_gnt_d || ctl_ready_d || force_scrub_d;
 
-  // A beat held through a gate pass still goes in after a disable, because the pass has
-  // already applied its window restart and every stolen slot waits behind the beat.
-  assign release_beat = gate_release && !beat_slot;
-  assign tready_d = rst_n && init_done && (enable || release_beat) && credit_ok && !resv_hold &&
-      !gate_pass && (gate_release || (!cls_req && !pol_req && !ctl_pending && !force_due)) &&
-      !stolen_d;
+  assign tready_d = rst_n && init_done && enable && credit_ok && !resv_hold && !gate_hold &&
+      !cls_req && !pol_req && !ctl_pending && !force_due && !stolen_d;
 
-  assign idle_scrub_d = rst_n && init_done && !resv_hold && !gate_block && !stolen_d &&
+  assign idle_scrub_d = rst_n && init_done && !resv_hold && !gate_hold && !stolen_d &&
       !force_due && (since_scrub_next >= SCRUB_IDLE);
 
   always_ff @(posedge clk) begin
@@ -183,42 +166,17 @@ module ldn_ingress_slot
     end
   end
 
-  // Start a gate pass for a held beat, once no stolen slot is still ahead of its lookup.
-  // After the pass the held beat goes in before any stolen slot, because the reference
-  // model applies its window restart before any later table access.
-  assign stolen_now = ctl_slot || scrub_slot || cls_gnt || pol_gnt;
-
+  // Bridge the cycles until the policy unit shows the gate pass as busy
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      gate_limit   <= GATE_MARGIN;
-      gate_req_q   <= 1'b0;
-      gate_wait    <= 1'b0;
-      gate_busy_q  <= 1'b0;
-      gate_release <= 1'b0;
-      quiet        <= '0;
+      gate_limit <= GATE_MARGIN;
+      gate_wait  <= 1'b0;
     end else begin
       gate_limit <= t_done + GATE_MARGIN;
-      gate_req_q <= beat_gated && !gate_pass && !stolen_now && (quiet == '0);
-      gate_wait <= (gate_wait || gate_req_q) && !gate_busy;
-      gate_busy_q <= gate_busy;
-      gate_release <= s_req_tvalid && !beat_slot && (gate_release || (gate_busy_q && !gate_busy));
-      if (stolen_now) begin
-        quiet <= QUIET_W'(STAGE_TIER);
-      end else if (quiet != '0) begin
-        quiet <= quiet - 1'b1;
-      end
+      gate_wait  <= (gate_wait || gate_beat) && !gate_busy;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (beat_gated) begin
-      gate_ts_q <= s_req_ts;
-    end
-  end
-
-  assign gate_req = gate_req_q;
-  assign gate_ts = gate_ts_q;
-
-  assign slot_pending = tready_q || ctl_ready_q || gate_pass || gate_release;
+  assign slot_pending = tready_q || ctl_ready_q;
 
 endmodule

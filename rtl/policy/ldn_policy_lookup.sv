@@ -32,6 +32,10 @@ module ldn_policy_lookup
 );
 
   localparam int unsigned HALF_W = TS_W / 2;
+  localparam int unsigned FAR_W = WINDOW_W + 4;
+  localparam int unsigned FAR_FIRST = 2;
+  localparam int unsigned FAR_LAST = RESTART_WINDOWS + 1;
+  localparam int unsigned STEP_W = 3;
   localparam int unsigned EXPIRY_LO_W = EXPIRY_SHIFT;
   localparam int unsigned EXPIRY_SUM_W = EXPIRY_SHIFT + EXPIRY_W;
   localparam logic [EXPIRY_SUM_W-1:0] EXPIRY_ROUND = EXPIRY_SUM_W'((64'd1 << EXPIRY_SHIFT) - 1);
@@ -40,6 +44,11 @@ module ldn_policy_lookup
   logic                read_slot;
   logic [    TS_W-1:0] ts_c6;
   logic [    TS_W-1:0] ts_c7;
+  logic                gate_c6;
+  logic                gate_c7;
+  logic                gate_c8;
+  logic                gate_c9;
+  logic                gate_c10;
   logic [EXPIRY_W-1:0] now_coarse_c8;
   logic [EXPIRY_W-1:0] now_coarse_c9;
   logic [EXPIRY_W-1:0] now_coarse_c10;
@@ -50,10 +59,27 @@ module ldn_policy_lookup
   assign read_slot = lookup.lookup_valid
       && (lookup.lookup_op inside {OP_REQUEST, OP_CTR_READ, OP_CTR_CLEAR});
 
-  // Carry the slot time along
+  // Carry of a carry-save add, shifted up with the low bit given
+  function automatic logic [FAR_W-1:0] far_carry_of(input logic [FAR_W-2:0] a,
+                                                    input logic [FAR_W-2:0] b,
+                                                    input logic [FAR_W-2:0] c, input logic low);
+    return {(a & b) | (a & c) | (b & c), low};
+  endfunction
+
+  function automatic logic [TS_W-1:0] carry_of(input logic [TS_W-2:0] a, input logic [TS_W-2:0] b,
+                                               input logic [TS_W-2:0] c);
+    return {(a & b) | (a & c) | (b & c), 1'b0};
+  endfunction
+
+  // Carry the slot time and the gate flag along
   always_ff @(posedge clk) begin
     ts_c6 <= lookup.lookup_ts;
     ts_c7 <= ts_c6;
+    gate_c6 <= lookup.lookup_gate;
+    gate_c7 <= gate_c6;
+    gate_c8 <= gate_c7;
+    gate_c9 <= gate_c8;
+    gate_c10 <= gate_c9;
     now_coarse_c8 <= ts_c7[EXPIRY_SHIFT+:EXPIRY_W];
     now_coarse_c9 <= now_coarse_c8;
     now_coarse_c10 <= now_coarse_c9;
@@ -67,14 +93,14 @@ module ldn_policy_lookup
     logic                            tier_read;
     logic        [ POLICY_IDX_W-1:0] tier_policy;
     logic                            read_copy;
-    anchor_row_t                     copy_rdata       [ANCHOR_COPIES];
+    anchor_row_t                     copy_rdata       [            ANCHOR_COPIES];
     policy_t                         static_rdata;
 
     // Stage 6, macro ports, kept apart per group because synthesis would otherwise join
     // the equal registers of the three tiers and lead one of them to every tier's macros
     (* keep *)logic        [ANCHOR_COPIES-1:0] copy_ce_c6;
     (* keep *)logic        [ANCHOR_COPIES-1:0] copy_we_c6;
-    (* keep *)logic        [ ANCHOR_ROW_W-1:0] copy_addr_c6     [ANCHOR_COPIES];
+    (* keep *)logic        [ ANCHOR_ROW_W-1:0] copy_addr_c6     [            ANCHOR_COPIES];
     (* keep *)anchor_row_t                     anchor_wdata_c6;
     (* keep *)logic                            static_ce_c6;
     (* keep *)logic                            static_we_c6;
@@ -111,10 +137,29 @@ module ldn_policy_lookup
     logic        [     WINDOW_W-1:0] behind_sum;
     logic        [     WINDOW_W-1:0] behind_carry;
 
+    // Stage 8, the gate beat's windows ahead, from t - S - jW, now - S - W and S + jW.
+    // The gate beat's now is held from two cycles after its handshake until the next gate
+    // beat, so it is taken straight from the ingress without a stage carry.
+    (* keep *)logic        [         TS_W-1:0] now_c8;
+    logic        [        FAR_W-1:0] ts_far;
+    logic        [        FAR_W-1:0] start_far;
+    logic        [        FAR_W-1:0] window_far;
+    logic        [        FAR_W-1:0] odd_multiple     [       FAR_FIRST:FAR_LAST];
+    logic        [        FAR_W-1:0] even_multiple    [       FAR_FIRST:FAR_LAST];
+    logic        [        FAR_W-1:0] far_first_sum    [       FAR_FIRST:FAR_LAST];
+    logic        [        FAR_W-1:0] far_first_carry  [       FAR_FIRST:FAR_LAST];
+    logic        [        FAR_W-1:0] far_sum          [       FAR_FIRST:FAR_LAST];
+    logic        [        FAR_W-1:0] far_carry        [       FAR_FIRST:FAR_LAST];
+    logic        [         TS_W-1:0] now_sum;
+    logic        [         TS_W-1:0] now_carry;
+    logic        [         TS_W-1:0] start_sum        [FAR_FIRST:RESTART_WINDOWS];
+    logic        [         TS_W-1:0] start_carry      [FAR_FIRST:RESTART_WINDOWS];
+
     // Stage 9, fields carried beside the adders
     policy_t                         pol_c9;
     logic        [      EPOCH_W-1:0] label_c9;
     logic        [         TS_W-1:0] start_c9;
+    logic        [         TS_W-1:0] ts_c9;
 
     // Stage 10, full differences and window starts
     policy_t                         pol_c10;
@@ -125,6 +170,15 @@ module ldn_policy_lookup
     logic        [     WINDOW_W-1:0] behind_c10;
     logic        [         TS_W-1:0] prev_start_c10;
     logic        [         TS_W-1:0] next_start_c10;
+    logic        [         TS_W-1:0] ts_c10;
+    logic        [        FAR_W-1:0] far_diff_c10     [       FAR_FIRST:FAR_LAST];
+    logic        [         TS_W-1:0] now_diff_c10;
+    logic        [         TS_W-1:0] far_start_c10    [FAR_FIRST:RESTART_WINDOWS];
+    logic                            far_c10;
+    logic        [       FAR_LAST:1] reached;
+    logic                            next_of_now;
+    logic                            restart;
+    logic        [       STEP_W-1:0] move;
     logic        [      EPOCH_W-1:0] label_chosen;
     logic        [     WINDOW_W-1:0] elapsed_chosen;
     logic        [         TS_W-1:0] win_start_chosen;
@@ -226,6 +280,7 @@ module ldn_policy_lookup
     always_ff @(posedge clk) begin
       ts_c8 <= ts_c7;
       ts_diff_c8 <= ts_c7;
+      now_c8 <= lookup.lookup_now;
       pol_c8 <= pol_c7;
       anchor_c8 <= anchor_c7;
     end
@@ -305,19 +360,140 @@ module ldn_policy_lookup
         .sum     (next_start_c10)
     );
 
+    // Form t - S - jW for j from 2 to 5 in carry-save form, as t + ~S + ~X + ~Y + 3 with
+    // X + Y = jW, on the low bits that the window compare needs
+    assign ts_far = ts_c8[FAR_W-1:0];
+    assign start_far = anchor_c8.start[FAR_W-1:0];
+    assign window_far = FAR_W'(pol_c8.cfg.window);
+
+    for (genvar j = FAR_FIRST; j <= FAR_LAST; j++) begin : g_far
+      assign odd_multiple[j] = (j % 2 == 1) ? window_far : '0;
+      assign even_multiple[j] = (j >= 4) ? {window_far[FAR_W-3:0], 2'b00} :
+          {window_far[FAR_W-2:0], 1'b0};
+      assign far_first_sum[j] = ts_far ^ ~start_far ^ ~even_multiple[j];
+      assign far_first_carry[j] = far_carry_of(
+          ts_far[FAR_W-2:0], ~start_far[FAR_W-2:0], ~even_multiple[j][FAR_W-2:0], 1'b1
+      );
+      assign far_sum[j] = far_first_sum[j] ^ far_first_carry[j] ^ ~odd_multiple[j];
+      assign far_carry[j] = far_carry_of(
+          far_first_sum[j][FAR_W-2:0],
+          far_first_carry[j][FAR_W-2:0],
+          ~odd_multiple[j][FAR_W-2:0],
+          1'b1
+      );
+
+      ldn_policy_split_adder #(
+          .WIDTH(FAR_W),
+          .LOW_W(HALF_W)
+      ) u_far (
+          .clk     (clk),
+          .a       (far_sum[j]),
+          .b       (far_carry[j]),
+          .carry_in(1'b1),
+          .sum     (far_diff_c10[j])
+      );
+    end
+
+    // Form now - S - W, whose sign says whether now is past the anchor's window
+    assign now_sum = now_c8 ^ ~anchor_c8.start ^ ~window_c8;
+    assign now_carry = {
+      (now_c8[TS_W-2:0] & ~anchor_c8.start[TS_W-2:0])
+          | (now_c8[TS_W-2:0] & ~window_c8[TS_W-2:0])
+          | (~anchor_c8.start[TS_W-2:0] & ~window_c8[TS_W-2:0]),
+      1'b1
+    };
+
+    ldn_policy_split_adder #(
+        .WIDTH(TS_W),
+        .LOW_W(HALF_W)
+    ) u_now (
+        .clk     (clk),
+        .a       (now_sum),
+        .b       (now_carry),
+        .carry_in(1'b1),
+        .sum     (now_diff_c10)
+    );
+
+    // Form S + jW for j from 2 to 4
+    for (genvar j = FAR_FIRST; j <= RESTART_WINDOWS; j++) begin : g_start
+      assign start_sum[j] = anchor_c8.start ^ TS_W'(odd_multiple[j]) ^ TS_W'(even_multiple[j]);
+      assign start_carry[j] = carry_of(
+          anchor_c8.start[TS_W-2:0], (TS_W - 1)'(odd_multiple[j]), (TS_W - 1)'(even_multiple[j])
+      );
+
+      ldn_policy_split_adder #(
+          .WIDTH(TS_W),
+          .LOW_W(HALF_W)
+      ) u_start (
+          .clk     (clk),
+          .a       (start_sum[j]),
+          .b       (start_carry[j]),
+          .carry_in(1'b0),
+          .sum     (far_start_c10[j])
+      );
+    end
+
     // Carry the fields beside the adders
     always_ff @(posedge clk) begin
       pol_c9    <= pol_c8;
       label_c9  <= anchor_c8.label;
       start_c9  <= anchor_c8.start;
+      ts_c9     <= ts_c8;
       pol_c10   <= pol_c9;
       label_c10 <= label_c9;
       start_c10 <= start_c9;
+      ts_c10    <= ts_c9;
     end
 
-    // Choose the window before the anchor, the anchor's or the next
+    // Count the gate beat's windows ahead the way its pass does. A difference of 2^45 or
+    // more is past every multiple, and below that the low bits hold the sign.
     always_comb begin
-      if (diff_c10[TS_W-1]) begin
+      far_c10 = (diff_c10[TS_W-1:FAR_W-1] != '0);
+      reached[1] = !ahead_c10[TS_W-1];
+      for (int j = FAR_FIRST; j <= FAR_LAST; j++) begin
+        reached[j] = far_c10 || !far_diff_c10[j][FAR_W-1];
+      end
+      next_of_now = !now_diff_c10[TS_W-1];
+      restart = next_of_now ? reached[RESTART_WINDOWS+1] : reached[RESTART_WINDOWS];
+      move = '0;
+      for (int j = 1; j <= RESTART_WINDOWS; j++) begin
+        if (reached[j]) begin
+          move = STEP_W'(j);
+        end
+      end
+    end
+
+    // Choose the gate beat's window, else the window before the anchor, the anchor's or the next
+    always_comb begin
+      if (gate_c10 && restart) begin
+        label_chosen = label_c10 + RESTART_LABEL_STEP + EPOCH_W'(next_of_now);
+        elapsed_chosen = '0;
+        win_start_chosen = ts_c10;
+      end else if (gate_c10) begin
+        label_chosen = label_c10 + EPOCH_W'(move);
+        case (move)
+          3'd0: begin
+            elapsed_chosen   = diff_c10[WINDOW_W-1:0];
+            win_start_chosen = start_c10;
+          end
+          3'd1: begin
+            elapsed_chosen   = ahead_c10[WINDOW_W-1:0];
+            win_start_chosen = next_start_c10;
+          end
+          3'd2: begin
+            elapsed_chosen   = far_diff_c10[2][WINDOW_W-1:0];
+            win_start_chosen = far_start_c10[2];
+          end
+          3'd3: begin
+            elapsed_chosen   = far_diff_c10[3][WINDOW_W-1:0];
+            win_start_chosen = far_start_c10[3];
+          end
+          default: begin
+            elapsed_chosen   = far_diff_c10[4][WINDOW_W-1:0];
+            win_start_chosen = far_start_c10[4];
+          end
+        endcase
+      end else if (diff_c10[TS_W-1]) begin
         label_chosen = label_c10 - 1'b1;
         elapsed_chosen = behind_c10;
         win_start_chosen = prev_start_c10;

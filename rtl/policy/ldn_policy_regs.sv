@@ -322,7 +322,7 @@ module ldn_policy_regs
           end
         end
 
-        // The ingress grants no slot while a beat waits at the time gate, and the gate pass
+        // The ingress grants no slot from a gate beat until its pass ends, and the gate pass
         // needs the sweeper, so an ungranted request steps back and starts over afterwards.
         CMD_STEAL: begin
           if (steal.gnt) begin

@@ -32,7 +32,10 @@ module ldn_policy_sweeper
     output logic                    gate_running
 );
 
-  localparam int unsigned GATE_DRAIN_CYCLES = STAGE_POLICY_LOOKUP + 3;
+  // Start every gate pass 14 cycles after its gate beat's handshake. By then the gate beat
+  // has read its policies and the rows of an abandoned pass have landed, and the fixed
+  // start gives the hold its fixed length.
+  localparam int unsigned GATE_DRAIN_CYCLES = STAGE_TIER - 2;
   localparam int unsigned DRAIN_W = $clog2(GATE_DRAIN_CYCLES + 1);
 
   typedef struct packed {
@@ -57,6 +60,7 @@ module ldn_policy_sweeper
   // Time gate state
   logic                            gate_req_q;
   logic         [        TS_W-1:0] gate_ts_q;
+  logic         [        TS_W-1:0] gate_now_q;
   logic                            gate_busy_q;
   logic                            gate_hit;
   logic                            gate_start;
@@ -125,7 +129,7 @@ module ldn_policy_sweeper
   assign issue = enable && pass_active && !phase && !pause_req && !(gate_busy_q && !gate_running);
   assign issue_last = (pass_row == '1);
 
-  assign gate_hit = enable && gate_req_q && !gate_busy_q && (gate_ts_q > t_done_q);
+  assign gate_hit = enable && gate_req_q && !gate_busy_q;
   assign gate_start = gate_busy_q && !gate_running && !pass_active && !pipe_busy && !pause_req
       && (drain_count == '0);
 
@@ -144,6 +148,7 @@ module ldn_policy_sweeper
       t_done_q <= '0;
       gate_req_q <= 1'b0;
       gate_ts_q <= '0;
+      gate_now_q <= '0;
       gate_busy_q <= 1'b0;
       gate_running <= 1'b0;
       gate_time <= '0;
@@ -154,6 +159,7 @@ module ldn_policy_sweeper
       now_max <= (time_base.now > last_time) ? time_base.now : last_time;
       gate_req_q <= time_base.gate_req;
       gate_ts_q <= time_base.gate_ts;
+      gate_now_q <= time_base.gate_now;
       if (drain_count != '0) begin
         drain_count <= drain_count - 1'b1;
       end
@@ -188,17 +194,19 @@ module ldn_policy_sweeper
         end
       end
 
-      // Abandon a normal pass when a gated timestamp waits
+      // Abandon a normal pass for a gate beat. Its T is at most the now before the gate
+      // beat, so the anchors it has moved still lie at or below that now.
       if (gate_hit) begin
         gate_busy_q <= 1'b1;
         gate_time   <= gate_ts_q;
+        gate_now    <= gate_now_q;
         drain_count <= DRAIN_W'(GATE_DRAIN_CYCLES);
         if (!pass_gate) begin
           pass_active <= 1'b0;
         end
       end
 
-      // Run the gate pass once the pipelines are empty
+      // Run the gate pass from row 0 with its first read in the next cycle
       if (gate_start) begin
         gate_running <= 1'b1;
         pass_active <= 1'b1;
@@ -206,7 +214,7 @@ module ldn_policy_sweeper
         pass_row <= '0;
         pass_time <= gate_time;
         last_time <= gate_time;
-        gate_now <= time_base.now;
+        phase <= 1'b0;
       end
     end
   end
