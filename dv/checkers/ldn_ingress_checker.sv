@@ -13,6 +13,7 @@ module ldn_ingress_checker
 
     // Slots and their requesters
     input logic beat_slot,
+    input logic tready_q,
     input logic ctl_slot,
     input logic scrub_slot,
     input logic slot_valid,
@@ -49,13 +50,20 @@ module ldn_ingress_checker
   localparam logic [$clog2(EGRESS_DEPTH+1)-1:0] CREDITS_FULL = EGRESS_DEPTH;
 
   req_beat_t beat;
-  logic      after_gate;
+  logic      gate_seen;
+  logic      holding;
+  logic      busy_seen;
+  logic      hold_last;
 
   assign beat = s_req_tdata;
 
   // No transfer while in reset
   a_no_accept_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_req_tready);
+
+  // TREADY comes from its register alone
+  a_tready_registered :
+  assert property (@(posedge clk) s_req_tready == (rst_n && tready_q));
 
   // At most one slot or grant a cycle
   a_one_slot :
@@ -70,17 +78,9 @@ module ldn_ingress_checker
   assert property (@(posedge clk) disable iff (checks_off)
       cls_gnt || pol_gnt || ctl_ready |-> !s_req_tready);
   a_cls_req_holds :
-  assert property (@(posedge clk) disable iff (checks_off) $past(
-      cls_req
-  ) && !$past(
-      after_gate
-  ) |-> !s_req_tready);
+  assert property (@(posedge clk) disable iff (checks_off) $past(cls_req) |-> !s_req_tready);
   a_pol_req_holds :
-  assert property (@(posedge clk) disable iff (checks_off) $past(
-      pol_req
-  ) && !$past(
-      after_gate
-  ) |-> !s_req_tready);
+  assert property (@(posedge clk) disable iff (checks_off) $past(pol_req) |-> !s_req_tready);
   a_gnt_needs_req :
   assert property (@(posedge clk) disable iff (checks_off)
       (cls_gnt |-> cls_req) and (pol_gnt |-> pol_req));
@@ -96,13 +96,8 @@ module ldn_ingress_checker
   assert property (@(posedge clk) disable iff (checks_off) !$past(
       init_done
   ) |-> !resv_accept && !cls_gnt && !pol_gnt);
-  // After a disable only the beat held through a gate pass may still go in
   a_disable_hold :
-  assert property (@(posedge clk) disable iff (checks_off) !$past(
-      enable
-  ) && !$past(
-      after_gate && !beat_slot
-  ) |-> !s_req_tready);
+  assert property (@(posedge clk) disable iff (checks_off) !$past(enable) |-> !s_req_tready);
 
   // Credits never run out
   a_credit_bound :
@@ -120,31 +115,40 @@ module ldn_ingress_checker
   ) |-> gate_limit == $past(
       t_done
   ) + GATE_MARGIN);
-  a_gate_open :
-  assert property (@(posedge clk) disable iff (checks_off) s_req_tready |-> beat.ts < gate_limit);
   a_gate_req_idle :
   assert property (@(posedge clk) disable iff (checks_off) gate_req |-> !gate_busy);
   a_gate_pulse :
   assert property (@(posedge clk) disable iff (checks_off) gate_req |=> !gate_req);
-  a_gate_after_slot :
-  assert property (@(posedge clk) disable iff (checks_off)
-      ctl_slot || scrub_slot || cls_gnt || pol_gnt |=> !gate_req [* STAGE_TIER + 1]);
-  // Track a beat held through a gate pass until it is taken
+  a_gate_req_beat :
+  assert property (@(posedge clk) disable iff (checks_off) gate_req |-> $past(gate_seen, 2));
+  a_gate_beat_req :
+  assert property (@(posedge clk) disable iff (checks_off) gate_seen |-> ##2 gate_req);
+
+  // Follow a gate beat's hold from the next cycle to the end of its pass
+  assign gate_seen = s_req_tvalid && s_req_tready && (beat.ts >= gate_limit);
+  assign hold_last = holding && busy_seen && !gate_busy;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      after_gate <= 1'b0;
-    end else begin
-      after_gate <= s_req_tvalid && !(s_req_tvalid && s_req_tready) &&
-          (after_gate || (!gate_busy && $past(gate_busy)));
+      holding   <= 1'b0;
+      busy_seen <= 1'b0;
+    end else if (gate_seen) begin
+      holding   <= 1'b1;
+      busy_seen <= 1'b0;
+    end else if (holding) begin
+      holding   <= !hold_last;
+      busy_seen <= busy_seen || gate_busy;
     end
   end
 
-  a_gate_beat_first :
+  // No beat and no stolen slot from a gate beat until its pass ends
+  a_gate_hold :
   assert property (@(posedge clk) disable iff (checks_off)
-      after_gate |-> !(ctl_slot || scrub_slot || cls_gnt || pol_gnt));
-  // Seeds and templates stay put while a held beat waits and until slots pass stage 5
-  a_seed_held_beat :
-  assert property (@(posedge clk) disable iff (checks_off) seed_write |-> !after_gate && !gate_busy);
+      holding |-> !s_req_tready && !ctl_slot && !scrub_slot && !cls_gnt && !pol_gnt);
+  a_gate_busy_follows :
+  assert property (@(posedge clk) disable iff (checks_off) gate_req |=> gate_busy);
+
+  // Seeds and templates stay put until slots pass stage 5
   a_seed_after_slot :
   assert property (@(posedge clk) disable iff (checks_off)
       beat_slot || ctl_slot |-> !seed_write ##1 !seed_write [* STAGE_POLICY_LOOKUP]);
@@ -171,8 +175,13 @@ module ldn_ingress_checker
 
   c_credits_out :
   cover property (@(posedge clk) disable iff (checks_off) credits == '0);
-  c_gated_beat :
-  cover property (@(posedge clk) disable iff (checks_off) s_req_tvalid && beat.ts == gate_limit);
+  c_gate_beat_at_limit :
+  cover property (@(posedge clk) disable iff (checks_off) gate_seen && beat.ts == gate_limit);
+  c_beat_below_limit :
+  cover property (@(posedge clk) disable iff (checks_off)
+      beat_slot && beat.ts == gate_limit - 1'b1);
+  c_gate_beat_disabled :
+  cover property (@(posedge clk) disable iff (checks_off) holding && !enable);
   c_forced_scrub :
   cover property (@(posedge clk) disable iff (checks_off) scrub_slot && s_req_tvalid);
   c_ctl_disabled :
@@ -189,6 +198,7 @@ bind ldn_ingress ldn_ingress_checker u_checker (
     .s_req_tready (s_req_tready),
     .s_req_tdata  (s_req_tdata),
     .beat_slot    (beat_slot),
+    .tready_q     (u_slot.tready_q),
     .ctl_slot     (ctl_slot),
     .scrub_slot   (scrub_slot),
     .slot_valid   (slot_valid),

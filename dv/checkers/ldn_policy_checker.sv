@@ -12,6 +12,10 @@ module ldn_policy_checker
 
     // Lookup side
     input logic                                          lookup_valid,
+    input logic                                          lookup_gate,
+    input logic    [   NUM_TIERS-1:0][ POLICY_IDX_W-1:0] lookup_policy,
+    input logic    [   NUM_TIERS-1:0][      EPOCH_W-1:0] result_label,
+    input logic    [   NUM_TIERS-1:0][         TS_W-1:0] result_win_start,
     input logic    [   NUM_TIERS-1:0][ANCHOR_COPIES-1:0] anchor_read,
     input logic    [POLICY_IDX_W-1:0]                    tier0_policy,
     input anchor_t                                       tier0_anchor,
@@ -24,6 +28,7 @@ module ldn_policy_checker
 
     // Time base
     input logic [TS_W-1:0] t_done,
+    input logic            gate_req,
     input logic            gate_busy,
     input logic            gate_running,
     input logic [TS_W-1:0] gate_time,
@@ -45,6 +50,16 @@ module ldn_policy_checker
   `include "ldn_checks_off.svh"
 
   localparam longint unsigned SWEEP_PERIOD = 64'(NUM_POLICIES);
+
+  // The gate pass's first read follows the gate request, and the gate beat's lookup, by
+  // fixed numbers of cycles
+  localparam int unsigned GATE_REQ_TO_PASS = STAGE_TIER + 1;
+  localparam int unsigned GATE_LOOKUP_TO_PASS = STAGE_TIER - 2;
+  localparam int unsigned LOOKUP_CYCLES = STAGE_TIER - STAGE_POLICY_LOOKUP;
+
+  // The gate beat's policies and the windows its lookups chose
+  logic [NUM_TIERS-1:0][POLICY_IDX_W-1:0] gate_policy;
+  anchor_t [NUM_TIERS-1:0] gate_anchor;
 
   // Newest anchor row as written to copy 0
   anchor_row_t shadow[ANCHOR_ROWS];
@@ -158,6 +173,42 @@ module ldn_policy_checker
   assert property (@(posedge clk) disable iff (checks_off) init_busy |-> !lookup_valid);
   a_no_lookup_in_gate_pass :
   assert property (@(posedge clk) disable iff (checks_off) gate_running |-> !lookup_valid);
+  a_no_slot_in_gate :
+  assert property (@(posedge clk) disable iff (checks_off) gate_busy |-> !steal_gnt);
+
+  // The gate pass starts once the gate beat has read its policies
+  a_gate_pass_start :
+  assert property (@(posedge clk) disable iff (checks_off) gate_req |-> ##GATE_REQ_TO_PASS $rose(
+      gate_running
+  ));
+  a_gate_pass_after_lookup :
+  assert property (@(posedge clk) disable iff (checks_off) $rose(
+      gate_running
+  ) |-> $past(
+      lookup_valid && lookup_gate, GATE_LOOKUP_TO_PASS
+  ));
+
+  // Keep the gate beat's lookup results
+  always_ff @(posedge clk) begin
+    if (lookup_valid && lookup_gate) begin
+      gate_policy <= lookup_policy;
+    end
+    if ($past(lookup_valid && lookup_gate, LOOKUP_CYCLES)) begin
+      for (int t = 0; t < NUM_TIERS; t++) begin
+        gate_anchor[t] <= '{start: result_win_start[t], label: result_label[t]};
+      end
+    end
+  end
+
+  // The gate pass leaves every policy that the gate beat read on the window it chose
+  for (genvar t = 0; t < NUM_TIERS; t++) begin : g_gate_tier
+    a_gate_beat_window :
+    assert property (@(posedge clk) disable iff (checks_off) $fell(
+        gate_busy
+    ) && $past(
+        rst_n
+    ) |-> shadow[gate_policy[t][POLICY_IDX_W-1:1]][gate_policy[t][0]] == gate_anchor[t]);
+  end
 
   // Time base
   a_t_done_monotonic :
@@ -227,28 +278,33 @@ endmodule
 bind ldn_policy ldn_policy_checker #(
     .NUM_TIERS(NUM_TIERS)
 ) u_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .init_busy      (init_busy),
-    .lookup_valid   (lookup.lookup_valid),
-    .anchor_read    (anchor_read),
-    .tier0_policy   (u_lookup.g_tier[0].tier_policy),
-    .tier0_anchor   (reg_anchor),
-    .anchor_we      (anchor_we),
-    .anchor_row     (anchor_row),
-    .anchor_wdata   (anchor_wdata),
-    .cmd_static_we  (cmd_static_we),
-    .t_done         (time_base.t_done),
-    .gate_busy      (time_base.gate_busy),
-    .gate_running   (gate_running),
-    .gate_time      (u_sweeper.gate_time),
-    .visit          (visit),
-    .visit_row      (visit_row),
-    .pause_req      (pause_req),
-    .paused         (paused),
-    .ext_read       (ext_read),
-    .cmd_table_write(cmd_table_write),
-    .steal_req      (steal.req),
-    .steal_gnt      (steal.gnt),
-    .rsp_valid      (regs.rsp_valid)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .init_busy       (init_busy),
+    .lookup_valid    (lookup.lookup_valid),
+    .lookup_gate     (lookup.lookup_gate),
+    .lookup_policy   (lookup.lookup_policy),
+    .result_label    (lookup.result_label),
+    .result_win_start(lookup.result_win_start),
+    .anchor_read     (anchor_read),
+    .tier0_policy    (u_lookup.g_tier[0].tier_policy),
+    .tier0_anchor    (reg_anchor),
+    .anchor_we       (anchor_we),
+    .anchor_row      (anchor_row),
+    .anchor_wdata    (anchor_wdata),
+    .cmd_static_we   (cmd_static_we),
+    .t_done          (time_base.t_done),
+    .gate_req        (time_base.gate_req),
+    .gate_busy       (time_base.gate_busy),
+    .gate_running    (gate_running),
+    .gate_time       (u_sweeper.gate_time),
+    .visit           (visit),
+    .visit_row       (visit_row),
+    .pause_req       (pause_req),
+    .paused          (paused),
+    .ext_read        (ext_read),
+    .cmd_table_write (cmd_table_write),
+    .steal_req       (steal.req),
+    .steal_gnt       (steal.gnt),
+    .rsp_valid       (regs.rsp_valid)
 );

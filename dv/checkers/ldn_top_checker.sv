@@ -33,17 +33,33 @@ module ldn_top_checker
     input logic m_axi_bvalid,
     input logic m_axi_bready,
 
-    input logic irq
+    input logic irq,
+
+    // Time gate and decision beats inside
+    input logic            ingress_tready,
+    input logic [TS_W-1:0] t_done,
+    input logic            gate_busy,
+    input logic            dec_push
 );
 
   // The ports open at the edge RESET_STAGES after the first edge that samples rst_n high
   localparam int unsigned OPEN_EDGE = RESET_STAGES;
   localparam int unsigned EDGE_W = $clog2(OPEN_EDGE + 2);
 
-  logic [      EDGE_W-1:0] high_edges;
-  logic [RESET_STAGES-1:0] low_history;
-  logic                    closed;
-  logic                    bready_closed;
+  // Cycles from a gate beat's handshake to the last cycle of its hold
+  localparam int unsigned GATE_HOLD_CYCLES = 4120;
+  localparam int unsigned HOLD_COUNT_W = $clog2(GATE_HOLD_CYCLES + 1);
+
+  logic      [      EDGE_W-1:0] high_edges;
+  logic      [RESET_STAGES-1:0] low_history;
+  logic                         closed;
+  logic                         bready_closed;
+  req_beat_t                    beat;
+  logic                         beat_taken;
+  logic      [        TS_W-1:0] gate_limit;
+  logic                         gate_seen;
+  logic      [        TS_W-1:0] gate_time;
+  logic      [HOLD_COUNT_W-1:0] hold_count;
 
   // Count edges with rst_n high since it rose, up to the one after the ports open
   always_ff @(posedge clk) begin
@@ -95,6 +111,61 @@ module ldn_top_checker
       s_req_tvalid && !s_req_tready |=> s_req_tvalid && $stable(
       s_req_tdata
   ));
+
+  // TREADY is a register behind the open-port term
+  a_tready_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) s_req_tready == (!closed && ingress_tready));
+
+  // Every beat's decision is pushed a fixed number of cycles after its handshake
+  assign beat = s_req_tdata;
+  assign beat_taken = s_req_tvalid && s_req_tready;
+
+  a_beat_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_taken |-> ##STAGE_BEAT dec_push);
+  a_push_has_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_push && $past(
+      rst_n, STAGE_BEAT
+  ) |-> $past(
+      beat_taken, STAGE_BEAT
+  ));
+
+  // Count a gate beat's hold, which ends with its pass after a fixed number of cycles
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gate_limit <= GATE_MARGIN;
+    end else begin
+      gate_limit <= t_done + GATE_MARGIN;
+    end
+  end
+
+  assign gate_seen = beat_taken && (beat.ts >= gate_limit);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_count <= '0;
+    end else if (gate_seen) begin
+      hold_count <= HOLD_COUNT_W'(1);
+    end else if (hold_count == HOLD_COUNT_W'(GATE_HOLD_CYCLES)) begin
+      hold_count <= '0;
+    end else if (hold_count != '0) begin
+      hold_count <= hold_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gate_seen) begin
+      gate_time <= beat.ts;
+    end
+  end
+
+  a_gate_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_count != '0 |-> !s_req_tready);
+  a_gate_pass_runs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_count == HOLD_COUNT_W'(GATE_HOLD_CYCLES - 1) |-> gate_busy);
+  a_gate_pass_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_count == HOLD_COUNT_W'(GATE_HOLD_CYCLES) |-> !gate_busy && t_done == gate_time);
 
   // Outputs low while closed
   a_low_req_tready :
@@ -154,5 +225,9 @@ bind ldn_top ldn_top_checker u_port_checker (
     .m_axi_wready  (m_axi_wready),
     .m_axi_bvalid  (m_axi_bvalid),
     .m_axi_bready  (m_axi_bready),
-    .irq           (irq)
+    .irq           (irq),
+    .ingress_tready(u_ingress.u_slot.tready_q),
+    .t_done        (time_base.t_done),
+    .gate_busy     (time_base.gate_busy),
+    .dec_push      (dec_push)
 );

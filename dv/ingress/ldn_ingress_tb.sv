@@ -40,6 +40,7 @@ module ldn_ingress_tb #(
     bit valid;
     op_e op;
     logic [63:0] ts;
+    bit gate;
     logic [NUM_TIERS-1:0][11:0] policy;
   } lookup_m;
 
@@ -156,6 +157,13 @@ module ldn_ingress_tb #(
   longint unsigned last_stolen;
   longint unsigned window_write_cycle;
   logic [63:0] last_gate_ts;
+  longint unsigned gate_beats;
+  longint unsigned gate_beat_cycle;
+  longint unsigned gate_end_cycle;
+  logic [63:0] gate_ts_m;
+  logic [63:0] gate_now_m;
+  bit gate_hold_m;
+  bit gate_busy_seen;
 
   // Previous cycle, for holds decided a cycle ahead
   bit prev_enable;
@@ -164,7 +172,6 @@ module ldn_ingress_tb #(
   bit prev_cls_req;
   bit prev_pol_req;
   bit prev_gate_busy;
-  bit held_by_gate;
   logic [63:0] prev_t_done;
 
   // Stimulus knobs
@@ -299,7 +306,7 @@ module ldn_ingress_tb #(
       template_m = '0;
       cls_cmd_pending = 1'b0;
       last_scrub = cycle;
-      held_by_gate = 1'b0;
+      gate_hold_m = 1'b0;
     end else begin
       beat_hs = s_req_tvalid && s_req_tready;
       ctl_hs = ctl.valid && ctl.ready;
@@ -318,16 +325,18 @@ module ldn_ingress_tb #(
         check(!prev_hold, "slot in the cycle after a reservation hold");
       end
       if (beat_hs) begin
-        check(prev_enable || held_by_gate,
-              "beat accepted while disabled, other than one held through a gate pass");
-        check(held_by_gate || (!prev_cls_req && !prev_pol_req),
-              "beat accepted while a table write held the stream");
-        check(beat.ts < prev_t_done + MARGIN, $sformatf(
-              "beat with ts %0d accepted at or beyond T_done %0d + 1 ms", beat.ts, prev_t_done));
+        check(prev_enable, "beat accepted while disabled");
+        check(!prev_cls_req && !prev_pol_req, "beat accepted while a table write held the stream");
         check(outstanding < EGRESS_DEPTH, "beat accepted with every decision credit taken");
       end
       if (ctl_hs || cls_steal.gnt || pol_steal.gnt) begin
         check(!prev_gate_busy && !time_base.gate_busy, "stolen slot during a time gate pass");
+      end
+
+      // No slot and no grant from the cycle after a gate beat until its pass ends
+      if (gate_hold_m) begin
+        check(!ready_now && !slot && !cls_steal.gnt && !pol_steal.gnt, $sformatf(
+              "slot or grant %0d cycles after the gate beat", cycle - gate_beat_cycle));
       end
       if (s_req_tvalid && !s_req_tready && scrub) begin
         forced_scrubs++;
@@ -335,14 +344,32 @@ module ldn_ingress_tb #(
         stalled++;
       end
 
-      // Time gate requests name the held beat
+      // Gate requests come two cycles after the gate beat, with its time and the now before it
       if (time_base.gate_req) begin
         gate_reqs++;
         last_gate_ts = time_base.gate_ts;
-        check(cycle - last_stolen > STAGE_TIER, $sformatf(
-              "gate request %0d cycles after a stolen slot", cycle - last_stolen));
-        check(s_req_tvalid && time_base.gate_ts == beat.ts && enable,
-              "gate request without a held beat");
+        check(gate_hold_m && cycle == gate_beat_cycle + 2, "gate request without a gate beat");
+      end else if (gate_hold_m && cycle == gate_beat_cycle + 2) begin
+        check(1'b0, "no gate request for the gate beat");
+      end
+      if (gate_hold_m && cycle >= gate_beat_cycle + 2) begin
+        check(time_base.gate_ts == gate_ts_m && time_base.gate_now == gate_now_m, $sformatf(
+              "gate time %0d and now %0d, expected %0d and %0d",
+              time_base.gate_ts,
+              time_base.gate_now,
+              gate_ts_m,
+              gate_now_m
+              ));
+      end
+
+      // End the hold in the first cycle with the pass over
+      if (gate_hold_m) begin
+        if (time_base.gate_busy) begin
+          gate_busy_seen = 1'b1;
+        end else if (gate_busy_seen) begin
+          gate_hold_m = 1'b0;
+          gate_end_cycle = cycle;
+        end
       end
 
       // Scrub cadence
@@ -366,6 +393,14 @@ module ldn_ingress_tb #(
               method: beat.method
           };
           s = expect_slot(OP_REQUEST, key, beat.cost, beat.ts, beat.tag, '0);
+          if (beat.ts >= prev_t_done + MARGIN) begin
+            gate_hold_m = 1'b1;
+            gate_busy_seen = 1'b0;
+            gate_beat_cycle = cycle;
+            gate_ts_m = s.ts_eff;
+            gate_now_m = now_m;
+            gate_beats++;
+          end
           beats++;
           last_beat_cycle = cycle;
           arrivals.push_back(cycle + DECISION_LATENCY);
@@ -382,6 +417,7 @@ module ldn_ingress_tb #(
         l.valid = 1'b1;
         l.op = s.op;
         l.ts = s.ts_eff;
+        l.gate = beat_hs && gate_hold_m && gate_beat_cycle == cycle;
         l.policy = s.policy;
         lookup_expect[cycle+STAGE_POLICY_LOOKUP] = l;
         if (beat_hs && beat.ts > now_m) begin
@@ -401,6 +437,12 @@ module ldn_ingress_tb #(
               l.op,
               l.ts
               ));
+        check(pol.lookup_gate == l.gate, $sformatf(
+              "lookup gate flag %b, expected %b", pol.lookup_gate, l.gate));
+        if (l.gate) begin
+          check(pol.lookup_now == gate_now_m, $sformatf(
+                "gate beat's lookup with now %0d, expected %0d", pol.lookup_now, gate_now_m));
+        end
         if (l.op != OP_SCRUB) begin
           for (int t = 0; t < NUM_TIERS; t++) begin
             check(
@@ -514,12 +556,6 @@ module ldn_ingress_tb #(
     prev_hold = resv.hold;
     prev_cls_req = cls_steal.req;
     prev_pol_req = pol_steal.req;
-    if (rst_n && held_by_gate) begin
-      check(!(ctl_hs || scrub || cls_steal.gnt || pol_steal.gnt),
-            "stolen slot ahead of the beat held through a gate pass");
-    end
-    held_by_gate = rst_n && s_req_tvalid && !beat_hs &&
-        (held_by_gate || (prev_gate_busy && !time_base.gate_busy));
     prev_gate_busy = time_base.gate_busy;
     prev_t_done = time_base.t_done;
     cycle++;
@@ -538,7 +574,7 @@ module ldn_ingress_tb #(
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int k = 0; k < POLICY_DELAY; k++) begin
-        pipe[k] <= '{valid: 1'b0, op: OP_REQUEST, ts: '0, policy: '0};
+        pipe[k] <= '{valid: 1'b0, op: OP_REQUEST, ts: '0, gate: 1'b0, policy: '0};
       end
       t_done_q <= '0;
       gate_busy_q <= 1'b0;
@@ -550,6 +586,7 @@ module ldn_ingress_tb #(
           valid: pol.lookup_valid,
           op: pol.lookup_op,
           ts: pol.lookup_ts,
+          gate: pol.lookup_gate,
           policy: pol.lookup_policy
       };
       for (int k = 1; k < POLICY_DELAY; k++) begin
@@ -1037,12 +1074,12 @@ module ldn_ingress_tb #(
           ));
   endtask
 
-  // Time gate at T_done + 1 ms and one below
+  // Gate beats at T_done + 1 ms and one below, taken at once and followed by their holds
   task automatic phase_gate();
     logic [63:0] limit;
     longint unsigned earlier;
     longint unsigned gates_before;
-    longint unsigned accepted_at;
+    longint unsigned ctl_before;
     req_key_t key;
     bit taken;
     bit error;
@@ -1055,36 +1092,52 @@ module ldn_ingress_tb #(
     idle_cycles(2 * SWEEP_CYCLES + 10);
     check(time_base.t_done == now_m, "T_done did not reach now while idle");
 
-    // One below the limit goes straight in
+    // One below the limit leaves the port open
     sweeps_on = 1'b0;
     limit = time_base.t_done + MARGIN;
     key = key_pool[0];
     earlier = beats;
-    gates_before = gate_reqs;
+    gates_before = gate_beats;
     directed.push_back(make_beat(key, 16'd1, limit - 1, 32'hCAFE_0001));
+    directed.push_back(make_beat(key, 16'd1, limit - 1, 32'hCAFE_0002));
     idle_cycles(30);
-    check(beats == earlier + 1 && gate_reqs == gates_before, "beat one below the limit was held");
+    check(beats == earlier + 2 && gate_beats == gates_before,
+          "beats one below the limit were held");
 
-    // Exactly at the limit waits for a pass, as do stolen slots
-    limit = time_base.t_done + MARGIN;
+    // Exactly at the limit goes in at once, and the next beat waits for the end of the pass
     gate_cycles = 300;
-    directed.push_back(make_beat(key, 16'd1, limit, 32'hCAFE_0002));
+    earlier = beats;
+    directed.push_back(make_beat(key, 16'd1, limit, 32'hCAFE_0003));
+    directed.push_back(make_beat(key, 16'd1, limit, 32'hCAFE_0004));
+    idle_cycles(5);
+    check(beats == earlier + 1 && gate_beats == gates_before + 1, "beat at the limit not taken");
+    while (gate_hold_m) @(negedge clk);
+    idle_cycles(3);
+    check(beats == earlier + 2 && last_beat_cycle == gate_end_cycle + 1, $sformatf(
+          "beat behind the gate beat taken %0d cycles after its hold",
+          last_beat_cycle - gate_end_cycle
+          ));
+    check(time_base.t_done == limit && last_gate_ts == limit,
+          "T_done is not the gate beat's time after the pass");
+
+    // Stolen slots asked for during the hold are served after it
+    limit = time_base.t_done + MARGIN;
+    earlier = beats;
+    ctl_before = ctl_slots;
+    directed.push_back(make_beat(key, 16'd1, limit + 64'd3, 32'hCAFE_0005));
+    while (beats == earlier) @(negedge clk);
     idle_cycles(2);
     pol_steal.req = 1'b1;
     pol_hold_left = 2;
     control_request(OP_CTR_READ, key, 2000, taken);
     check(taken, "control request lost around a gate pass");
-    check(gate_reqs == gates_before + 1 && last_gate_ts == limit,
-          "no gate request for the held beat");
-    idle_cycles(400);
-    check(beats == earlier + 2, "beat at the limit not accepted after the pass");
-    check(time_base.t_done == limit, "T_done is not the held timestamp after the pass");
+    check(last_stolen > gate_end_cycle, "stolen slot inside the gate hold");
 
-    // A beat gated right after a table write's slot waits until the slot's lookups are done
+    // A beat on the limit right after a table write's slot goes in once the write is answered
     gate_cycles = 40;
     for (int n = 0; n < 2; n++) begin
       earlier = beats;
-      gates_before = gate_reqs;
+      gates_before = gate_beats;
       fork
         if (n == 0) begin
           place_key(random_req_key(), random_profile());
@@ -1099,61 +1152,61 @@ module ldn_ingress_tb #(
         end
       join
       idle_cycles(120);
-      check(beats == earlier + 1 && gate_reqs == gates_before + 1,
-            "gated beat after a table write");
+      check(beats == earlier + 1 && gate_beats == gates_before + 1,
+            "gate beat after a table write");
     end
 
-    // A gated beat while disabled does not block control requests
+    // A beat on the limit while disabled is not taken and starts no pass
     drain();
     enable = 1'b0;
-    gates_before = gate_reqs;
+    idle_cycles(2);
+    gates_before = gate_beats;
+    earlier = gate_reqs;
     limit = time_base.t_done + MARGIN;
-    directed.push_back(make_beat(key, 16'd1, limit + 64'd5, 32'hCAFE_0003));
+    directed.push_back(make_beat(key, 16'd1, limit + 64'd5, 32'hCAFE_0006));
     idle_cycles(5);
     for (int n = 0; n < 4; n++) begin
       control_request(OP_STAT_READ, key, 50, taken);
-      check(taken, "control request blocked by a gated beat while disabled");
+      check(taken, "control request blocked by a beat on the limit while disabled");
     end
-    check(gate_reqs == gates_before, "gate request while disabled");
+    check(gate_reqs == earlier && gate_beats == gates_before, "gate request while disabled");
 
-    // Enable: one full-length pass, then the beat
+    // Enable: the beat goes in at once, then a full-length pass
     gate_cycles = SWEEP_CYCLES;
-    enable = 1'b1;
     earlier = beats;
+    enable = 1'b1;
+    idle_cycles(10);
+    check(beats == earlier + 1 && gate_beats == gates_before + 1, "gate beat after enable");
     idle_cycles(SWEEP_CYCLES + 40);
-    check(beats == earlier + 1 && gate_reqs == gates_before + 1, "gated beat after enable");
 
-    // Disable in a pass: the held beat still goes in alone, ahead of a control request, and a
-    // seed write waits until the beat is past stage 5
+    // Disable right after a gate beat: its pass still runs, control requests and a seed write
+    // go through after it while disabled, and the next beat waits for enable
     gate_cycles = 300;
     earlier = beats;
-    gates_before = gate_reqs;
+    gates_before = gate_beats;
     limit = time_base.t_done + MARGIN;
-    directed.push_back(make_beat(key, 16'd1, limit + 64'd9, 32'hCAFE_0004));
-    directed.push_back(make_beat(key, 16'd1, limit + 64'd10, 32'hCAFE_0005));
-    while (gate_reqs == gates_before) @(negedge clk);
+    directed.push_back(make_beat(key, 16'd1, limit + 64'd9, 32'hCAFE_0007));
+    directed.push_back(make_beat(key, 16'd1, limit + 64'd10, 32'hCAFE_0008));
+    while (beats == earlier) @(negedge clk);
     enable = 1'b0;
     seed_word = $urandom;
-    fork
-      control_request(OP_CTR_READ, key, 2000, taken);
-      ing_host.write(ING_TIER_SEED, seed_word, error);
-    join
+    ing_host.write(ING_TIER_SEED, seed_word, error);
     tier_seed_m[0][31:0] = seed_word;
-    check(taken, "control request lost behind a held beat while disabled");
-    expect_ok(error, "TIER_SEED write behind a held beat");
-    check(beats == earlier + 1, $sformatf(
-          "%0d beats taken after a disable in the pass, expected the held one", beats - earlier));
-    check(window_write_cycle > last_beat_cycle + STAGE_POLICY_LOOKUP, $sformatf(
-          "seed write landed in cycle %0d, the held beat was taken in cycle %0d",
-          window_write_cycle,
-          last_beat_cycle
-          ));
+    expect_ok(error, "TIER_SEED write after a gate beat");
+    check(gate_hold_m && window_write_cycle > last_beat_cycle + STAGE_POLICY_LOOKUP,
+          "seed write after a gate beat not taken inside its hold, after the beat's hashes");
+    control_request(OP_CTR_READ, key, 2000, taken);
+    check(taken, "control request lost after a gate beat while disabled");
+    check(gate_beats == gates_before + 1 && last_gate_ts == limit + 64'd9,
+          "no gate pass for the gate beat of a disable");
+    while (gate_hold_m) @(negedge clk);
     idle_cycles(100);
-    check(beats == earlier + 1, "beat behind the held one taken while disabled");
+    check(beats == earlier + 1 && time_base.t_done == limit + 64'd9, $sformatf(
+          "%0d beats taken after a disable, T_done %0d", beats - earlier, time_base.t_done));
     enable = 1'b1;
     idle_cycles(20);
-    check(beats == earlier + 2, "beat behind the held one not taken after enable");
-    $display("ingress: held beat taken alone after a disable in its gate pass");
+    check(beats == earlier + 2, "beat behind the gate beat not taken after enable");
+    $display("ingress: %0d gate beats, each followed by its hold", gate_beats);
     gate_cycles = 40;
     sweeps_on = 1'b1;
     next_ts = now_m;

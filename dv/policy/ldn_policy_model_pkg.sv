@@ -258,18 +258,24 @@ package ldn_policy_model_pkg;
     // An anchor read back lies on the policy's grid and holds or precedes the reference time
     function bit anchor_plausible(input int idx, input longint unsigned label,
                                   input longint unsigned start, input longint unsigned ref_time);
+      return on_grid(policies[idx], label, start, ref_time);
+    endfunction
+
+    // The same against a policy as it was when the read took its slot
+    static function bit on_grid(input model_policy_t policy, input longint unsigned label,
+                                input longint unsigned start, input longint unsigned ref_time);
       longint unsigned windows;
-      if (start < policies[idx].start) begin
+      if (start < policy.start) begin
         return 0;
       end
-      if ((start - policies[idx].start) % policies[idx].window != 0) begin
+      if ((start - policy.start) % policy.window != 0) begin
         return 0;
       end
-      windows = (start - policies[idx].start) / policies[idx].window;
-      if (label != (policies[idx].label + windows) % LABEL_MOD) begin
+      windows = (start - policy.start) / policy.window;
+      if (label != (policy.label + windows) % LABEL_MOD) begin
         return 0;
       end
-      return (start <= ref_time) && (ref_time < start + 2 * policies[idx].window);
+      return (start <= ref_time) && (ref_time < start + 2 * policy.window);
     endfunction
   endclass
 

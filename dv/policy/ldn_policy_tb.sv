@@ -13,6 +13,8 @@ module ldn_policy_tb;
   localparam int unsigned INIT_CYCLES = NUM_POLICIES;
   localparam longint unsigned HOUR = 64'd3_600_000_000_000;
   localparam int unsigned HOT_POLICIES = 48;
+  localparam int unsigned GATE_REQ_DELAY = 2;
+  localparam longint unsigned GATE_HOLD_CYCLES = 4120;
   localparam string PHASES[10] = '{
       "init",
       "due",
@@ -38,6 +40,7 @@ module ldn_policy_tb;
     int              policy[NUM_TIERS];
     tier_expect_t    expected[NUM_TIERS];
     bit              checked;
+    bit              gate;
   } slot_rec_t;
 
   typedef struct {
@@ -139,9 +142,20 @@ module ldn_policy_tb;
   command_t pending_command;
   bit pending_valid = 1'b0;
   bit pending_applied = 1'b0;
+  longint unsigned applied_time = 0;
+  model_policy_t applied_policy;
   longint unsigned accepted = 0;
   logic gate_busy_seen = 1'b0;
   longint unsigned all_due_passes = 0;
+
+  // Time gate of the ingress model
+  bit gate_hold = 1'b0;
+  bit gate_busy_high = 1'b0;
+  longint unsigned gate_cycle = 0;
+  int unsigned gate_req_wait = 0;
+  longint unsigned gate_ts_value = 0;
+  longint unsigned gate_now_value = 0;
+  int unsigned gate_beats = 0;
 
   // Staging registers as software sees them
   longint unsigned staged_limit = 0;
@@ -208,6 +222,7 @@ module ldn_policy_tb;
     slot.op = op;
     slot.ts = t;
     slot.checked = (op inside {OP_REQUEST, OP_CTR_READ, OP_CTR_CLEAR});
+    slot.gate = 1'b0;
     foreach (slot.policy[i]) begin
       slot.policy[i]   = source.policy[i];
       slot.expected[i] = model.lookup(source.policy[i], t);
@@ -256,6 +271,7 @@ module ldn_policy_tb;
     bit gate_cond;
     bit gnt_now;
     bit accept;
+    longint unsigned now_before;
     slot_rec_t slot;
     beat_t control_beat;
 
@@ -267,8 +283,15 @@ module ldn_policy_tb;
       steal_seen = 1'b0;
       steal.gnt = 1'b0;
       lookup.lookup_valid = 1'b0;
+      lookup.lookup_gate = 1'b0;
+      lookup.lookup_now = '0;
       time_base.gate_req = 1'b0;
+      time_base.gate_ts = '0;
+      time_base.gate_now = '0;
       time_base.now = '0;
+      gate_hold = 1'b0;
+      gate_busy_high = 1'b0;
+      gate_req_wait = 0;
     end else begin
       // Results at STAGE_TIER
       if (pipe.size() != 0 && pipe[0].cycle + 64'(STAGE_TIER) == cycle) begin
@@ -285,9 +308,11 @@ module ldn_policy_tb;
 
       // Lookup at STAGE_POLICY_LOOKUP
       lookup.lookup_valid = 1'b0;
+      lookup.lookup_gate  = 1'b0;
       foreach (pipe[i]) begin
         if (pipe[i].cycle + 64'(STAGE_POLICY_LOOKUP) == cycle) begin
           lookup.lookup_valid = 1'b1;
+          lookup.lookup_gate = pipe[i].gate;
           lookup.lookup_op = pipe[i].op;
           lookup.lookup_ts = pipe[i].ts;
           for (int t = 0; t < NUM_TIERS; t++) begin
@@ -302,7 +327,20 @@ module ldn_policy_tb;
         end
       end
 
-      // Grant a stolen slot after a random wait, never while a beat waits at the gate
+      // Send the gate request two cycles after the gate beat, with its time and the now
+      // before it, both held until the next gate beat
+      time_base.gate_req = 1'b0;
+      if (gate_req_wait != 0) begin
+        gate_req_wait--;
+        if (gate_req_wait == 0) begin
+          time_base.gate_req = 1'b1;
+          time_base.gate_ts  = gate_ts_value;
+          time_base.gate_now = gate_now_value;
+          lookup.lookup_now  = gate_now_value;
+        end
+      end
+
+      // Grant a stolen slot after a random wait, never from a gate beat to the end of its pass
       if (!beat_valid) begin
         next_beat();
       end
@@ -314,7 +352,7 @@ module ldn_policy_tb;
         end
         granted = 1'b0;
         grant_wait = $urandom_range(grant_delay_max);
-      end else if (!granted && !gate_cond && !time_base.gate_busy) begin
+      end else if (!granted && !gate_hold && !time_base.gate_busy) begin
         if (grant_wait == 0) begin
           gnt_now = 1'b1;
           granted = 1'b1;
@@ -327,6 +365,8 @@ module ldn_policy_tb;
             end
             pending_applied = 1'b1;
             pending_valid   = 1'b0;
+            applied_time    = (model.now > time_base.t_done) ? model.now : time_base.t_done;
+            applied_policy  = model.policies[pending_command.policy];
           end else begin
             check(1'b0, "stolen slot requested with no command pending");
           end
@@ -337,18 +377,27 @@ module ldn_policy_tb;
       steal.gnt = gnt_now;
       steal_seen = steal.req;
 
-      // Present the beat, which stays until accepted
-      time_base.gate_req = gate_cond;
-      time_base.gate_ts = beat_valid ? beat.ts : '0;
-
-      accept = beat_valid && !gate_cond && !init_busy && !steal.req && !gnt_now
+      // Accept the beat, a gate beat like any other
+      accept = beat_valid && !gate_hold && !init_busy && !steal.req && !gnt_now
           && !time_base.gate_busy;
       if (accept) begin
+        now_before = model.now;
         slot = make_slot(OP_REQUEST, model.accept(beat.ts), beat);
+        slot.gate = gate_cond;
         pipe.push_back(slot);
         beat_valid = 1'b0;
         accepted++;
-      end else if (!init_busy && !gnt_now && !time_base.gate_busy && control_percent != 0
+        if (gate_cond) begin
+          gate_hold = 1'b1;
+          gate_busy_high = 1'b0;
+          gate_cycle = cycle;
+          gate_req_wait = GATE_REQ_DELAY;
+          gate_ts_value = slot.ts;
+          gate_now_value = now_before;
+          gate_beats++;
+        end
+      end else if (!init_busy && !gnt_now && !gate_hold && !time_base.gate_busy
+                   && control_percent != 0
                    && $urandom_range(
               99
           ) < control_percent) begin
@@ -366,6 +415,20 @@ module ldn_policy_tb;
       now_history.push_back(model.now);
       if (now_history.size() > NOW_DELAY) begin
         time_base.now = now_history.pop_front();
+      end
+
+      // End the hold in the first cycle with the pass over, which comes after a fixed time
+      if (gate_hold) begin
+        if (time_base.gate_busy) begin
+          gate_busy_high = 1'b1;
+        end else if (gate_busy_high) begin
+          gate_hold = 1'b0;
+          check(cycle - gate_cycle == GATE_HOLD_CYCLES, $sformatf(
+                "gate beat of cycle %0d: pass over after %0d cycles", gate_cycle, cycle - gate_cycle
+                ));
+          check(time_base.t_done == gate_ts_value, $sformatf(
+                "gate beat at %0d: T_done %0d after its pass", gate_ts_value, time_base.t_done));
+        end
       end
     end
   end
@@ -503,8 +566,9 @@ module ldn_policy_tb;
     reg_read(REG_LABEL, label_word);
     reg_read(REG_START_LO, start[31:0]);
     reg_read(REG_START_HI, start[63:32]);
-    ref_time = (model.now > time_base.t_done) ? model.now : time_base.t_done;
-    check(model.anchor_plausible(idx, 64'(label_word), start, ref_time), $sformatf(
+    ref_time = applied_time;
+    expected = applied_policy;
+    check(policy_model::on_grid(expected, 64'(label_word), start, ref_time), $sformatf(
           "policy %0d: anchor label %0d start %0d, model label %0d start %0d W %0d now %0d",
           idx,
           label_word,
@@ -1080,10 +1144,13 @@ module ldn_policy_tb;
     wait_cycles(STAGE_TIER + 2);
   endtask
 
-  // Jumps of two, three, four and many windows through the gate pass
+  // Gate beats one, two, three, four and many windows ahead, each tier on its own W. The
+  // model applies the restart rule and whole windows by division, apart from the lookup.
   task automatic test_gate();
     longint unsigned windows[$] = '{MS, 2 * MS, 3 * MS, 5 * MS / 2, 4 * MS, 10 * MS, HOUR};
     longint unsigned offsets[$] = '{
+        MS + 5,
+        2 * MS - 1,
         2 * MS + 5,
         3 * MS + 5,
         4 * MS - 1,
@@ -1100,7 +1167,9 @@ module ldn_policy_tb;
     longint unsigned label;
     longint unsigned start;
     longint unsigned boundary;
+    longint unsigned limit;
     int unsigned restarts_before;
+    int unsigned gates_before;
     beat_t b;
 
     foreach (windows[i]) begin
@@ -1128,6 +1197,7 @@ module ldn_policy_tb;
       foreach (b.policy[t]) b.policy[t] = random_policy();
       b.ts = boundary + 50;
       script.push_back(b);
+      foreach (b.policy[t]) b.policy[t] = 300 + (j + 2 * t) % windows.size();
       b.ts = boundary + offsets[j];
       script.push_back(b);
       b.ts = b.ts + 10;
@@ -1149,6 +1219,29 @@ module ldn_policy_tb;
     foreach (windows[i]) begin
       policy_check(300 + i);
     end
+
+    // One nanosecond below the gate limit, then exactly on it
+    wait_cycles(2 * NUM_POLICIES + 100);
+    limit = time_base.t_done + MS;
+    foreach (b.policy[t]) b.policy[t] = 300 + t;
+    b.ts = limit - 1;
+    script.push_back(b);
+    gates_before = gate_beats;
+    use_script   = 1'b1;
+    drain_script();
+    check(gate_beats == gates_before, "beat one below the gate limit held the port");
+    wait_cycles(2 * NUM_POLICIES + 100);
+    limit = time_base.t_done + MS;
+    b.ts  = limit;
+    script.push_back(b);
+    drain_script();
+    use_script = 1'b0;
+    check(gate_beats == gates_before + 1, "beat on the gate limit did not hold the port");
+    wait_cycles(GATE_HOLD_CYCLES);
+    check(time_base.t_done == limit, $sformatf(
+          "T_done %0d after the gate beat at %0d", time_base.t_done, limit));
+    last_ts = model.now;
+    $display("gate: %0d gate beats, lookups checked against the model", gate_beats);
   endtask
 
   // Policy rewritten while its lookups are in flight
@@ -1215,8 +1308,8 @@ module ldn_policy_tb;
     last_ts = model.now;
     $display("rewrite: W changes one window past the anchor checked");
 
-    // A gated beat arrives while a write waits for its slot; the write yields to the gate pass
-    grant_delay_max = 60;
+    // A gate beat lands just before a command asks for its slot, so the command steps back or
+    // withdraws its request and starts over after the pass
     for (int i = 0; i < 8; i++) begin
       beat_t b;
       idx = 2500 + i;
@@ -1227,8 +1320,15 @@ module ldn_policy_tb;
           policy_write(idx, 20, 10, (i % 2 == 0) ? 3 * MS : MS, 0, 0);
         end
         begin
-          while (!steal.req) @(negedge clk);
-          wait_cycles($urandom_range(20));
+          if (i % 4 == 3) begin
+            while (!(regs.req_valid && regs.req_ready && regs.req_addr == REG_CMD)) begin
+              @(negedge clk);
+            end
+          end else begin
+            while (!u_dut.cmd_table_read) @(negedge clk);
+          end
+          @(posedge clk);
+          repeat (i % 3) @(posedge clk);
           b.ts = model.now + 2 * MS + random_long(0, 5 * MS);
           foreach (b.policy[t]) b.policy[t] = idx;
           script.push_back(b);
@@ -1241,7 +1341,6 @@ module ldn_policy_tb;
       $display("rewrite: command %0d met a gate pass, %0d withdrawn requests", i, withdrawals);
     end
     check(withdrawals != 0, "no slot request was withdrawn for a gate pass");
-    grant_delay_max = 3;
     last_ts = model.now;
 
     // A W change in a quiet moment restarts exactly at now
@@ -1356,8 +1455,11 @@ module ldn_policy_tb;
     lookup.lookup_valid = 1'b0;
     lookup.lookup_op = OP_REQUEST;
     time_base.now = '0;
+    lookup.lookup_gate = 1'b0;
+    lookup.lookup_now = '0;
     time_base.gate_req = 1'b0;
     time_base.gate_ts = '0;
+    time_base.gate_now = '0;
     // Test from the file list's define, or +TEST= on the command line
     test_name = "all";
 `ifdef LDN_POLICY_TEST
