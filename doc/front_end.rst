@@ -20,7 +20,7 @@ The units are built from these modules.
        policy lookup, assembly of ``ldn_fe_if``.
    * - ``ldn_ingress_slot``
      - Slot choice, ``s_req_tready`` and its holds, decision credits, scrub
-       cadence, time gate requests.
+       cadence, the time gate compare.
    * - ``ldn_ingress_regs``
      - Ingress register window: seeds, templates, ``NOW`` and ``TDONE``.
    * - ``ldn_tier_key``
@@ -110,7 +110,8 @@ Ports
      - ``CTRL.enable``, and every table's initialization is over.
    * - ``time_base``
      - ``ldn_time_if.ingress``
-     - ``now`` and the gate request out, ``t_done`` and ``gate_busy`` in.
+     - ``now`` and the gate request with ``gate_ts`` and ``gate_now`` out,
+       ``t_done`` and ``gate_busy`` in.
    * - ``pol``
      - ``ldn_pol_if.front``
      - Lookup at stage 5, results at stage 12.
@@ -151,12 +152,13 @@ accepted, as described below. A classification or policy grant takes the
 cycle without a slot: nothing enters the pipeline and ``resv.accept`` stays
 low. Every other kind is a slot and pulses ``resv.accept``.
 
-``s_req_tready`` is ``rst_n``, a registered term and the time gate ANDed
-together. The registered term is decided in the cycle before from the holds
-below. The time gate compares the timestamp of the beat on ``s_req_tdata``
-with ``T_done + 1 ms``, which is kept in a register loaded from ``t_done``
-every cycle. A change of ``t_done`` therefore reaches the gate one cycle
-later.
+``s_req_tready`` is ``rst_n`` ANDed with one register (``tready_q``), which is
+decided in the cycle before from the holds below. ``ctl.ready`` and the two
+grants are registers too. The time gate compares the timestamp of the
+accepted beat with ``T_done + 1 ms``, which is kept in a register loaded from
+``t_done`` every cycle, so a change of ``t_done`` reaches the compare one
+cycle later. The compare (``gate_beat``) feeds only the decisions for the
+next cycle.
 
 .. list-table::
    :header-rows: 1
@@ -167,15 +169,11 @@ later.
    * - Reset
      - ``rst_n``
      - combinational
-   * - Time gate
-     - Presented ``ts`` at or above ``T_done + 1 ms``
-     - combinational
    * - Initialization
      - ``init_done`` low
      - registered
    * - Disabled
-     - ``enable`` low, unless ``gate_release`` holds a beat through a gate
-       pass
+     - ``enable`` low
      - registered
    * - Decision credits
      - No credit left after this cycle's beat and ``dec_pop``
@@ -193,8 +191,8 @@ later.
    * - Forced scrub due
      - ``SCRUB_FORCE_INTERVAL`` cycles without a scrub
      - registered
-   * - Gate pass
-     - ``gate_req`` sent, ``gate_busy`` high or high in the cycle before
+   * - Time gate
+     - A gate beat taken in this cycle, ``gate_wait`` or ``gate_busy`` high
      - registered
 
 The decision credit counter starts at ``EGRESS_DEPTH`` (64), loses one for
@@ -210,12 +208,12 @@ copy, and the top level closes the port for the whole reset.
 The request port has no skid stage. A taken beat enters the pipeline in the
 same cycle, because every stage and the decision latency count from the
 handshake, and the registered holds above carry margins that cover the slots
-in flight. The time gate is the one combinational term from ``s_req_tdata``.
+in flight.
 
-In a synthesis of ``ldn_ingress`` alone (``make synth-unit UNIT=ldn_ingress``)
-the path from ``s_req_tdata`` to ``s_req_tready`` has 175 ps of slack in the
-layout estimate. The path from ``s_req_tdata`` through the gate to
-``resv.accept`` has less than 1 ps, and it is the worst path of that run.
+No input of the unit but ``rst_n`` reaches an output of ``ldn_top`` in the
+same cycle. ``s_req_tvalid`` reaches ``resv.accept``, the slot's stage 1
+registers and the hold registers, and ``s_req_tdata`` reaches the gate
+compare and through it the hold registers, all inside the block.
 
 Stolen slots
 ~~~~~~~~~~~~
@@ -228,33 +226,35 @@ has been low for a cycle. A control request is taken in the cycle in which
 ``ctl.ready`` is high, and ``ctl.valid`` must stay high until then. The
 ingress takes at most one control request every second cycle.
 
-Grants, control requests and forced scrubs wait while a gate pass runs or a
-beat waits at the time gate with the block enabled. A gated beat while the
-block is disabled blocks nothing, so control requests still run (design
-review R5). Grants and control requests run while the block is disabled,
-once ``init_done`` is high. A beat whose pass was requested before the
-disable still blocks them until it is taken, and it is taken as described
-below.
+Grants, control requests and forced scrubs wait from the cycle after a gate
+beat until its pass ends, whatever ``enable`` does in that time. Grants and
+control requests run while the block is disabled, once ``init_done`` is high
+(design review R5).
 
 Time gate
 ~~~~~~~~~
 
-When an enabled block is presented a beat at or above the limit, the ingress
-pulses ``gate_req`` for one cycle with that timestamp on ``gate_ts``. The
-pulse waits until no control, scrub or stolen slot has been taken for
-``STAGE_TIER`` cycles, so that every such slot has read its policy before the
-pass begins. No new request goes out until ``gate_busy`` has risen and fallen
-again. The policy unit must raise ``gate_busy`` after the request and must
-present the new ``t_done`` no later than the cycle in which ``gate_busy``
-falls. The beat is taken at the earliest two cycles after ``gate_busy`` falls.
+A gate beat is a beat taken at or above the limit. It enters the pipeline like
+any other beat, with its gate flag in the stage 1 register. In stage 1 the
+ingress loads ``gate_ts`` with the beat's ``ts_eff`` and ``gate_now`` with
+``now`` as it was before the beat, and it pulses ``gate_req`` in the next
+cycle, two cycles after the handshake. Both values stay until the next gate
+beat. The gate flag travels with the slot to the lookup at stage 5
+(``lookup_gate``), and ``lookup_now`` is ``gate_now``.
 
-``gate_release`` is high from the cycle after ``gate_busy`` falls until the
-beat is taken. It keeps every stolen slot behind the beat, because the pass
-has already applied the beat's window restart. It also stands in for
-``enable`` in the registered term, so a disable during the pass or while the
-beat waits after it cannot leave the beat, and every stolen slot with it,
-waiting for the next enable. The override ends in the cycle in which the beat
-is taken, so the disable holds the beat behind it.
+The hold starts in the cycle after the gate beat. ``gate_wait`` covers the
+cycles until the policy unit raises ``gate_busy``, and the hold ends in the
+first cycle in which ``gate_busy`` is low again, so beats and stolen slots
+can resume in the cycle after. The policy unit must raise ``gate_busy``
+within two cycles of ``gate_req`` and must present the new ``t_done`` no
+later than the cycle in which ``gate_busy`` falls. With the policy unit of
+this design the hold lasts 4,120 cycles.
+
+A disable after the gate beat changes nothing for it. The pass runs to its
+end, stolen slots resume after it whether or not the block is enabled, and
+beats wait for the next enable. Because no beat is ever held at the gate, a
+seed or template write waits only for the slots in flight (see `Ingress
+registers`_).
 
 Scrub slots
 ~~~~~~~~~~~
@@ -357,8 +357,6 @@ that could still read the old value:
 
 - ``tready_q`` or ``ctl_ready_q``, so a beat or control request can be taken
   in this cycle;
-- a gate pass requested or running, or ``gate_release``, so a held beat is
-  still to come;
 - a slot at stages 1 to 5.
 
 The classification hash reads its seed at stage 1, the template mask is
@@ -456,13 +454,18 @@ first vector carries its round-by-round trace for checking by hand.
        disabled (R5) with beats held, full rate with no hold for 3,000
        cycles, exactly 64 decisions without pops and one more a cycle after
        each pop, a reservation hold that blocks exactly the next cycle,
-       classification and policy writes in traffic, a beat one below
-       ``T_done + 1 ms`` taken at once and one on it taken only after a gate
-       pass, stolen slots and control requests held during the pass, a beat
-       gated right after a classification or policy grant, a gated beat while
-       disabled, a full 4,096-cycle pass after enable. A disable during a
-       pass, after which the held beat alone is taken, ahead of a control
-       request, while a seed write waits until the beat is past stage 5. Late
+       classification and policy writes in traffic. Beats one below
+       ``T_done + 1 ms`` taken back to back, a gate beat exactly on it taken
+       at once with the next beat taken in the first cycle after the hold,
+       the gate request two cycles after the gate beat with its ``ts_eff``
+       and the ``now`` before it, and the gate flag and ``now`` at the
+       lookup. Stolen slots and control requests asked for during the hold
+       and served after it, a gate beat right after a classification or
+       policy grant, a beat on the limit while disabled that is not taken,
+       a full 4,096-cycle pass after enable. A disable right after a gate
+       beat, after which the pass still ends, a control request and a seed
+       write go through while disabled and the next beat waits for enable.
+       Every cycle of a hold is checked for slots and grants. Late
        timestamps and ``NOW``, ``TDONE``. Scrub slots exactly 64 cycles apart
        when idle and 131,072 apart under full-rate traffic. SLVERR for seed
        and template writes while enabled. Reset in mid-traffic and a register
@@ -481,15 +484,15 @@ The bound checkers assert in every run:
      - ``s_req_tready`` low in reset. TVALID and TDATA held until taken. At
        most one slot or grant a cycle. ``s_req_tready`` low in grant and
        control cycles and after a cycle with a steal request. No slot after a
-       reservation hold or before ``init_done``. No beat after a cycle with
-       ``enable`` low, other than one held through a gate pass. No seed or
-       template write while a held beat waits, during a pass, or in the six
-       cycles from a beat or control slot. Credits within 0 to 64 and
-       never taken at 0. The gate limit follows ``t_done`` by one cycle, no
-       beat is taken at or above it, ``gate_req`` is a pulse outside a pass
-       and comes no sooner than ``STAGE_TIER + 1`` cycles after a control,
-       scrub or stolen slot, no grant during a pass. Classification request at stage 1, lookup at
-       stage 5, output at stage 12 for every slot and never without one.
+       reservation hold or before ``init_done``. ``s_req_tready`` equal to its
+       register. No beat after a cycle with ``enable`` low. No seed or
+       template write in the six cycles from a beat or control slot. Credits
+       within 0 to 64 and never taken at 0. The gate limit follows ``t_done``
+       by one cycle, ``gate_req`` is a pulse two cycles after every gate beat
+       and never otherwise, ``gate_busy`` follows it, and no beat, slot or
+       grant comes from the cycle after a gate beat until its pass ends.
+       Classification request at stage 1, lookup at stage 5, output at stage
+       12 for every slot and never without one.
    * - ``ldn_classify_checker``
      - One register access at a time, one response each. ``steal.req`` held
        until the grant and through the response, never during

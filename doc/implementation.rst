@@ -93,11 +93,12 @@ utilization, 16,960 hold buffers cost 698 ps of setup on ``time_base.now``.
 Synthesis takes the reference pin as the clock itself, because its clock is
 ideal.
 
-The time gate (``s_req_tdata`` to ``s_req_tready``) and ``rst_n`` through
-the port gates to every valid and ready output are the only paths from an
-input to an output. Because ``rst_n`` reaches only these gates and the first
-register of the reset pipeline, its net is small. They have no exception and get the 40% of the period left between
-the two port budgets.
+``rst_n`` through the port gates to every valid and ready output is the only
+path from an input to an output. Because ``rst_n`` reaches only these gates
+and the first register of the reset pipeline, its net is small. The path has
+no exception and gets the 40% of the period left between the two port
+budgets. The time gate compare runs from ``s_req_tdata`` into the hold
+registers of the ingress, within the input budget.
 
 Reading the results
 -------------------

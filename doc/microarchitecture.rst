@@ -102,8 +102,8 @@ while at least two entries are still free. Stolen slots come through
 ``gnt`` cycle in which no beat is accepted, and ``s_req_tready`` stays low
 while ``req`` is high. A table access keeps ``req`` high until its register
 response is presented, which gives the ordering rule of the interface
-specification. A requester may withdraw ``req`` before its grant while a
-time gate pass is pending, because the pass needs the sweeper that a policy
+specification. A requester may withdraw ``req`` before its grant when a
+gate beat's pass is pending, because the pass needs the sweeper that a policy
 command pauses. The policy unit writes its static fields five cycles after
 the grant, the first cycle in which no earlier slot still reads them. Control requests come through ``ldn_ctl_if`` and take one
 slot each.

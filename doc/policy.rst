@@ -6,7 +6,8 @@ current. For every slot it returns, per tier, the policy's static fields, the
 label and start of the window that holds the slot's time, the elapsed time in
 that window and the expiry of a counter way written in it. A sweeper walks the
 anchors once every 4,096 cycles, and a time gate pass moves them across a jump
-in time. Policy commands from the register window compute the reciprocal of
+in time. The gate beat that starts such a pass finds its own windows by the
+rule of the pass, so it never waits for it. Policy commands from the register window compute the reciprocal of
 ``W``, and for a bucket policy the rate ``W / limit`` and the drain rate
 ``limit / W``, with sequential dividers and take effect in one stolen slot.
 
@@ -33,7 +34,7 @@ The unit is built from these modules.
        rate.
    * - ``ldn_policy_split_adder``
      - Adder that registers the low half and its carry in one stage and adds
-       the high half in the next, used for the five sums of stages 8 and 9.
+       the high half in the next, used for the sums of stages 8 and 9.
    * - ``ldn_policy_pkg``
      - Table row types, reset values, register offsets.
 
@@ -55,7 +56,8 @@ Ports
        ``STAGE_TIER`` (12).
    * - ``time_base``
      - ``ldn_time_if.policy``
-     - ``now`` and the gate request in, ``t_done`` and ``gate_busy`` out.
+     - ``now`` and the gate request with ``gate_ts`` and ``gate_now`` in,
+       ``t_done`` and ``gate_busy`` out.
    * - ``regs``
      - ``ldn_reg_if.target``
      - The policy register window at ``0x3000``.
@@ -123,8 +125,9 @@ writes is unchanged. The sweeper table has no such stage.
 Lookup
 ------
 
-The ingress presents ``lookup_valid``, the slot kind, the slot's ``ts_eff``
-and one policy index per tier at stage 5. Slots of kind ``OP_REQUEST``,
+The ingress presents ``lookup_valid``, the slot kind, the slot's ``ts_eff``,
+the gate flag and one policy index per tier at stage 5, and ``lookup_now``
+(the ``now`` before the last gate beat) from two cycles after that beat. Slots of kind ``OP_REQUEST``,
 ``OP_CTR_READ`` and ``OP_CTR_CLEAR`` read the tables. The other kinds read
 nothing and their results are undefined, apart from ``result_now_coarse``.
 
@@ -141,11 +144,14 @@ nothing and their results are undefined, apart from ``result_now_coarse``.
      - Copy, half and forward select on the read data, registered.
    * - 8
      - Low 32 bits of ``t - S``, ``t - S - W``, ``t - S + W``, ``S - W`` and
-       ``S + W``, each from carry-save form.
+       ``S + W``. For the gate rule also ``now - S - W``, ``t - S - jW``
+       (``j`` from 2 to 5, 46 bits) and ``S + jW`` (``j`` from 2 to 4). Each
+       sum comes from carry-save form, with ``3W`` and ``5W`` as two
+       operands.
    * - 9
-     - High 32 bits.
+     - High bits of every sum.
    * - 10
-     - Window select from the two signs, then the low 20 bits of the expiry
+     - Window select from the signs, then the low 20 bits of the expiry
        sum.
    * - 11
      - High 26 bits of the expiry sum.
@@ -180,8 +186,37 @@ With ``t`` the slot time, the window is chosen by two compares.
 ``result_expiry`` is ``ceil((win_start + 2W) / 2^20) mod 2^26`` and
 ``result_now_coarse`` is ``floor(t / 2^20) mod 2^26``. ``result_pol`` is the
 static entry as read. The choice is exact while ``S - W <= t < S + 2W``, which
-the sweeper and the time gate keep true for every slot that the ingress
-accepts.
+the sweeper and the time gate keep true for every slot other than a gate
+beat.
+
+A gate beat applies the rule of its gate pass (see `Time gate pass`_) to the
+anchor it reads, so that its results equal the anchor that the pass will
+write. The window ``n`` of ``now`` is the anchor's, or the next one when
+``now - S - W`` is not negative. ``k`` is the largest ``j`` from 0 to 4 with
+``t - S >= jW``. A difference ``t - S`` of 2^45 or more is past every
+multiple, and below that the 46-bit ``t - S - jW`` holds the sign.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gate beat
+     - ``result_label``
+     - ``result_win_start``
+     - ``result_elapsed``
+   * - ``t < S_n + 4W``
+     - ``A + k``
+     - ``S + kW``
+     - ``t - S - kW``
+   * - ``t >= S_n + 4W``
+     - ``A_n + 3``
+     - ``t``
+     - 0
+
+The anchor a gate beat reads lies at or below the ``now`` before it, because
+every pass before the gate pass used a reference time no later than that
+``now``. The count from the window of ``now`` therefore gives the same
+result whether or not the pass that was running had moved the anchor. Control
+requests and counter reads keep the two-compare choice above.
 
 Sweeper
 -------
@@ -201,16 +236,16 @@ resumes where it stopped.
 Time gate pass
 --------------
 
-The ingress raises ``gate_req`` with the held beat's time on ``gate_ts`` when
-that time is at or beyond ``t_done + 1 ms``. A pulse or a level will do. The
-unit takes the request when ``gate_ts`` is above ``t_done``, raises
-``gate_busy`` two cycles after ``gate_req``, abandons a normal pass at its
-next row and waits until its row pipeline is empty, no command holds the
-sweeper and eight cycles have passed. It then samples ``now`` and runs one
-pass with ``T = gate_ts``. For each policy:
+The ingress pulses ``gate_req`` two cycles after a gate beat, with the beat's
+``ts_eff`` on ``gate_ts`` and the ``now`` before it on ``gate_now``. The unit
+registers the request, raises ``gate_busy`` in the next cycle and abandons a
+normal pass at its next row. Every row of that pass is written by 12 cycles
+after the request, and the gate beat has read its policies by then. The gate
+pass reads its first row exactly 13 cycles after the request, with
+``T = gate_ts``. For each policy:
 
-#. The window ``n`` of ``now`` is the anchor's, or the next one when
-   ``now >= S + W``.
+#. The window ``n`` of ``gate_now`` is the anchor's, or the next one when
+   ``gate_now >= S + W``.
 #. ``k`` counts the boundaries ``S_n + jW`` (``j`` from 1 to 4) at or below
    ``T``.
 #. When ``k`` is 4 the policy restarts (``S = T``, ``A = A_n + 3``).
@@ -218,14 +253,14 @@ pass with ``T = gate_ts``. For each policy:
 
 When the last row has landed, ``t_done`` becomes ``gate_ts`` and
 ``gate_busy`` falls in the same cycle. A normal pass starts right after the
-last row read of the gate pass.
-The pass takes 4,096 cycles, and ``gate_busy`` is high for at most about
-4,130 cycles.
+last row read of the gate pass. The pass takes 4,096 cycles, and
+``gate_busy`` falls 4,118 cycles after ``gate_req``, which is 4,120 cycles
+after the gate beat's handshake.
 
-The ingress must present no lookup from the cycle in which it raises
-``gate_req`` until ``gate_busy`` falls, and no beat may be accepted in that
-time. The slots accepted before ``gate_req`` finish their lookups before the
-first gate write, which comes at least 20 cycles after the request.
+The ingress grants no slot and takes no beat from the cycle after the gate
+beat until ``gate_busy`` falls. The normal pass that is abandoned used a
+reference time no later than ``gate_now``, because its time was taken before
+``now`` moved to the gate beat.
 
 Policy commands
 ---------------
@@ -263,7 +298,7 @@ The divider still takes 65 cycles and the rest of the command is unchanged,
 so the bucket and drain fields leave the write's response time as the Loden-RL
 interface specification gives it in "Policies", for every policy type.
 
-The ingress grants no slot while a beat waits at the time gate, and the gate
+The ingress grants no slot from a gate beat until its pass ends, and the gate
 pass needs the sweeper. A write that sees ``gate_busy`` before its grant
 therefore drops ``steal.req`` and the pause and starts again from step 3 once
 ``gate_busy`` is low. This is the only case in which ``steal.req`` falls
@@ -412,13 +447,18 @@ The test runs these phases in order, and you can run one alone with
      - 100,000 cycles of full-rate lookups across ten boundaries, with late
        timestamps and 48 policies of six window lengths.
    * - ``gate``
-     - Jumps of 2, 3 and 4 windows and just below and above, up to ten hours,
-       taken one window past most anchors, so that the count starts from the
-       window of ``now``.
+     - Gate beats 1, 2, 3 and 4 windows ahead and just below and above, up to
+       ten hours, taken one window past most anchors, so that the count starts
+       from the window of ``now``. The three tiers of each gate beat read
+       policies of different ``W``. Every gate beat's lookup is compared with
+       the model, which applies the restart rule and counts whole windows by
+       division. A beat 1 ns below ``T_done + 1 ms`` and one on it, and every
+       hold exactly 4,120 cycles long with ``t_done`` at the gate beat's time.
    * - ``rewrite``
      - 40 writes of a policy under full-rate lookups and control slots, ``W``
-       changes one window past the anchor, writes that meet a gate pass
-       before their grant, and the exact restart at ``now``.
+       changes one window past the anchor, read and write commands with a gate
+       beat taken zero to two cycles before their slot request, and the exact
+       restart at ``now``.
    * - ``reset``
      - Reset in mid-pass and during a gate pass, a register write in the
        first cycle after reset, a command that waits for initialization.
@@ -443,6 +483,11 @@ run.
    * - Time base
      - ``t_done`` never decreases, and ``gate_busy`` falls with ``t_done``
        equal to the gate time.
+   * - Gate beat
+     - The gate pass starts 13 cycles after ``gate_req`` and 10 cycles after
+       the gate beat's lookup, no slot is granted while ``gate_busy`` is high,
+       and when ``gate_busy`` falls every anchor that the gate beat read
+       equals the label and start of its lookup.
    * - Stolen slot
      - ``steal.req`` stays high until the response, unless a gate pass comes
        first. Static writes come exactly 5 cycles after a grant.

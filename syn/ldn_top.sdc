@@ -21,6 +21,7 @@ set_input_delay -clock clk -reference_pin $reference -min $io_min_delay $inputs
 set_output_delay -clock clk -reference_pin $reference -max $io_max_delay [all_outputs]
 set_output_delay -clock clk -reference_pin $reference -min $io_min_delay [all_outputs]
 
-# The time gate (s_req_tdata to s_req_tready) and rst_n on the ready and
-# valid outputs are combinational from input to output. They take the 40
-# percent of the period left between the two port budgets, with no exception.
+# rst_n on the ready and valid outputs is the one path from an input to an
+# output, and it takes the 40 percent of the period left between the two port
+# budgets, with no exception. The time gate compare runs from s_req_tdata into
+# the ingress hold registers within the input budget.

@@ -1,8 +1,8 @@
 # Loden-RL pin placement of the whole design
 
 # Keep rst_n, every valid and ready, irq and the request timestamp together on one
-# edge. rst_n reaches each port gate and the timestamp reaches s_req_tready through
-# the time gate, both combinationally within 40% of the period.
+# edge. rst_n reaches each port gate combinationally within 40% of the period, and
+# the timestamp reaches the ingress hold registers through the time gate compare.
 set handshake_pins {
   rst_n irq
   s_req_tvalid s_req_tready m_dec_tvalid m_dec_tready
