@@ -653,9 +653,11 @@ an advance or a restart), from the gate beat's commit until its sweeper pass
 has advanced the anchor. Such a way is live, because its window contains
 ``now`` and its expiry is ``start + 2W`` or later, so the scrubber keeps it.
 The same holds for a way of any other label, ahead or behind, whose expiry is
-still to come. A way whose window started ``2W`` or more before ``now`` is
-cleared at the scrubber's next visit once ``c(now)`` has reached its expiry,
-which is at most 2^20 ns after ``start + 2W``.
+still to come. No scrub is taken during a gate beat's hold, so the scrubber
+meets a gate beat's way only after its pass, but the rule does not rely on
+that. A way whose window started ``2W`` or more before ``now`` is cleared at
+the scrubber's next visit once ``c(now)`` has reached its expiry, which is at
+most 2^20 ns after ``start + 2W``.
 
 The label difference ``d`` is used only for a way that is not expired, so a
 label that has moved on by 2^20 or more since the way was written never

@@ -57,6 +57,12 @@ rising edge, so the two never race.
      - ``dv/tb/ldn_env.svh``
      - Software helpers: bring-up, policies, profiles, ring set-up, counter
        and statistics requests, drain and the closing report.
+   * - Scrubber placement
+     - ``dv/tb/ldn_tb.sv``
+     - Moves each tier's scrubber to a chosen way when a test raises
+       ``scrub_move`` on the testbench interface, by forcing the position
+       register for one clock, and counts the scrubs taken since in
+       ``scrub_takes``. No other test uses it.
    * - Tests
      - ``dv/tests/``
      - Test programs, the test list and the runner.
@@ -391,7 +397,7 @@ aim is thirty minutes on eight cores. The job is stopped after two hours.
        The check flattens each build, cuts it at registers and memory
        writes, and lists every input-output pair it finds
        (``dv/scripts/check_io_paths.py``).
-     - 2 s, before the path check
+     - 2 s before the path check, 40 s with it (``make -j2 elab``)
    * - ``make coverage``
      - Inventories of the four builds, then the merged report of the
        databases of ``make test``.
@@ -463,6 +469,14 @@ fails.
        windows, then a counter read and a policy read issued while a beat that
        restarts the policy waits at the time gate. The read must see the
        windows as they were before that beat.
+     - RESTART
+   * - ``scrub_gate``
+     - Gate beats one, two and three windows on and one that restarts, each
+       taking its policy's whole limit in all three tiers. The scrubbers are
+       moved to the gate beat's rows during its pass, take no scrub until the
+       hold ends and then pass the rows. Beats of the same key behind the
+       pass and after the scrubs must be denied, and a counter read checks
+       the counts.
      - RESTART
    * - ``late_timestamp``
      - Timestamps below ``now``, by less and by more than a window, and a

@@ -68,6 +68,25 @@ module ldn_tb #(
       .irq           (pins.irq)
   );
 
+  // Move the scrubbers when a test asks. The position is forced for one clock and released,
+  // so that the bank's own register keeps it and walks on from there.
+  for (genvar t = 0; t < NUM_TIERS; t++) begin : g_scrub_move
+    localparam int POSITION_W = $clog2(CTR_ENTRIES);
+
+    always @(posedge clk) begin
+      if (pins.scrub_move) begin
+        force u_dut.g_tier[t].u_bank.scrub_position = pins.scrub_position[t][POSITION_W-1:0];
+        pins.scrub_takes[t] <= '0;
+        $display("ldn_tb: scrubber of tier %0d moved to way %0d, bank %0d, row %0d", t,
+                 pins.scrub_position[t] % 4, (pins.scrub_position[t] / 4) % 8,
+                 pins.scrub_position[t] / 32);
+      end else begin
+        release u_dut.g_tier[t].u_bank.scrub_position;
+        if (u_dut.bank_scrub[t].take) pins.scrub_takes[t] <= pins.scrub_takes[t] + 1;
+      end
+    end
+  end
+
   // Build options as the model sees them
 `ifdef LDN_NO_EVENT
   localparam bit EVENTS_PRESENT = 1'b0;

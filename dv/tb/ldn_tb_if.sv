@@ -59,4 +59,11 @@ interface ldn_tb_if (
 
   logic         irq;
 
+  // Scrubber placement, testbench only. A test sets scrub_move for one clock to move every
+  // tier's scrubber to the way that scrub_position names in that tier, and reads scrub_takes
+  // to see how many scrubs each tier has taken since.
+  logic         scrub_move = 1'b0;
+  logic [ 31:0] scrub_position    [3];
+  logic [ 31:0] scrub_takes       [3];
+
 endinterface

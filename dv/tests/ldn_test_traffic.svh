@@ -1,6 +1,6 @@
 // Random traffic and measured targets
 
-class ldn_tests extends ldn_test_retry_corners;
+class ldn_tests extends ldn_test_scrub_gate;
 
   localparam int THROUGHPUT_REQUESTS = 100000;
   localparam int WARM_UP_REQUESTS = 2000;
@@ -426,6 +426,7 @@ class ldn_tests extends ldn_test_retry_corners;
       "window_boundary": test_window_boundary();
       "window_gap": test_window_gap();
       "time_gate": test_time_gate();
+      "scrub_gate": test_scrub_gate();
       "restart_label": test_restart_label();
       "late_timestamp": test_late_timestamp();
       "policy_rewrite": test_policy_rewrite();
