@@ -57,6 +57,12 @@ rising edge, so the two never race.
      - ``dv/tb/ldn_env.svh``
      - Software helpers: bring-up, policies, profiles, ring set-up, counter
        and statistics requests, drain and the closing report.
+   * - Scrubber placement
+     - ``dv/tb/ldn_tb.sv``
+     - Moves each tier's scrubber to a chosen way when a test raises
+       ``scrub_move`` on the testbench interface, by forcing the position
+       register for one clock, and counts the scrubs taken since in
+       ``scrub_takes``. No other test uses it.
    * - Tests
      - ``dv/tests/``
      - Test programs, the test list and the runner.
@@ -386,8 +392,12 @@ aim is thirty minutes on eight cores. The job is stopped after two hours.
        with assertions and coverage on. Every checker is bound in every run.
      - 2,436 s
    * - ``make elab``
-     - Synthesis lint of the four shipped builds.
-     - 2 s
+     - Synthesis lint of the four shipped builds, and a check that no input
+       of ``ldn_top`` but ``rst_n`` reaches an output through logic alone.
+       The check flattens each build, cuts it at registers and memory
+       writes, and lists every input-output pair it finds
+       (``dv/scripts/check_io_paths.py``).
+     - 2 s before the path check, 40 s with it (``make -j2 elab``)
    * - ``make coverage``
      - Inventories of the four builds, then the merged report of the
        databases of ``make test``.
@@ -459,6 +469,14 @@ fails.
        windows, then a counter read and a policy read issued while a beat that
        restarts the policy waits at the time gate. The read must see the
        windows as they were before that beat.
+     - RESTART
+   * - ``scrub_gate``
+     - Gate beats one, two and three windows on and one that restarts, each
+       taking its policy's whole limit in all three tiers. The scrubbers are
+       moved to the gate beat's rows during its pass, take no scrub until the
+       hold ends and then pass the rows. Beats of the same key behind the
+       pass and after the scrubs must be denied, and a counter read checks
+       the counts.
      - RESTART
    * - ``late_timestamp``
      - Timestamps below ``now``, by less and by more than a window, and a
@@ -2619,6 +2637,16 @@ read, and proves ``ldn_retry_recip`` equivalent with the partitions that eqy
 finds left apart (115 s), because in one partition the solver met its 600 s
 limit on the Newton step's multipliers.
 
+Scrub row
+~~~~~~~~~
+
+Row M047 puts the label rule in place of the expiry test of the scrubber:
+a scrub clears a valid way whose label difference against the slot's label
+is two or more. The way of a gate beat, up to four labels ahead of its
+policy's stored label, then reads as 2^20 - 4 behind and is cleared. The
+scrub case of ``ldn_ctr_path`` with ways ahead of their label catches it,
+and ``dv/mutants/run.sh M047`` killed the row.
+
 History of the table
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -2646,6 +2674,6 @@ with three exceptions:
 Before the exact drain, M003 was waived and M013 and M027 survived as known
 issues. The waiver of M003 was replaced by its proof, and M013 and M027 left
 the known issues when their proofs passed. With M040 the table held 40 rows,
-and with the retry rows it holds 46. Two of them (M005 and M034) are waived. ``make mutants`` runs every row
+with the retry rows 46, and with the scrub row it holds 47. Two of them (M005 and M034) are waived. ``make mutants`` runs every row
 and ends with a line that counts the rows run, killed, proved equivalent,
 waived and failed.
