@@ -2637,16 +2637,6 @@ read, and proves ``ldn_retry_recip`` equivalent with the partitions that eqy
 finds left apart (115 s), because in one partition the solver met its 600 s
 limit on the Newton step's multipliers.
 
-Scrub row
-~~~~~~~~~
-
-Row M047 puts the label rule in place of the expiry test of the scrubber:
-a scrub clears a valid way whose label difference against the slot's label
-is two or more. The way of a gate beat, up to four labels ahead of its
-policy's stored label, then reads as 2^20 - 4 behind and is cleared. The
-scrub case of ``ldn_ctr_path`` with ways ahead of their label catches it,
-and ``dv/mutants/run.sh M047`` killed the row.
-
 History of the table
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -2674,6 +2664,6 @@ with three exceptions:
 Before the exact drain, M003 was waived and M013 and M027 survived as known
 issues. The waiver of M003 was replaced by its proof, and M013 and M027 left
 the known issues when their proofs passed. With M040 the table held 40 rows,
-with the retry rows 46, and with the scrub row it holds 47. Two of them (M005 and M034) are waived. ``make mutants`` runs every row
+and with the retry rows it holds 46. Two of them (M005 and M034) are waived. ``make mutants`` runs every row
 and ends with a line that counts the rows run, killed, proved equivalent,
 waived and failed.
