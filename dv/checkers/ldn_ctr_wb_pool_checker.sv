@@ -28,7 +28,9 @@ module ldn_ctr_wb_pool_checker
     input logic [    WB_PORTS-1:0]                   wb_write,
     input logic [    WB_PORTS-1:0][POOL_ENTRIES-1:0] wb_entry,
     input logic [    WB_PORTS-1:0][POOL_ENTRIES-1:0] candidates,
-    input logic [    WB_PORTS-1:0][POOL_ENTRIES-1:0] pick
+    input logic [    WB_PORTS-1:0][POOL_ENTRIES-1:0] pick,
+    input logic [    NUM_WAYS-1:0][POOL_ENTRIES-1:0] fwd_match,
+    input logic [    NUM_WAYS-1:0]                   fwd_hit
 );
 
   `include "ldn_checks_off.svh"
@@ -103,6 +105,12 @@ module ldn_ctr_wb_pool_checker
   a_pending_live :
   assert property (@(posedge clk) disable iff (checks_off) (pending & ~live) == '0);
 
+  // Registered forward hit equals the OR of its match
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
+    a_fwd_hit :
+    assert property (@(posedge clk) disable iff (checks_off) fwd_hit[w] == (fwd_match[w] != '0));
+  end
+
   for (genvar p = 0; p < WB_PORTS; p++) begin : g_port
     for (genvar i = 0; i < POOL_ENTRIES; i++) begin : g_entry
       a_fair_pick :
@@ -158,5 +166,7 @@ bind ldn_ctr_wb_pool ldn_ctr_wb_pool_checker #(
     .wb_write    (wb_write),
     .wb_entry    (wb_entry),
     .candidates  (candidates),
-    .pick        (pick)
+    .pick        (pick),
+    .fwd_match   (fwd_match),
+    .fwd_hit     (fwd_hit)
 );

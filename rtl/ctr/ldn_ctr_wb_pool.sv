@@ -132,11 +132,13 @@ module ldn_ctr_wb_pool
   logic       [POOL_COUNT_W-1:0] reserved;
   logic       [POOL_COUNT_W-1:0] used;
   logic       [POOL_COUNT_W-1:0] avail;
+  logic       [POOL_COUNT_W-1:0] avail_base;
+  logic       [      FREE_W-1:0] freed_last;
   logic       [POOL_COUNT_W-1:0] reserved_next;
   logic       [POOL_COUNT_W-1:0] used_next;
   logic       [POOL_COUNT_W-1:0] avail_held;
-  logic       [POOL_COUNT_W-1:0] avail_next;
 
+  entry_set_t [    NUM_WAYS-1:0] look_match;
   entry_set_t [    NUM_WAYS-1:0] fwd_match;
 
   assign wr_addr      = '{bank: wr_bank, row: wr_row, way: wr_way};
@@ -288,22 +290,28 @@ module ldn_ctr_wb_pool
   // Count reservations and entries in use. The hold leaves out this cycle's
   // frees, which keeps the read bank compare off its path, and sees them a
   // cycle later.
+  //
+  // avail is held as two registers, the count before the last cycle's frees
+  // and those frees. The free count then ends at its own register, so no
+  // adder follows the read bank compare.
+  assign avail = avail_base + POOL_COUNT_W'(freed_last);
   assign reserved_next = reserved + POOL_COUNT_W'(accept) - POOL_COUNT_W'(commit_valid);
   assign used_next = used + POOL_COUNT_W'(alloc != '0) - POOL_COUNT_W'(freed_count);
   assign avail_held = avail - POOL_COUNT_W'(accept) + POOL_COUNT_W'(release_resv);
-  assign avail_next = avail_held + POOL_COUNT_W'(freed_count);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      reserved <= '0;
-      used     <= '0;
-      avail    <= POOL_SIZE;
-      hold     <= 1'b1;
+      reserved   <= '0;
+      used       <= '0;
+      avail_base <= POOL_SIZE;
+      freed_last <= '0;
+      hold       <= 1'b1;
     end else begin
-      reserved <= reserved_next;
-      used     <= used_next;
-      avail    <= avail_next;
-      hold     <= init_busy || (avail_held < HOLD_MARGIN);
+      reserved   <= reserved_next;
+      used       <= used_next;
+      avail_base <= avail_held;
+      freed_last <= freed_count;
+      hold       <= init_busy || (avail_held < HOLD_MARGIN);
     end
   end
 
@@ -314,12 +322,18 @@ module ldn_ctr_wb_pool
     assign look_addr = '{bank: look_bank, row: look_row, way: WAY_IDX_W'(w)};
 
     for (genvar i = 0; i < POOL_ENTRIES; i++) begin : g_match
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          fwd_match[w][i] <= 1'b0;
-        end else begin
-          fwd_match[w][i] <= look_valid && live[i] && (addr[i] == look_addr);
-        end
+      assign look_match[w][i] = look_valid && live[i] && (addr[i] == look_addr);
+    end
+
+    // Register the hit beside the match. An OR over the registered match put
+    // 64 inputs in front of the merge select of the read data.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        fwd_match[w] <= '0;
+        fwd_hit[w]   <= 1'b0;
+      end else begin
+        fwd_match[w] <= look_match[w];
+        fwd_hit[w]   <= (look_match[w] != '0);
       end
     end
 
@@ -332,8 +346,6 @@ module ldn_ctr_wb_pool
         end
       end
     end
-
-    assign fwd_hit[w] = (fwd_match[w] != '0);
   end
 
 endmodule
