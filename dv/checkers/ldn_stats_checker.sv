@@ -2,19 +2,25 @@
 
 module ldn_stats_checker #(
     parameter int unsigned NUM_TIERS = 3,
-    parameter int unsigned INIT_ROWS = 256
+    parameter int unsigned INIT_ROWS = 256,
+    parameter int unsigned NUM_COUNTS = 4,
+    parameter int unsigned STAT_W = 64
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 accept,
-    input logic                 hold,
-    input logic                 slot_valid,
-    input logic                 request_in,
-    input logic                 stat_request,
-    input logic                 stat_valid,
-    input logic                 init_busy,
-    input logic [NUM_TIERS-1:0] tier_done,
-    input logic [NUM_TIERS-1:0] tier_ready
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              accept,
+    input logic                                              hold,
+    input logic                                              slot_valid,
+    input logic                                              request_in,
+    input logic                                              stat_request,
+    input logic                                              stat_valid,
+    input logic                                              init_busy,
+    input logic [ NUM_TIERS-1:0]                             tier_done,
+    input logic [ NUM_TIERS-1:0]                             tier_ready,
+    input logic                                              sum_low,
+    input logic [ NUM_TIERS-1:0][NUM_COUNTS-1:0][STAT_W-1:0] tier_totals,
+    input logic [NUM_COUNTS-1:0][    STAT_W-1:0]             partial_sum,
+    input logic [NUM_COUNTS-1:0][    STAT_W-2:0]             partial_carry
 );
 
   `include "ldn_checks_off.svh"
@@ -24,6 +30,8 @@ module ldn_stats_checker #(
   int unsigned in_flight;
   int unsigned slots_pending;
   int unsigned init_cycles;
+  logic [NUM_COUNTS-1:0][STAT_W-1:0] tier_sum;
+  logic [NUM_COUNTS-1:0][STAT_W-1:0] partial_total;
 
   // Requests not yet answered, and accepted slots not yet seen
   always_ff @(posedge clk) begin
@@ -74,6 +82,20 @@ module ldn_stats_checker #(
   c_hold :
   cover property (@(posedge clk) disable iff (checks_off) hold);
 
+  // Sum and carry words add up to the tier values when the sum starts
+  always_comb begin
+    tier_sum = '0;
+    for (int i = 0; i < NUM_COUNTS; i++) begin
+      for (int t = 0; t < NUM_TIERS; t++) begin
+        tier_sum[i] = tier_sum[i] + tier_totals[t][i];
+      end
+      partial_total[i] = partial_sum[i] + {partial_carry[i], 1'b0};
+    end
+  end
+
+  a_partial_words :
+  assert property (@(posedge clk) disable iff (checks_off) sum_low |-> partial_total == tier_sum);
+
 endmodule
 
 bind ldn_stats ldn_stats_checker #(
@@ -91,5 +113,9 @@ bind ldn_stats ldn_stats_checker #(
     .stat_valid(result.stat_valid),
     .init_busy(init_busy),
     .tier_done(tier_done),
-    .tier_ready(tier_ready)
+    .tier_ready(tier_ready),
+    .sum_low(sum_low),
+    .tier_totals(tier_totals),
+    .partial_sum(partial_sum),
+    .partial_carry(partial_carry)
 );

@@ -18,7 +18,8 @@ module ldn_stats
   localparam int unsigned INIT_ROWS = NUM_POLICIES / 16;
   localparam int unsigned INIT_ROW_W = $clog2(INIT_ROWS);
   localparam int unsigned HALF_W = STAT_W / 2;
-  localparam int unsigned CARRY_W = $clog2(NUM_TIERS) + 1;
+  localparam int unsigned QUARTER_W = STAT_W / 4;
+  localparam int unsigned ADDENDS = 3;
 
   // Pool increments stay small because every pending entry reaches its bank
   // within a few hundred cycles; the checker guards the width.
@@ -28,6 +29,23 @@ module ldn_stats
   localparam int unsigned HOLD_THRESHOLD = RESV_HOLD_MARGIN + 1;
 
   typedef logic [NUM_COUNTS-1:0][STAT_W-1:0] totals_t;
+
+  if (NUM_TIERS > ADDENDS) begin : g_bad_tiers
+    $error("ldn_stats: the tier sum compresses at most three tiers");
+  end
+
+  // Add two half words and a carry. The upper quarter is added for both
+  // carries and picked by the lower quarter, because synthesis otherwise
+  // builds each half as one ripple chain that only just meets the clock.
+  function automatic logic [HALF_W:0] add_half(input logic [HALF_W-1:0] a,
+                                               input logic [HALF_W-1:0] b, input logic carry);
+    logic [QUARTER_W:0] lower;
+    logic [QUARTER_W:0] upper [2];
+    lower = {1'b0, a[QUARTER_W-1:0]} + {1'b0, b[QUARTER_W-1:0]} + (QUARTER_W + 1)'(carry);
+    upper[0] = {1'b0, a[HALF_W-1:QUARTER_W]} + {1'b0, b[HALF_W-1:QUARTER_W]};
+    upper[1] = {1'b0, a[HALF_W-1:QUARTER_W]} + {1'b0, b[HALF_W-1:QUARTER_W]} + 1'b1;
+    return {upper[lower[QUARTER_W]], lower[QUARTER_W-1:0]};
+  endfunction
 
   // Input stage, decoded per tier
   logic                                            accept_q;
@@ -49,10 +67,13 @@ module ldn_stats
   stat_counts_t [ NUM_TIERS-1:0]                   tier_counts;
   logic         [ NUM_TIERS-1:0]                   tier_ready;
   totals_t      [ NUM_TIERS-1:0]                   tier_totals;
+  totals_t      [   ADDENDS-1:0]                   addend;
+  totals_t                                         partial_sum;
+  logic         [NUM_COUNTS-1:0][      STAT_W-2:0] partial_carry;
   logic                                            sum_low;
   logic                                            sum_high;
   logic         [NUM_COUNTS-1:0][      HALF_W-1:0] low_half;
-  logic         [NUM_COUNTS-1:0][     CARRY_W-1:0] low_carry;
+  logic         [NUM_COUNTS-1:0]                   low_carry;
   totals_t                                         final_totals;
   logic                                            stat_valid;
 
@@ -150,16 +171,31 @@ module ldn_stats
     end
   end
 
+  // Compress the tier values to a sum word and a carry word a cycle ahead,
+  // from what tier_totals will hold next. The two words always equal the
+  // compressed tier_totals, so each half below is a two-operand add.
+  always_comb begin
+    addend = '0;
+    for (int unsigned t = 0; t < NUM_TIERS; t++) begin
+      addend[t] = tier_done[t] ? tier_counts[t] : tier_totals[t];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < NUM_COUNTS; i++) begin
+      partial_sum[i] <= addend[0][i] ^ addend[1][i] ^ addend[2][i];
+      partial_carry[i] <= (addend[0][i][STAT_W-2:0] & addend[1][i][STAT_W-2:0]) |
+          (addend[0][i][STAT_W-2:0] & addend[2][i][STAT_W-2:0]) |
+          (addend[1][i][STAT_W-2:0] & addend[2][i][STAT_W-2:0]);
+    end
+  end
+
+  // Add the low halves, then the high halves with the carry between them
   always_ff @(posedge clk) begin
     if (sum_low) begin
       for (int unsigned i = 0; i < NUM_COUNTS; i++) begin
-        logic [HALF_W+CARRY_W-1:0] total;
-        total = '0;
-        for (int unsigned t = 0; t < NUM_TIERS; t++) begin
-          total = total + (HALF_W + CARRY_W)'(tier_totals[t][i][HALF_W-1:0]);
-        end
-        low_half[i]  <= total[HALF_W-1:0];
-        low_carry[i] <= total[HALF_W+:CARRY_W];
+        {low_carry[i], low_half[i]} <=
+            add_half(partial_sum[i][HALF_W-1:0], {partial_carry[i][HALF_W-2:0], 1'b0}, 1'b0);
       end
     end
   end
@@ -167,12 +203,12 @@ module ldn_stats
   always_ff @(posedge clk) begin
     if (sum_high) begin
       for (int unsigned i = 0; i < NUM_COUNTS; i++) begin
-        logic [HALF_W-1:0] total;
-        total = HALF_W'(low_carry[i]);
-        for (int unsigned t = 0; t < NUM_TIERS; t++) begin
-          total = total + tier_totals[t][i][STAT_W-1:HALF_W];
-        end
-        final_totals[i] <= {total, low_half[i]};
+        final_totals[i] <= {
+          HALF_W'(add_half(
+              partial_sum[i][STAT_W-1:HALF_W], partial_carry[i][STAT_W-2:HALF_W-1], low_carry[i]
+          )),
+          low_half[i]
+        };
       end
     end
   end
