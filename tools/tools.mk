@@ -25,9 +25,8 @@ SYNTH_THREADS ?= $(shell nproc)
 SYNTH_EQUIV ?= 0
 
 # Effort of the synthesis build: empty for gatesyn's default (medium). The
-# whole-design build at layout size takes high, which searches five times as
-# long; at medium it missed the clock by 10 ps in the layout estimate with the
-# retry unit, in a statistics path that no change had touched.
+# sign-off of ldn_ctr_path takes high, which searches five times as long,
+# because at medium it missed the clock by under 1 ps in the layout estimate.
 SYNTH_EFFORT ?=
 FULL_SYNTH_EFFORT := high
 
