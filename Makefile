@@ -226,7 +226,6 @@ pnr-unit-%:
 # Lay out the whole default build at layout size; it stops when the synthesis
 # estimate misses the clock
 pnr-full: SYNTH_THREADS = $(PNR_THREADS)
-pnr-full: SYNTH_EFFORT = $(FULL_SYNTH_EFFORT)
 pnr-full:
 	@rm -rf $(PNR_DIR)/$(TOP)
 	@$(call synth_run,$(TOP),rtl/ldn.f,$(PNR_DIR)/$(TOP)/synth,CTR_ENTRIES=$(PNR_CTR_ENTRIES))
@@ -254,7 +253,6 @@ gate: $(GATE_NETLIST) | fresh-gate
 # Reuse the netlist of pnr-full unless the RTL is newer. A missed clock
 # (exit 3) still leaves a netlist that a zero-delay run can use.
 $(GATE_NETLIST): SYNTH_THREADS = $(PNR_THREADS)
-$(GATE_NETLIST): SYNTH_EFFORT = $(FULL_SYNTH_EFFORT)
 $(GATE_NETLIST): $(RTL_SOURCES)
 	@$(call synth_run,$(TOP),rtl/ldn.f,$(PNR_DIR)/$(TOP)/synth,CTR_ENTRIES=$(PNR_CTR_ENTRIES)); \
 		status=$$?; [ $$status -eq 0 ] || [ $$status -eq 3 ]
