@@ -35,8 +35,8 @@ module ldn_stats
   end
 
   // Add two half words and a carry. The upper quarter is added for both
-  // carries and picked by the lower quarter, because synthesis otherwise
-  // builds each half as one ripple chain that only just meets the clock.
+  // carries and picked by the lower quarter, to keep synthesis from building
+  // the half as one ripple chain, as it did with the three-way add.
   function automatic logic [HALF_W:0] add_half(input logic [HALF_W-1:0] a,
                                                input logic [HALF_W-1:0] b, input logic carry);
     logic [QUARTER_W:0] lower;
