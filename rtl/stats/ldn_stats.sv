@@ -34,9 +34,10 @@ module ldn_stats
     $error("ldn_stats: the tier sum compresses at most three tiers");
   end
 
-  // Add two half words and a carry. The upper quarter is added for both
-  // carries and picked by the lower quarter, to keep synthesis from building
-  // the half as one ripple chain, as it did with the three-way add.
+  // Add two half words and a carry, with the upper quarter added for both
+  // carries and picked by the lower quarter. Synthesis can still build the
+  // half as one chain, but at 8,192 entries the whole design met the clock at
+  // the default effort in this form and missed by 2 ps with one add per half.
   function automatic logic [HALF_W:0] add_half(input logic [HALF_W-1:0] a,
                                                input logic [HALF_W-1:0] b, input logic carry);
     logic [QUARTER_W:0] lower;
