@@ -90,8 +90,8 @@ cycles up to and including ``r + 2``, and none presented later.
      - Bank and row registered.
    * - ``r + 1``
      - SRAM read of the four ways. Pool entries compared with the row, one
-       match vector per way. The commits presented in ``r`` and ``r + 1``
-       compared with the row.
+       match vector per way, registered with its OR (``fwd_hit``). The
+       commits presented in ``r`` and ``r + 1`` compared with the row.
    * - ``r + 2``
      - Merge, one way at a time, newest source first: the write presented in
        this cycle, the write presented in ``r + 1``, the write presented in
@@ -174,7 +174,10 @@ unchanged.
 and otherwise high exactly when ``avail`` after this cycle's accept and
 releases, but before this cycle's frees, is below ``RESV_HOLD_MARGIN`` (2).
 Frees are seen one cycle later. This keeps the bank compare of the write-back
-off the ``hold`` path.
+off the ``hold`` path. For the same reason ``avail`` is held as two
+registers, the count before the last cycle's frees (``avail_base``) and those
+frees (``freed_last``), and is their sum. The free count of a cycle therefore
+ends at ``freed_last`` and no adder follows the bank compare.
 
 The margin of 2 is exact for the ingress, which registers ``s_req_tready``
 from ``hold``. A slot accepted in cycle ``x`` needs ``hold`` low in cycle
@@ -254,26 +257,33 @@ includes that repair.
      - Netlist, register to register
      - Layout estimate
    * - 8,192
-     - 74,076
-     - 12,563
-     - -64 ps (pool address to the round-robin pointer)
-     - -64 ps
-     - +2 ps (pool forward match to ``rd_data``)
+     - 74,850
+     - 12,569
+     - -271 ps (``wr`` to ``rd_data``)
+     - +17 ps (``look_bank`` to the commit hit of the pool)
+     - +6 ps (``wr`` to ``rd_data``)
    * - 65,536
-     - 75,026
-     - 12,776
-     - -127 ps (pool entry state to the round-robin pointer)
-     - -127 ps
-     - +7 ps (``wr`` to ``rd_data``)
+     - 75,686
+     - 12,782
+     - -122 ps (``wr`` to ``rd_data``)
+     - -7 ps (``look_bank`` to the commit hit of the pool)
+     - +1 ps (``wr`` to ``rd_data``)
 
 The ``wr`` to ``rd_data`` path assumes 522 ps of input delay. The commit
 stage drives ``wr`` from registers, so the margin on that path in the full
 design is larger. The ``init_busy`` output is not among the four latest
-register-to-port paths of the estimate, the fourth of which has 770 ps of
+register-to-port paths of the estimate, the fourth of which has 777 ps of
 slack at 8,192 entries and 747 ps at 65,536. In the estimate of the whole
-design (``make synth`` and ``make synth SYNTH_CTR_ENTRIES=8192``), the four
-latest register-to-register paths lie outside the bank at both sizes. No
-layout of the unit alone was run.
+design (``make synth`` and the synthesis of ``make gate``), the four latest
+register-to-register paths lie outside the bank at both sizes.
+
+The pool holds the OR of each way's forward match in a register
+(``fwd_hit``), and ``avail`` as two registers (``avail_base`` and
+``freed_last``), so that neither the merge select of the read data nor the
+count behind ``hold`` waits for a wide OR or an adder. *Loden-RL
+implementation*, section *Whole-design layout*, gives the slack of these
+paths before and after, and section *Sign-off units* the layout of the unit
+at 8,192 entries.
 
 Verification
 ------------
@@ -364,3 +374,5 @@ hold these assertions.
    * - ``a_used_count``, ``a_avail_count``, ``a_pending_live``,
        ``a_staged_live``, ``a_write_staged``
      - Counters and entry states agree.
+   * - ``a_fwd_hit``
+     - The registered forward hit of each way equals the OR of its match.

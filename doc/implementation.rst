@@ -300,46 +300,66 @@ Full design
      - ``make synth`` (65,536 entries)
      - ``make gate``, synthesis (8,192 entries)
    * - Cells
-     - 698,895
-     - 682,765
+     - 698,652
+     - 696,078
    * - Registers
-     - 152,963
-     - 152,122
+     - 153,530
+     - 152,696
    * - Macros
      - 527
      - 239
    * - Area, all cells (um²)
-     - 1,831,060
-     - 806,103
+     - 1,831,094
+     - 806,846
    * - Area, macros (um²)
      - 1,727,569
      - 703,869
    * - Setup slack, layout estimate
-     - 22 ps
-     - 3 ps
+     - 14 ps
+     - 7 ps
    * - Latest path of the estimate
+     - ``ldn_stats``, ``low_carry`` to ``final_totals``, the add of the high
+       halves of the tier sum
      - ``ldn_policy_lookup`` of tier 0, ``anchor_c8`` to the low part of the
-       window start adder
-     - ``ldn_policy_lookup`` of tier 0, ``anchor_c8`` to the low part of the
-       next window start adder
+       window start subtract (``u_diff``)
    * - Setup slack, netlist
-     - -256 ps
-     - -373 ps
+     - -295 ps
+     - -277 ps
 
-These figures are of the present revision, with the retry unit. The
-synthesis that ``make gate`` runs is the synthesis step of ``make pnr-full``,
-with the same netlist. Both builds meet the clock in the layout estimate.
+These figures are of the present revision, with the timing fixes of the
+counter bank and the statistics sum, and both builds are synthesized at the
+default effort. The synthesis that ``make gate`` runs is the synthesis step
+of ``make pnr-full``, with the same netlist. Both builds meet the clock in the
+layout estimate. Synthesis sizes every path to just meet the clock, so the
+latest paths of both builds lie within a few tens of picoseconds of it,
+whatever their depth.
 
-The build at 8,192 entries takes the full synthesis effort (the variable
-``FULL_SYNTH_EFFORT`` of the tool settings), which searches about five times
-as long as the default. At the default effort, its first synthesis with the
-retry unit missed by 10 ps in the layout estimate, from ``tier_totals`` to
-``low_half`` of ``ldn_stats``, a three-way add of 32-bit halves that no
-change had touched. The retry unit made the design larger by about 97,000
-cells at 65,536 entries. The build at 65,536 entries meets the clock at the
-default effort. ``ldn_ctr_path``, which holds the retry unit, takes the full
-effort for its sign-off synthesis as well, because at the default effort it
-missed by less than 1 ps from ``prod_q`` to ``sum16_q`` in ``ldn_interp``.
+With the retry unit, the build at 8,192 entries first missed by 10 ps at the
+default effort, from ``tier_totals`` to ``low_half`` of ``ldn_stats``, where
+the three 32-bit low halves of the tier values were added in one cycle. It
+was then synthesized at the full effort (``FULL_SYNTH_EFFORT`` of the tool
+settings), which searches about five times as long, and met by 3 ps.
+``ldn_stats`` now registers, in every cycle, a sum word and a carry word of
+the values that ``tier_totals`` will hold in the next cycle. The two words
+always equal the compressed ``tier_totals``, so each half of the sum adds
+two words, and each of these adds takes its upper quarter for both carries
+and picks one by the lower quarter. The result leaves in the same cycle as
+before, and a Yosys equivalence run shows the new sum equal to the three-way
+add for all inputs. ``make pnr-full`` and ``make gate`` therefore synthesize
+at the default effort again.
+
+``ldn_ctr_path``, which holds the retry unit, keeps the full effort for its
+sign-off synthesis, because at the default effort it missed by less than 1 ps
+from ``prod_q`` to ``sum16_q`` in ``ldn_interp``. The interpolation unit was
+not changed. In a whole-design synthesis at 8,192 entries with the first form
+of the statistics fix (the two-word sum without the split at the quarter),
+the latest path was the add of the two byte products of a pending cost in
+``ldn_interp`` (``cost_prod_q`` to ``term_q``), which missed by 2 ps. Split
+the same way, that add missed by 7 ps, so the split was left out. With the
+split in ``ldn_stats`` the build meets by 7 ps. Such differences are within
+what any change of the text moves a synthesis run, so at the default effort
+the build at 8,192 entries meets the clock with little to spare, and a later
+change in any unit can take it back below.
 
 Before the retry unit, three fixes in the RTL took the design to the clock
 after the exact drain. On its
@@ -356,12 +376,10 @@ by the carry of the lower half, which a Yosys equivalence run shows equal to
 the adder before at both widths the lookup uses. The third fix, in
 ``ldn_policy_regs``, is described under *Sign-off units*.
 
-In the build at 65,536 entries the netlist slack is most negative from the
-store select of ``ldn_stats`` to the data pins of a statistics macro
-(``store_select`` to ``wd_in``), a wide net that layout buffers, as described
-under *Reading the results*. In the build at 8,192 entries it is most negative
-from ``cost_q`` to the cost products of ``ldn_interp``, whose operands fan out
-to every partial product.
+In both builds the netlist slack is most negative from the store select of
+``ldn_stats`` to the data pins of a statistics macro (``store_select`` to
+``wd_in``), a wide net that layout buffers, as described under *Reading the
+results*.
 
 Whole-design layout
 ~~~~~~~~~~~~~~~~~~~
@@ -512,23 +530,94 @@ figures above stand from the revisions named there. After two runs on this
 revision the whole-design layout is listed as missed, with the figures of
 the second run.
 
+The two register misses in the counter banks are now shortened in the RTL.
+In the write-back pool, ``avail`` added the free count of the cycle, which
+comes from the compare of the read bank (``look_bank``, a register that also
+drives the addresses of all 32 macros and every forward compare) with the
+staged write-back bank. The pool now holds ``avail`` as the count before the
+last cycle's frees (``avail_base``) and those frees (``freed_last``), so the
+free count ends at a register of its own, and ``hold`` is the same in every
+cycle. In the merge of the read data, the select of a pool entry waited for
+the OR of the 64 forward match registers of its way. The pool now registers
+that OR (``fwd_hit``) beside the match. The table gives the netlist slack of
+these paths in a unit synthesis of ``ldn_ctr_bank`` at 8,192 entries (``make
+synth-unit UNIT=ldn_ctr_bank UNIT_PARAMS='CTR_ENTRIES=8192'``), timed from
+register to register on the written netlist, before and after the change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Before
+     - After
+   * - Into ``avail`` (after: ``avail_base``)
+     - 6 ps, from ``look_bank``
+     - 891 ps, from ``commit_en``
+   * - Into ``freed_last``
+     - Not present
+     - 390 ps, from ``look_bank``
+   * - Into ``hold``
+     - 1,077 ps
+     - 821 ps
+   * - ``fwd_match`` to ``rd_data``
+     - 382 ps
+     - 807 ps
+   * - ``fwd_hit`` to ``rd_data``
+     - Not present
+     - 727 ps
+
+In the layout estimate of the same unit synthesis, the latest register path
+was ``fwd_match`` to ``rd_data`` with 2 ps before the change. After it, the
+latest register paths are the enable of ``rd_data`` (``merge_valid``, 50 ps)
+and the allocation into the entry data of the pool (52 ps), and no forward
+or ``avail`` path is among them. The unit estimate cannot show more margin
+than that, because synthesis sizes each path to just meet the clock.
+
+In the routed layout of the unit (``make pnr UNIT=ldn_ctr_bank``, see
+*Sign-off units*), timed at the slow corner with its extracted parasitics,
+the paths have this setup slack:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Setup slack, WC
+   * - ``fwd_match`` to ``rd_data``
+     - 297.7 ps
+   * - ``fwd_hit`` to ``rd_data``
+     - 623.8 ps
+   * - Into ``avail_base``
+     - 743.6 ps
+   * - Into ``freed_last``
+     - 654.1 ps
+   * - Into ``hold``
+     - 679.3 ps
+
+The worst setup path of that layout (259.1 ps) is the write-back pick of the
+pool, from the bank bits of an entry address to ``wb_row``. The whole-design
+layout has not been run on these fixes, so the margin that they leave against
+the distances of the whole floorplan is not measured.
+
 Sign-off units
 ~~~~~~~~~~~~~~
 
 Measured with ``make pnr`` (or ``make pnr UNIT=<unit>``). Cells and the
 estimate slack are those of the unit's synthesis, slacks are in ps, and the
 times are each step's wall time on a shared eight-core machine. The rows of
-``ldn_ctr_path``, which holds the retry unit, and of ``ldn_retry`` alone were
-measured on the present revision with ``make pnr UNIT=<unit>`` and
-``PNR_THREADS=2``, ``ldn_ctr_path`` with its synthesis at the full effort.
-``ldn_retry`` is not in the list of ``make pnr``, because ``ldn_ctr_path``
-lays it out with the rest of the counter path. ``ldn_ingress`` (the lateness
-of a request in the slot) and ``ldn_csr`` (``VERSION`` and ``CONFIG``) changed
-with the retry field as well and were laid out again on the present revision
-in the same way. The row of ``ldn_policy`` stands from the revision with the
-exact drain (``PNR_THREADS=3``). The other five units have the same logic as
-in release 1.0, and their rows are the figures of ``make pnr`` on that
-revision. Every unit routes every net
+``ldn_ctr_bank`` and ``ldn_stats`` were measured on the present revision,
+with the timing fixes of *Full design* and *Whole-design layout*, with ``make
+pnr UNIT=<unit>`` and ``PNR_THREADS=3``. The rows of ``ldn_ctr_path``, which
+holds the retry unit, and of ``ldn_retry`` alone were measured on the
+revision with the retry unit, whose logic the timing fixes left unchanged,
+with ``make pnr UNIT=<unit>`` and ``PNR_THREADS=2``, ``ldn_ctr_path`` with
+its synthesis at the full effort. ``ldn_retry`` is not in the list of ``make
+pnr``, because ``ldn_ctr_path`` lays it out with the rest of the counter
+path. ``ldn_ingress`` (the lateness of a request in the slot) and ``ldn_csr``
+(``VERSION`` and ``CONFIG``) changed with the retry field as well and were
+laid out again on that revision in the same way. The row of ``ldn_policy``
+stands from the revision with the exact drain (``PNR_THREADS=3``). The other
+three units have the same logic as in release 1.0, and their rows are the
+figures of ``make pnr`` on that revision. Every unit routes every net
 with no router violation, meets setup and hold at both corners, and its
 routed netlist is proved equivalent to its RTL.
 
@@ -576,15 +665,15 @@ routed netlist is proved equivalent to its RTL.
      - 21 s
      - 529 s
    * - ``ldn_ctr_bank`` (8,192 entries)
-     - 74,076
+     - 74,850
      - 32
-     - 2
-     - 185.7
-     - 72.7
-     - 696.2
-     - 27.4
-     - 45 s
-     - 644 s
+     - 6
+     - 259.1
+     - 66.8
+     - 709.7
+     - 24.8
+     - 38 s
+     - 318 s
    * - ``ldn_ctr_path``
      - 237,157
      - 0
@@ -616,15 +705,15 @@ routed netlist is proved equivalent to its RTL.
      - 18 s
      - 164 s
    * - ``ldn_stats``
-     - 83,560
+     - 84,296
      - 48
-     - 36
-     - 139.5
-     - 43.0
-     - 743.6
-     - 12.7
-     - 67 s
-     - 663 s
+     - 12
+     - 225.9
+     - 45.6
+     - 790.6
+     - 15.0
+     - 39 s
+     - 355 s
    * - ``ldn_csr``
      - 6,073
      - 0
@@ -665,9 +754,11 @@ Gate-level results
 
 Measured with ``make gate`` on the synthesized netlist of ``make
 pnr-full`` (default build, 8,192 entries, 682,765 cells, 239 macros) of the
-present revision. Time is the wall time of each run on a shared eight-core
-machine. The target reused the netlist that ``make pnr-full`` had just
-synthesized.
+revision before the timing fixes of the counter bank and the statistics sum,
+synthesized at the full effort. Time is the wall time of each run on a shared
+eight-core machine. The target reused the netlist that ``make pnr-full`` had
+just synthesized. The netlist of the present revision at the default effort
+has not been run.
 
 .. list-table::
    :header-rows: 1
@@ -697,6 +788,8 @@ Not run
   whole-design layout, which meets setup on them.
 * The gate-level runs cover the test ``smoke`` with seed 1 on the default
   build only, with zero delays and no annotated timing.
+* ``make pnr-full`` and ``make gate`` have not been run on the present
+  revision, only the synthesis that both of them start with.
 * ``ldn_commit`` alone was not laid out. It is laid out as part of
   ``ldn_ctr_path``.
 * Synthesis does not time hold. Hold is checked only in layout.

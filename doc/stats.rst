@@ -106,6 +106,8 @@ was already running finishes first, so the row that the read gets holds every
 update taken from the pool before the read, and the pool part holds the rest
 of the updates ahead of it. The row plus the pool part is the tier's value,
 and the three tier values are added in two more cycles, low halves first.
+Every cycle the unit registers a sum word and a carry word of the values that
+``tier_totals`` will hold next, so each of the two cycles adds two words.
 Updates that arrive after the read merge into the pool and are not seen.
 
 A read-and-clear also zeroes the pool increments of ``P`` and writes the row
@@ -179,6 +181,9 @@ assert these properties in every run.
        initialization.
    * - Initialization
      - 256 cycles long, restarted by every reset.
+   * - Sum
+     - When the sum starts, the sum and carry words add up to the sum of the
+       tier values.
 
 The test passes in the simulator and under Verilator on seeds 1 to 4, and
 from a random initial state of the unit in the simulator.
@@ -195,9 +200,10 @@ from a random initial state of the unit in the simulator.
 
 Run alone at the slow corner with its RAM macros (``make synth-unit
 UNIT=ldn_stats``), synthesis of the unit meets the 1,739 ps clock by its own
-layout estimate with 36 ps to spare. The layout of the unit alone (``make pnr
-UNIT=ldn_stats``) routes with no open net and no router violation and meets
-timing at both corners.
+layout estimate with 12 ps to spare, on the add of the low halves. The layout
+of the unit alone (``make pnr UNIT=ldn_stats``) routes with no open net and
+no router violation, meets timing at both corners, and its routed netlist is
+proved equal to the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -206,8 +212,8 @@ timing at both corners.
      - Setup slack
      - Hold slack
    * - WC
-     - 139.5 ps
-     - 43.0 ps
+     - 225.9 ps
+     - 45.6 ps
    * - BC
-     - 743.6 ps
-     - 12.7 ps
+     - 790.6 ps
+     - 15.0 ps
