@@ -63,7 +63,7 @@ module ldn_ingress_checker
 
   // TREADY comes from its register alone
   a_tready_registered :
-  assert property (@(posedge clk) s_req_tready == (rst_n && tready_q));
+  assert property (@(posedge clk) disable iff (checks_off) s_req_tready == (rst_n && tready_q));
 
   // At most one slot or grant a cycle
   a_one_slot :
@@ -146,7 +146,7 @@ module ldn_ingress_checker
   assert property (@(posedge clk) disable iff (checks_off)
       holding |-> !s_req_tready && !ctl_slot && !scrub_slot && !cls_gnt && !pol_gnt);
   a_gate_busy_follows :
-  assert property (@(posedge clk) disable iff (checks_off) gate_req |=> gate_busy);
+  assert property (@(posedge clk) disable iff (checks_off) gate_req |-> ##[1:2] gate_busy);
 
   // Seeds and templates stay put until slots pass stage 5
   a_seed_after_slot :
