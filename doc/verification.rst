@@ -2562,11 +2562,54 @@ read, and proves ``ldn_retry_recip`` equivalent with the partitions that eqy
 finds left apart (115 s), because in one partition the solver met its 600 s
 limit on the Newton step's multipliers.
 
+Time gate rows
+~~~~~~~~~~~~~~
+
+Rows M047 to M050 were drawn on the lines that the registered time gate
+added or changed, with the revision before it as the base of ``draw.sh``. Two
+come from ``ldn_ingress_slot`` and two from ``ldn_policy_lookup``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 18 22
+
+   * - Row
+     - Fault
+     - Test
+     - Result
+   * - M047
+     - The hold of the ingress needs both the gate beat and ``gate_wait``,
+       so beats and stolen slots go in during the first cycles of the hold
+     - ``ldn_ingress``
+     - Killed
+   * - M048
+     - ``gate_wait`` is kept only while ``gate_busy`` is high, so it never
+       bridges the cycles before the pass shows as busy
+     - ``ldn_ingress``
+     - Killed
+   * - M049
+     - The carry of the gate beat's ``t - S - jW`` sums ANDs two of its
+       majority terms, so the windows ahead come out wrong
+     - ``ldn_policy``
+     - Killed
+   * - M050
+     - The carry of ``now - S - W`` ANDs two of its majority terms, so a gate
+       beat can count from the wrong window of ``now``
+     - ``ldn_policy``
+     - Killed
+
+The held beat took the lines of M001 (the time gate term of
+``s_req_tready``) and M002 (the stolen slot term of the gate request's quiet
+wait) with it, so both rows left the table. M003 was pointed at its moved
+line. A run of ``dv/mutants/run.sh M047 M048 M049 M050 M003`` killed the four
+new rows and proved M003 equivalent again (52 s).
+
 History of the table
 ~~~~~~~~~~~~~~~~~~~~
 
-No row has been dropped or redrawn, and no row's old or new text has
-changed since it was drawn. When a change to the RTL moved a line, the row
+Rows M001 and M002 were dropped when their lines were removed (see `Time
+gate rows`_). No other row has been dropped or redrawn, and no row's old or
+new text has changed since it was drawn. When a change to the RTL moved a line, the row
 was pointed at the moved line with the same text, and the audit of every
 such move in the table's history found the same statement on the new line
 with three exceptions:
@@ -2589,6 +2632,7 @@ with three exceptions:
 Before the exact drain, M003 was waived and M013 and M027 survived as known
 issues. The waiver of M003 was replaced by its proof, and M013 and M027 left
 the known issues when their proofs passed. With M040 the table held 40 rows,
-and with the retry rows it holds 46. Two of them (M005 and M034) are waived. ``make mutants`` runs every row
+with the retry rows 46, and with the time gate rows, less the two dropped, it
+holds 48. Two of them (M005 and M034) are waived. ``make mutants`` runs every row
 and ends with a line that counts the rows run, killed, proved equivalent,
 waived and failed.
