@@ -147,6 +147,12 @@ report_estimate -path_count 4 > $out_dir/estimate.txt
 report_checks -path_count 3 > $out_dir/worst_path.txt
 report_checks -path_count 50 -format end > $out_dir/endpoints.txt
 
+# Time the request timestamp into the registers of the time gate, where the top has the port
+set request_ports [get_ports -quiet s_req_tdata*]
+if {[llength $request_ports] != 0} {
+  report_checks -from $request_ports -path_count 3 > $out_dir/request_path.txt
+}
+
 # Time register and macro paths apart from the port budgets
 set macros [get_cells -quiet -filter "is_macro==1" *]
 set macro_pins [get_pins -quiet -of_objects $macros]
