@@ -264,8 +264,8 @@ sweeper runs one pass with ``T`` equal to the gate beat's ``ts_eff``, and
 wait of 14 cycles, in which the gate beat reads its policies, the pass of
 4,096 cycles, and 10 cycles in which the last row is written and ``T_done``
 is published. From cycle ``a + 4,121`` on, the other holds alone decide
-``s_req_tready`` and the stolen slots. ``STATUS`` bit 1 is high while a gate
-beat's pass is pending or running.
+``s_req_tready`` and the stolen slots. ``STATUS`` bit 1 is high from a few
+cycles after the gate beat until its pass ends.
 
 A gate beat is decided with the windows that its pass will write (see
 `Restart rule`_), so its decision does not depend on the pass.
