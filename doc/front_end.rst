@@ -503,6 +503,11 @@ The bound checkers assert in every run:
 Both tests pass in the simulator and under Verilator, and lint is clean under
 Verilator ``-Wall`` and slang for one and three tiers. Synthesis of
 ``ldn_ingress`` alone at the slow corner (``make synth-unit UNIT=ldn_ingress``)
-meets 1,739 ps by the layout estimate with 1 ps to spare, and its layout
-(``make pnr UNIT=ldn_ingress``) meets setup and hold at both corners, with the
-figures given in the implementation notes (section Results).
+meets 1,739 ps by the layout estimate with 8 ps to spare, on the add that
+forms ``T_done + 1 ms``. Its report of the request timestamp
+(``request_path.txt``), with an ideal clock and wires by fan-out, gives the
+gate compare into ``tready_q`` 41 ps of slack, while the worst path of the
+unit in that report has -259 ps. The layout (``make pnr UNIT=ldn_ingress``)
+meets setup and hold at both corners, with 106.0 ps of setup slack at WC for
+every path, and the figures are given in the implementation notes (section
+Results).

@@ -523,11 +523,14 @@ times are each step's wall time on a shared eight-core machine. The rows of
 measured on the present revision with ``make pnr UNIT=<unit>`` and
 ``PNR_THREADS=2``, ``ldn_ctr_path`` with its synthesis at the full effort.
 ``ldn_retry`` is not in the list of ``make pnr``, because ``ldn_ctr_path``
-lays it out with the rest of the counter path. ``ldn_ingress`` (the lateness
-of a request in the slot) and ``ldn_csr`` (``VERSION`` and ``CONFIG``) changed
-with the retry field as well and were laid out again on the present revision
-in the same way. The row of ``ldn_policy`` stands from the revision with the
-exact drain (``PNR_THREADS=3``). The other five units have the same logic as
+lays it out with the rest of the counter path. ``ldn_csr`` (``VERSION`` and
+``CONFIG``) changed with the retry field as well and was laid out again in the
+same way. The row of ``ldn_ingress`` is the layout of the registered time gate
+with ``PNR_THREADS=1``, and the row of ``ldn_policy`` its layout with
+``PNR_THREADS=2``. The first run of ``ldn_policy`` at the flow's hold margin of
+zero met setup at both corners and missed hold at BC by 3.0 ps, from
+``static_wdata_c6`` to a data pin of a tier 1 static macro, so the layout
+settings repair hold in ``ldn_policy`` to a margin of 15 ps. The other five units have the same logic as
 in release 1.0, and their rows are the figures of ``make pnr`` on that
 revision. Every unit routes every net
 with no router violation, meets setup and hold at both corners, and its
@@ -547,15 +550,15 @@ routed netlist is proved equivalent to its RTL.
      - Equivalence
      - Layout time
    * - ``ldn_ingress``
-     - 38,834
+     - 40,004
      - 0
-     - 17
-     - 131.1
-     - 38.5
-     - 394.5
-     - 11.1
-     - 90 s
-     - 516 s
+     - 8
+     - 106.0
+     - 40.7
+     - 448.2
+     - 12.4
+     - 27 s
+     - 111 s
    * - ``ldn_classify``
      - 7,506
      - 12
@@ -567,15 +570,15 @@ routed netlist is proved equivalent to its RTL.
      - 8 s
      - 125 s
    * - ``ldn_policy``
-     - 35,636
+     - 45,094
      - 77
-     - 1
-     - 65.6
-     - 21.9
-     - 618.9
-     - 10.3
-     - 21 s
-     - 529 s
+     - 12
+     - 54.4
+     - 31.9
+     - 644.3
+     - 5.0
+     - 16 s
+     - 224 s
    * - ``ldn_ctr_bank`` (8,192 entries)
      - 74,076
      - 32

@@ -502,11 +502,13 @@ a normalized ``W'`` and that its partial remainder stays below ``W'``.
 
 The test passes in the simulator and under Verilator on seeds 1 to 3. Run
 alone at the slow corner with its RAM macros, as ``make pnr UNIT=ldn_policy``
-synthesizes it, the unit gives 35,636 cells and 77 macros and meets the
-1,739 ps clock by its own layout estimate with 1 ps to spare. The layout of
-the unit alone (``make pnr UNIT=ldn_policy``) routes with no open net and no
-router violation, the routed netlist is proved equal to the RTL, and timing
-is met at both corners.
+synthesizes it, the unit gives 45,094 cells and 77 macros and meets the
+1,739 ps clock by its own layout estimate with 12 ps to spare, on the window
+select of stage 10 into ``label_c11``. The gate rule's sums and select added
+about 9,500 cells. The layout of the unit alone (``make pnr UNIT=ldn_policy``)
+routes with no open net and no router violation, the routed netlist is proved
+equal to the RTL, and timing is met at both corners with hold repaired to a
+margin of 15 ps.
 
 .. list-table::
    :header-rows: 1
@@ -515,11 +517,11 @@ is met at both corners.
      - Setup slack
      - Hold slack
    * - WC
-     - 65.6 ps
-     - 21.9 ps
+     - 54.4 ps
+     - 31.9 ps
    * - BC
-     - 618.9 ps
-     - 10.3 ps
+     - 644.3 ps
+     - 5.0 ps
 
 Two paths of the unit needed changes once the drain rate made the static
 tables wider. In the layout the input ``now`` reached the compare with the

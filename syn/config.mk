@@ -28,6 +28,12 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.72
 export MACRO_PLACE_HALO = 2 2
 
+# Repair hold in ldn_policy to 15 ps, because at zero margin a static macro data
+# pin of the lookup, fed from a register beside it, missed hold at BC by 3 ps
+ifeq ($(DESIGN_NAME),ldn_policy)
+export HOLD_SLACK_MARGIN ?= 15
+endif
+
 # Handshake pins of the whole design on one edge, next to each other, and less
 # of M6 in global route
 ifeq ($(DESIGN_NAME),ldn_top)
