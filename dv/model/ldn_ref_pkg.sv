@@ -208,6 +208,12 @@ package ldn_ref_pkg;
     COVER_BUCKET_FILLED,
     COVER_BUCKET_ZERO_COST_FULL,
     COVER_BUCKET_RESET_NEXT_WINDOW,
+    COVER_GATE_ADVANCE_1,
+    COVER_GATE_ADVANCE_2,
+    COVER_GATE_ADVANCE_3,
+    COVER_GATE_RESTART,
+    COVER_GATE_MIXED,
+    COVER_GATE_BUCKET,
     COVER_RETRY_TIER_OFF_TIER0,
     COVER_RETRY_TIER_OFF_TIER1,
     COVER_RETRY_TIER_OFF_TIER2,
@@ -855,6 +861,7 @@ package ldn_ref_pkg;
     logic [19:0] anchor_label[NUM_POLICIES];
     logic [63:0] anchor_start[NUM_POLICIES];
     int generation[NUM_POLICIES];
+    bit restarted[int];
 
     // Counter tables, one per tier
     way_t ways[MAX_TIERS][];
@@ -1309,8 +1316,42 @@ package ldn_ref_pkg;
         anchor_label[policy] = 20'(label + 20'd3);
         anchor_start[policy] = t;
         generation[policy]++;
+        restarted[policy] = 1'b1;
         hits[COVER_RESTART]++;
       end
+    endfunction
+
+    // Windows that a beat surely past the time gate moves a policy on, 4 for a restart
+    function int gate_step(input int policy, input logic [63:0] t, input logic [63:0] previous_now,
+                           input logic [19:0] label);
+      logic [19:0] label_before;
+      logic [63:0] start_before;
+      if (t - previous_now < GATE_NS) return 0;
+      if (restarted.exists(policy)) return 4;
+      window_at(policy, previous_now, label_before, start_before);
+      return int'(20'(label - label_before));
+    endfunction
+
+    function void count_gate_steps(input bit tier_on[MAX_TIERS], input bit tier_bucket[MAX_TIERS],
+                                   input int steps[MAX_TIERS]);
+      bit advanced;
+      bit restarts;
+      advanced = 1'b0;
+      restarts = 1'b0;
+      for (int tier = 0; tier < MAX_TIERS; tier++) begin
+        if (!tier_on[tier]) continue;
+        case (steps[tier])
+          1: hits[COVER_GATE_ADVANCE_1]++;
+          2: hits[COVER_GATE_ADVANCE_2]++;
+          3: hits[COVER_GATE_ADVANCE_3]++;
+          4: hits[COVER_GATE_RESTART]++;
+          default: ;
+        endcase
+        if (steps[tier] >= 1 && steps[tier] <= 3) advanced = 1'b1;
+        if (steps[tier] == 4) restarts = 1'b1;
+        if (steps[tier] != 0 && tier_bucket[tier]) hits[COVER_GATE_BUCKET]++;
+      end
+      if (advanced && restarts) hits[COVER_GATE_MIXED]++;
     endfunction
 
     function void tier_address(input int tier, input logic [63:0] h, output logic [2:0] bank,
@@ -1381,6 +1422,8 @@ package ldn_ref_pkg;
       bit any_bucket;
       int reported;
       logic [31:0] remaining;
+      logic [63:0] previous_now;
+      int gate_steps[MAX_TIERS];
       ldn_ideal_op op;
 
       request = request_t'(beat);
@@ -1396,6 +1439,8 @@ package ldn_ref_pkg;
       decision.late = request.ts < now;
       t = decision.late ? now : request.ts;
       if (decision.late) hits[COVER_LATE]++;
+      previous_now = now;
+      restarted.delete();
       apply_restarts(t);
       now = t;
 
@@ -1430,6 +1475,7 @@ package ldn_ref_pkg;
         window_at(tier_policy[tier], t, tier_label[tier], tier_start[tier]);
         tier_elapsed[tier] = 42'(t - tier_start[tier]);
         if (tier_elapsed[tier] == 0) hits[COVER_BOUNDARY]++;
+        gate_steps[tier] = gate_step(tier_policy[tier], t, previous_now, tier_label[tier]);
         lookup_row(tier, t, tier_policy[tier], tier_label[tier], tier_bank[tier], tier_row[tier],
                    tier_key_tag[tier], tier_way[tier], tier_curr[tier], tier_prev[tier],
                    tier_event_sent[tier], tier_age[tier], tier_stored[tier]);
@@ -1438,6 +1484,7 @@ package ldn_ref_pkg;
       end
       if (!any_on) hits[COVER_NO_TIER]++;
       if (any_sliding && any_bucket) hits[COVER_MIXED_TYPES]++;
+      count_gate_steps(tier_on, tier_bucket, gate_steps);
 
       // Compare each tier against its limit
       allowed = 1'b1;
