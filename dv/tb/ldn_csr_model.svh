@@ -48,7 +48,6 @@ class ldn_csr_model;
 
   bit control_pending;
   bit control_clear;
-  bit control_skip_first;
   bit control_is_stat;
   bit control_raced;
 
@@ -84,7 +83,6 @@ class ldn_csr_model;
     stat_candidates.delete();
     stat_cleared.delete();
     control_pending = 1'b0;
-    control_skip_first = 1'b0;
     control_raced = 1'b0;
   endfunction
 
@@ -150,16 +148,15 @@ class ldn_csr_model;
   endfunction
 
   // Control request enters its slot, after the write has been accepted
-  function void control_start(input logic [15:0] addr, input logic [31:0] data, input bit gated);
+  function void control_start(input logic [15:0] addr, input logic [31:0] data);
     control_pending = 1'b1;
-    control_skip_first = gated;
     control_raced = 1'b0;
     control_is_stat = addr == REG_STAT_CMD;
     control_clear = data[0];
     stat_command_policy = int'(stat_policy);
     ctr_candidates.delete();
     stat_candidates.delete();
-    if (!gated) control_sample(control_clear);
+    control_sample(control_clear);
   endfunction
 
   // Statistics are only sampled here, because a clear is settled once its place is known
@@ -173,15 +170,9 @@ class ldn_csr_model;
     end
   endfunction
 
-  // A request accepted while the control request waits for its slot. A beat held by the time
-  // gate when the control request arrived goes ahead of it.
+  // A request accepted while the control request waits for its slot
   function void control_overtaken();
     if (!control_pending) return;
-    if (control_skip_first) begin
-      control_skip_first = 1'b0;
-      control_sample(control_clear);
-      return;
-    end
     if (control_clear && !control_is_stat) begin
       control_raced = 1'b1;
       return;

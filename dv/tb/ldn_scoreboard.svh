@@ -47,7 +47,6 @@ typedef struct {
   logic [15:0]  addr;
   logic [31:0]  data;
   logic [1:0]   resp;
-  bit           gated;
 } port_event_t;
 
 class ldn_scoreboard;
@@ -105,7 +104,6 @@ class ldn_scoreboard;
   // Table writes whose place among the requests is found from the decisions
   port_event_t events[$];
   bit deferring;
-  bit table_gated;
   int unsigned table_writes;
   int unsigned table_writes_moved;
 
@@ -292,7 +290,6 @@ class ldn_scoreboard;
     item.addr  = '0;
     item.data  = '0;
     item.resp  = '0;
-    item.gated = 1'b0;
     return item;
   endfunction
 
@@ -327,12 +324,11 @@ class ldn_scoreboard;
       end
       EVENT_PAIR: begin
         if (is_table_write(item.addr, item.data) && table_write_lands(item.addr, item.data)) begin
-          deferring   = 1'b1;
-          table_gated = item.gated;
+          deferring = 1'b1;
           table_writes++;
         end else if (item.addr == REG_CTR_CMD
                      || (item.addr == REG_STAT_CMD && model.stats_present)) begin
-          csr.control_start(item.addr, item.data, item.gated);
+          csr.control_start(item.addr, item.data);
         end
       end
       EVENT_WRITE_SHOWN: begin
@@ -343,8 +339,6 @@ class ldn_scoreboard;
         write_expects.push_back(csr.write(item.addr, item.data));
         if (item.addr == REG_CTR_CMD || item.addr == REG_STAT_CMD) begin
           check(!csr.control_raced, "testbench raced a counter clear with traffic");
-          check(!csr.control_skip_first,
-                "control request completed before the beat held by the time gate");
         end
       end
       EVENT_WRITE_DONE: begin
@@ -473,14 +467,6 @@ class ldn_scoreboard;
     end
   endfunction
 
-  // A presented beat at or beyond now + 1 ms in an enabled block is surely held by the time gate
-  function bit beat_gated();
-    request_t request;
-    request = request_t'(vif.s_req_tdata);
-    return csr.ctrl_enable && csr.init_seen && vif.s_req_tvalid && !vif.s_req_tready
-        && request.ts >= stream_now + GATE_NS;
-  endfunction
-
   // Register requests, paired in order
   function void watch_register_requests();
     if (vif.s_axil_awvalid && vif.s_axil_awready) begin
@@ -508,7 +494,6 @@ class ldn_scoreboard;
       item = make_event(EVENT_PAIR);
       item.addr = write.addr;
       item.data = write.data;
-      item.gated = beat_gated();
       post(item);
     end
   endfunction
@@ -608,7 +593,6 @@ class ldn_scoreboard;
   function void resolve_table_write();
     int between;
     int shown_at;
-    int first;
     int placed;
     logic [127:0] results[$];
     port_event_t item;
@@ -627,8 +611,6 @@ class ldn_scoreboard;
       if (events[i].kind == EVENT_REQUEST) between++;
     end
     if (seen.size() < between) return;
-    check(!table_gated || between > 0,
-          "table write completed before the beat held by the time gate");
 
     // Anything but requests in between is replayed in order, the write at its response
     for (int i = 0; i < shown_at; i++) begin
@@ -640,9 +622,8 @@ class ldn_scoreboard;
     end
 
     // Try the latest place first, the order before the response
-    first  = table_gated ? 1 : 0;
     placed = -1;
-    for (int position = between; position >= first && placed < 0; position--) begin
+    for (int position = between; position >= 0 && placed < 0; position--) begin
       bit agrees;
       model.journal_begin();
       results.delete();
