@@ -21,10 +21,191 @@ class ldn_test_base;
   localparam int TEMPLATE_ALL = 4;
   localparam int TEMPLATE_TENANT_ROUTE = 5;
 
+  // TREADY and the stolen slots are held for exactly this many cycles after a gate beat
+  localparam int GATE_HOLD = 4120;
+
+  // TREADY at the port around beats that are surely gate beats (ts at or beyond now + 1 ms)
+  bit gate_watching;
+  logic [63:0] gate_now;
+  int gate_beats;
+  int gate_holds[$];
+  longint accepted_at[logic [31:0]];
+  longint gate_cycle;
+  longint gate_accept_cycle;
+  longint gate_release_cycle;
+  int gate_run;
+  bit gate_open;
+
+  // Cycles a gate hold may run past GATE_HOLD, because commands that waited on it take their
+  // slots and table access holds first, and a bit that lets a disable or a full queue lengthen it
+  int gate_hold_slack;
+  bit gate_bound_off;
+
+  // Every run of TREADY low that begins in the cycle after a handshake, whatever the beat
+  int hold_runs[$];
+  int hold_run;
+  bit hold_open;
+
+  // One register write watched on the same cycle count: the later of AW and W, then BVALID
+  logic [15:0] command_watched;
+  longint command_aw_cycle;
+  longint command_w_cycle;
+  longint command_b_cycle;
+
   function new(ldn_env env);
     this.env   = env;
     this.model = env.model;
   endfunction
+
+  // Follow every handshake from now on, with a hold counted after each certain gate beat
+  task watch_gate();
+    if (gate_watching) return;
+    gate_watching = 1'b1;
+    gate_now = env.sb.stream_now;
+    gate_release_cycle = -1;
+    fork
+      forever begin
+        @(posedge env.vif.clk);
+        gate_cycle++;
+        if (!env.vif.rst_n) begin
+          gate_now  = '0;
+          gate_open = 1'b0;
+          hold_open = 1'b0;
+          continue;
+        end
+        if (gate_open) check_gate_hold();
+        if (hold_open) begin
+          if (env.vif.s_req_tready) begin
+            if (hold_run > 0) hold_runs.push_back(hold_run);
+            hold_open = 1'b0;
+          end else begin
+            hold_run++;
+          end
+        end
+        watch_command_port();
+        if (env.vif.s_req_tvalid && env.vif.s_req_tready) begin
+          request_t request;
+          hold_open = 1'b1;
+          hold_run  = 0;
+          request = request_t'(env.vif.s_req_tdata);
+          accepted_at[request.tag] = gate_cycle;
+          if (request.ts >= gate_now && request.ts - gate_now >= GATE_NS) begin
+            gate_beats++;
+            gate_open = 1'b1;
+            gate_run = 0;
+            gate_accept_cycle = gate_cycle;
+          end
+          if (request.ts > gate_now) gate_now = request.ts;
+        end
+      end
+    join_none
+  endtask
+
+  // Clear the record, then follow the next write of this register
+  function void watch_command(input logic [15:0] addr);
+    command_watched  = addr;
+    command_aw_cycle = -1;
+    command_w_cycle  = -1;
+    command_b_cycle  = -1;
+  endfunction
+
+  function void watch_command_port();
+    if (command_b_cycle >= 0) return;
+    if (command_aw_cycle < 0 && env.vif.s_axil_awvalid && env.vif.s_axil_awready
+        && (env.vif.s_axil_awaddr & ~16'h3) == command_watched) begin
+      command_aw_cycle = gate_cycle;
+      command_w_cycle  = -1;
+    end
+    if (command_aw_cycle >= 0 && command_w_cycle < 0 && env.vif.s_axil_wvalid
+        && env.vif.s_axil_wready) begin
+      command_w_cycle = gate_cycle;
+    end
+    if (command_aw_cycle >= 0 && command_w_cycle >= 0 && env.vif.s_axil_bvalid) begin
+      command_b_cycle = gate_cycle;
+    end
+  endfunction
+
+  function longint command_issued();
+    return command_aw_cycle > command_w_cycle ? command_aw_cycle : command_w_cycle;
+  endfunction
+
+  // TREADY falls in the cycle after the gate beat and stays low for the whole hold
+  function void check_gate_hold();
+    if (!env.vif.s_req_tready) begin
+      gate_run++;
+      return;
+    end
+    gate_open = 1'b0;
+    gate_release_cycle = gate_cycle;
+    gate_holds.push_back(gate_run);
+    env.sb.check(gate_run >= GATE_HOLD && (gate_bound_off || gate_run <= GATE_HOLD + gate_hold_slack),
+                 $sformatf(
+                 "TREADY held %0d cycles after the gate beat at %0d, expected %0d%s",
+                 gate_run,
+                 gate_now,
+                 GATE_HOLD,
+                 gate_bound_off ? " or more" : gate_hold_slack ? $sformatf(" to %0d", GATE_HOLD + gate_hold_slack) : ""
+                 ));
+  endfunction
+
+  // Sum up the holds, expecting the given number of certain gate beats when it is not negative
+  function void gate_summary(input int expected = -1);
+    int low;
+    int high;
+    low  = 1 << 30;
+    high = 0;
+    foreach (gate_holds[i]) begin
+      if (gate_holds[i] < low) low = gate_holds[i];
+      if (gate_holds[i] > high) high = gate_holds[i];
+    end
+    env.figure($sformatf(
+               "%0d certain gate beats, TREADY held %0d to %0d cycles after them",
+               gate_beats,
+               gate_holds.size() ? low : 0,
+               high
+               ));
+    env.sb.check(!gate_open, "a gate hold was still open at the end");
+    if (expected >= 0) begin
+      env.sb.check(gate_beats == expected, $sformatf(
+                   "%0d certain gate beats, test sent %0d", gate_beats, expected));
+    end
+  endfunction
+
+  // Every decision left exactly DECISION_LATENCY cycles after its handshake
+  function void expect_exact_latency();
+    env.sb.check(env.sb.decisions != 0 && env.sb.latency_min == DECISION_LATENCY
+                 && env.sb.latency_max == DECISION_LATENCY, $sformatf(
+                 "decision latency %0d to %0d cycles over %0d decisions, expected %0d",
+                 env.sb.latency_min,
+                 env.sb.latency_max,
+                 env.sb.decisions,
+                 DECISION_LATENCY
+                 ));
+  endfunction
+
+  // Wait until STATUS shows no time gate pass
+  task wait_pass_end();
+    logic [31:0] status;
+    int polls;
+    polls = 0;
+    do begin
+      env.read(REG_STATUS, status);
+      polls++;
+      if (status[STATUS_GATE_PASS_BIT]) env.wait_cycles(50);
+    end while (status[STATUS_GATE_PASS_BIT] && polls < 200);
+    env.sb.check(!status[STATUS_GATE_PASS_BIT], "the time gate pass did not end");
+  endtask
+
+  // Drain, then stay idle for two passes, after which T_done has caught up with now
+  task quiet_pass();
+    logic [63:0] done;
+    env.drain();
+    env.wait_cycles(2 * GATE_HOLD + 200);
+    env.read64(REG_TDONE_LO, done);
+    env.wait_settled();
+    env.sb.check(done == model.now, $sformatf(
+                 "TDONE %0d after an idle spell of two passes, NOW %0d", done, model.now));
+  endtask
 
   function logic [2:0] tiers_mask(input logic [2:0] wanted);
     return wanted & 3'((1 << env.num_tiers) - 1);

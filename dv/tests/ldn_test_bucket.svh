@@ -1112,9 +1112,10 @@ class ldn_test_bucket extends ldn_test_corners;
 
     for (int phase = 0; phase < 2; phase++) begin
       if (phase == 1) begin
-        env.note("one request closes the time gate, then traffic at up to one request a cycle");
+        env.note("one gate beat and its pass, then traffic at up to one request a cycle");
         env.send(keys[0], TENANT_A, ROUTE_A, METHOD_GET, 16'd1, START_TS);
         env.drain();
+        wait_pass_end();
         for (int i = 0; i < 6000; i++) begin
           env.send(keys[$urandom_range(15)], TENANT_A, ROUTE_A, METHOD_GET, 16'd1,
                    START_TS + 1000 + 64'(i) * 20);

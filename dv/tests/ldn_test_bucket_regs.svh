@@ -694,19 +694,20 @@ class ldn_test_bucket_regs extends ldn_test_bucket_system;
     expect_tracked(1, "token bucket after the GCRA restarts");
     expect_tracked(3, "sliding window after the GCRA restarts");
 
-    // The held beat goes ahead of the write, so the write restarts from the beat's window
-    env.note("a restarting beat held by the time gate, then a write that restarts the GCRA");
+    // The gate beat goes ahead of the write, so the write restarts from the beat's window
+    env.note("a restarting gate beat, then a write in its pass that restarts the GCRA");
     ts = track_now + 70 * MS;
     tags.delete();
     tags.push_back(tracked_call(digests[1], TENANT_B, ts));
     env.wait_cycles(50);
-    env.sb.check(env.sb.expected.size() == 0 && !env.req.idle(), "the beat was not held");
+    env.sb.check(env.sb.expected.size() == 0 && env.req.idle() && env.sb.stream_now == ts,
+                 "the gate beat was not taken and decided at once");
     write_policy(2, make_fields(20, 20, 9 * MS, ACTION_ALLOW, 1'b0, POLICY_GCRA, 4));
     track_restart(2, track_now);
     track_window[2] = 64'(9 * MS);
     env.drain();
-    for (int policy = 1; policy <= 3; policy++) expect_tracked(policy, "after the held beat");
-    expect_decision(tags[0], "held GCRA call", ALLOW, 0, 3, -1);
+    for (int policy = 1; policy <= 3; policy++) expect_tracked(policy, "after the gate beat");
+    expect_decision(tags[0], "GCRA gate beat", ALLOW, 0, 3, -1);
     env.note(
         $sformatf(
         "%0d of %0d label reads showed a window before the one at now", lagging_reads, label_reads
@@ -977,9 +978,10 @@ class ldn_test_bucket_regs extends ldn_test_bucket_system;
       read_high = 0;
       env.axil.max_delay = phase == 0 ? 2 : 12;
       if (phase == 1) begin
-        env.note("one request closes the time gate, then traffic at up to one request a cycle");
+        env.note("one gate beat and its pass, then traffic at up to one request a cycle");
         env.send(keys[0], TENANT_A, ROUTE_A, METHOD_GET, 16'd1, START_TS);
         env.drain();
+        wait_pass_end();
         for (int i = 0; i < 8000; i++) begin
           env.send(keys[$urandom_range(15)], TENANT_A, ROUTE_A, METHOD_GET, 16'd1,
                    START_TS + 1000 + 64'(i) * 20);

@@ -407,6 +407,24 @@ class ldn_test_bucket_system extends ldn_test_bucket;
     expect_hits(COVER_COUNT_DENIED, "denied call counted");
   endtask
 
+  // A gate beat is taken at once and the beat behind it waits out the pass
+  task expect_gate_wait(input logic [31:0] gate_tag, input logic [31:0] behind, input string what);
+    int gate_waited;
+    int behind_waited;
+    fork
+      beat_wait(gate_tag, gate_waited);
+      beat_wait(behind, behind_waited);
+    join
+    env.note($sformatf("beat behind the gate beat %s held %0d cycles", what, behind_waited));
+    env.sb.check(gate_waited == 0, $sformatf("gate beat %s waited %0d cycles", what, gate_waited));
+    env.sb.check(behind_waited == GATE_HOLD, $sformatf(
+                 "beat behind the gate beat %s held %0d cycles, expected %0d",
+                 what,
+                 behind_waited,
+                 GATE_HOLD
+                 ));
+  endtask
+
   // Late timestamps counted at now, the time gate, and a restart through it on both types
   task test_bucket_late_gate();
     timed_call_t calls[$];
@@ -418,7 +436,6 @@ class ldn_test_bucket_system extends ldn_test_bucket;
     logic [63:0] starts_after[2];
     logic [63:0] restart_ts;
     int unsigned first;
-    int waited;
     int lates;
     bucket_bring_up();
     env.program_policy(1, 10, 10, TEN_MS, ACTION_ALLOW, 1'b0, RESP_OKAY, POLICY_TOKEN, 5);
@@ -492,18 +509,15 @@ class ldn_test_bucket_system extends ldn_test_bucket;
     expect_ring(first, expected, "late calls");
     env.check_time();
 
-    // A step of 2.5 ms passes the gate without a restart
-    env.note("a step of 2.5 ms holds the beat for one sweeper pass");
+    // A step of 2.5 ms makes a gate beat without a restart, and the beats behind it wait
+    env.note("a gate beat 2.5 ms ahead, and beats behind it for one sweeper pass");
     produced(first);
     tags.delete();
     tags.push_back(call(digests[0], TENANT_A, ANCHOR_TS + 12_500_000));
     tags.push_back(call(digests[1], TENANT_B, ANCHOR_TS + 12_500_000));
     tags.push_back(call(digests[0], TENANT_A, ANCHOR_TS + 12_500_000));
     tags.push_back(call(digests[0], TENANT_A, ANCHOR_TS + 12_500_000));
-    beat_wait(tags[0], waited);
-    env.note($sformatf("beat 2.5 ms ahead held %0d cycles", waited));
-    env.sb.check(waited > 0 && waited <= 4200, $sformatf(
-                 "bucket beat 2.5 ms ahead held %0d cycles, expected 1 to 4200", waited));
+    expect_gate_wait(tags[0], tags[1], "2.5 ms ahead");
     env.drain();
     expect_timed(tags[0], "gated token call", ALLOW, 2, 2_500_000, 1'b0);
     expect_timed(tags[1], "GCRA call behind the gate", ALLOW, 3, 100_000, 1'b0);
@@ -519,18 +533,15 @@ class ldn_test_bucket_system extends ldn_test_bucket;
                  ANCHOR_TS + TEN_MS
                  ));
 
-    // A step past four windows restarts both policies at the gated beat, with elapsed zero
-    env.note("a step of 50.5 ms restarts both bucket policies at the held beat");
+    // A step past four windows restarts both policies at the gate beat, with elapsed zero
+    env.note("a gate beat 50.5 ms ahead restarts both bucket policies");
     restart_ts = ANCHOR_TS + 63_000_000;
     tags.delete();
     for (int i = 0; i < 6; i++) tags.push_back(call(digests[0], TENANT_A, restart_ts));
     for (int i = 0; i < 5; i++) tags.push_back(call(digests[1], TENANT_B, restart_ts));
     tags.push_back(call(digests[0], TENANT_A, restart_ts + 1));
     tags.push_back(call(digests[1], TENANT_B, restart_ts + 1));
-    beat_wait(tags[0], waited);
-    env.note($sformatf("restarting beat held %0d cycles", waited));
-    env.sb.check(waited > 0 && waited <= 4200, $sformatf(
-                 "restarting beat held %0d cycles, expected 1 to 4200", waited));
+    expect_gate_wait(tags[0], tags[1], "50.5 ms ahead");
     env.drain();
     for (int i = 0; i < 5; i++) begin
       expect_timed(tags[i], $sformatf("token call %0d at the restart", i), ALLOW, 4 - i,

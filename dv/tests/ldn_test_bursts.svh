@@ -20,10 +20,11 @@ class ldn_test_bursts extends ldn_test_system;
                       tiers_mask(3'b111), 2, TEMPLATE_DIGEST, 2, TEMPLATE_ALL, 2, TEMPLATE_DIGEST));
     env.enable(1'b1);
 
-    // Close the time gate once, so that later records are not held by its sweeper pass
+    // Send one gate beat and wait out its pass, so that later records are not held by it
     env.send(env.random_digest(), TENANT_A, ROUTE_A, METHOD_GET, 16'd1, record_ts);
     record_ts += 1;
     env.drain();
+    wait_pass_end();
   endtask
 
   // Queue requests that emit count records in order, one per key

@@ -304,12 +304,11 @@ class ldn_test_corners extends ldn_test_cover;
   task test_policy_write_time();
     logic [127:0] keys[16];
     command_time_t timing;
-    logic [63:0] done;
+    logic [63:0] t;
     logic [31:0] tag;
+    logic [31:0] behind;
     int low;
     int high;
-    int held;
-    bit taken;
     foreach (keys[i]) keys[i] = env.random_digest();
     env.bring_up();
     env.program_policy(1, 1_000_000, 1_000_000, MS);
@@ -339,9 +338,10 @@ class ldn_test_corners extends ldn_test_cover;
                "policy write on an idle block: BVALID %0d to %0d cycles after AW and W", low, high
                ));
 
-    env.note("one request closes the time gate, then traffic at up to one request a cycle");
+    env.note("one gate beat and its pass, then traffic at up to one request a cycle");
     env.send(keys[0], TENANT_A, ROUTE_A, METHOD_GET, 16'd1, START_TS);
     env.drain();
+    wait_pass_end();
     for (int i = 0; i < 6000; i++) begin
       env.send(keys[$urandom_range(15)], TENANT_A, ROUTE_A, METHOD_GET, 16'd1,
                START_TS + 1000 + 64'(i) * 20);
@@ -370,41 +370,27 @@ class ldn_test_corners extends ldn_test_cover;
     env.drain();
     env.policy_read(16);
 
-    // Hold a beat at the time gate, then write the command while it waits
-    env.note("a policy write command that meets a time gate hold");
+    // Send a gate beat and a beat behind it, then write the command in the hold
+    env.note("a policy write command in the hold of a gate beat");
+    watch_gate();
+    gate_hold_slack = GATE_ANSWER_MAX + 8;
     stage_policy(300, 2 * MS);
-    env.read64(REG_TDONE_LO, done);
+    t = env.sb.stream_now + MS;
     tag = env.next_tag;
-    env.send(keys[1], TENANT_A, ROUTE_A, METHOD_GET, 16'd1, done + MS);
-    held  = 0;
-    taken = 1'b0;
-    while (held < 2 && !taken) begin
-      request_t request;
-      @(posedge env.vif.clk);
-      request = request_t'(env.vif.s_req_tdata);
-      if (env.vif.s_req_tvalid && request.tag == tag) begin
-        if (env.vif.s_req_tready) taken = 1'b1;
-        else held++;
-      end
-    end
-    env.sb.check(!taken, "beat 1 ms ahead of TDONE was not held by the time gate");
-    time_policy_command(30, 1'b1, tag, timing);
+    env.send(keys[1], TENANT_A, ROUTE_A, METHOD_GET, 16'd1, t);
+    behind = env.next_tag;
+    env.send(keys[2], TENANT_A, ROUTE_A, METHOD_GET, 16'd1, t + 1);
+    while (!accepted_at.exists(tag)) env.wait_cycles(1);
+    watch_command(REG_POL_CMD);
+    time_policy_command(30, 1'b1, behind, timing);
     env.figure($sformatf(
-               "policy write at a time gate hold: BVALID %0d cycles after AW and W, %0d after the held beat",
-               timing.latency,
-               timing.latency - timing.held_accept
+               "policy write in a gate hold: BVALID %0d cycles after the hold's last cycle",
+               command_b_cycle - accepted_at[tag] - GATE_HOLD
                ));
-    env.sb.check(
-        timing.held_accept > 0, $sformatf(
-        "held beat accepted %0d cycles after the command, which met no hold", timing.held_accept));
-    env.sb.check(
-        timing.latency >= POLICY_ANSWER_MIN && (timing.latency <= POLICY_ANSWER_MAX
-                 || timing.latency - timing.held_accept <= GATE_ANSWER_MAX),
-        $sformatf(
-        "policy write at a time gate hold answered after %0d cycles, %0d after the held beat",
-        timing.latency,
-        timing.latency - timing.held_accept
-        ));
+    env.sb.check(timing.held_accept > 0, $sformatf(
+                 "beat behind the gate beat accepted %0d cycles after the command, inside the hold",
+                 timing.held_accept));
+    expect_answer_after_hold(accepted_at[tag], GATE_ANSWER_MAX, "policy write in a gate hold");
     env.drain();
     env.policy_read(30);
   endtask

@@ -2,37 +2,17 @@
 
 class ldn_test_cover extends ldn_test_bursts;
 
-  // Response of a command that meets a time gate hold, in cycles after the held beat
-  localparam int GATE_ANSWER_MAX = 25;
-  localparam int CLASSIFY_ANSWER_MAX = 10;
-  localparam int COUNTER_ANSWER_MAX = 32;
-  localparam int GATE_HOLD_MAX = 4200;
+  // Response of a command that waited on a time gate hold, in cycles after the hold's last cycle
+  localparam int GATE_ANSWER_MAX = 27;
+  localparam int GATE_READ_ANSWER_MAX = 11;
+  localparam int CLASSIFY_ANSWER_MAX = 9;
+  localparam int COUNTER_ANSWER_MAX = 31;
 
   typedef enum {
     HELD_POLICY_WRITE,
     HELD_CLASSIFY_WRITE,
     HELD_COUNTER_READ
   } held_command_e;
-
-  // Port activity around one held beat, stamped with the monitor's own cycle count
-  bit watching;
-  int episode;
-  longint watch_cycle;
-  logic [31:0] held_tag;
-  logic [31:0] next_tag;
-  longint held_shown;
-  longint held_taken;
-  int held_accepts;
-  bit held_decided;
-  bit next_decided;
-  decision_t held_decision;
-  decision_t next_decision;
-  logic [15:0] command_addr;
-  longint command_aw;
-  longint command_w;
-  longint command_issued;
-  longint command_answered;
-  bit command_done;
 
   function new(ldn_env env);
     super.new(env);
@@ -156,26 +136,43 @@ class ldn_test_cover extends ldn_test_bursts;
     env.check_events();
   endtask
 
-  // A policy write and a counter read arrive while a beat waits at the time gate
+  // A policy write and a counter read issued during a gate beat's pass
   task test_gate_commands();
     logic [127:0] key;
-    logic [ 63:0] t;
+    logic [31:0] gate_tag;
+    logic [31:0] behind;
+    logic [31:0] status;
+    logic [63:0] t;
+    longint accepted;
+    watch_gate();
+    gate_hold_slack = GATE_ANSWER_MAX + 8;
+    env.axil.max_delay = 0;
     key = env.random_digest();
     env.bring_up();
     env.program_policy(1, 1000, 1000, MS);
     env.place_profile(TENANT_A, ROUTE_A, METHOD_GET, env.make_profile(3'b001, 1, TEMPLATE_DIGEST));
     env.enable(1'b1);
 
-    env.note("traffic, then a beat 1 ms ahead holds the time gate");
+    env.note("traffic, then a gate beat 1 ms ahead and a beat behind it");
     send_burst(key, TENANT_A, ROUTE_A, METHOD_GET, 50, START_TS, 10);
     env.drain();
-    t = START_TS + 2000 + MS;
+    wait_pass_end();
+    t = env.sb.stream_now + MS;
+    gate_tag = env.next_tag;
     env.send(key, TENANT_A, ROUTE_A, METHOD_GET, 16'd1, t);
-    env.wait_cycles(30);
-    env.sb.check(env.sb.expected.size() == 0 && !env.req.idle(), "the beat was not held");
+    behind = env.next_tag;
+    env.send(key, TENANT_A, ROUTE_A, METHOD_GET, 16'd1, t + 10);
+    env.wait_cycles(60);
+    env.sb.check(accepted_at.exists(gate_tag) && !accepted_at.exists(behind) && env.sb.expected.size() == 0
+                 && env.sb.decisions != 0, "the gate beat was not taken and decided at once");
+    env.read(REG_STATUS, status);
+    env.sb.check(status[STATUS_GATE_PASS_BIT], "STATUS shows no time gate pass after the gate beat");
 
     env.note("write policy 2 and read the hot key during the pass");
+    accepted = accepted_at[gate_tag];
+    watch_command(REG_POL_CMD);
     env.program_policy(2, 20, 10, 2 * MS);
+    expect_answer_after_hold(accepted, GATE_ANSWER_MAX, "policy write in the pass");
     env.counter_request(key, TENANT_A, ROUTE_A, METHOD_GET, 1'b0);
     env.drain();
     env.policy_read(2);
@@ -197,47 +194,37 @@ class ldn_test_cover extends ldn_test_bursts;
       access (16'h9000, 1'b1, 32'h0);
       access (REG_IRQ_ENABLE, 1'b1, 32'h3);
     join
+    gate_summary(2);
+    expect_exact_latency();
   endtask
 
-  // Record the held beat, the beat behind it, their decisions and one command write
-  task watch_held();
-    int mine;
-    mine = episode;
-    while (watching && episode == mine) begin
-      request_t  request;
-      decision_t decision;
-      @(posedge env.vif.clk);
-      watch_cycle++;
-      request = request_t'(env.vif.s_req_tdata);
-      if (env.vif.s_req_tvalid && request.tag == held_tag) begin
-        if (held_shown < 0) held_shown = watch_cycle;
-        if (env.vif.s_req_tready) begin
-          held_taken = watch_cycle;
-          held_accepts++;
-        end
-      end
-      decision = decision_t'(env.vif.m_dec_tdata);
-      if (env.vif.m_dec_tvalid && env.vif.m_dec_tready) begin
-        if (decision.tag == held_tag) begin
-          held_decision = decision;
-          held_decided  = 1'b1;
-        end
-        if (decision.tag == next_tag) begin
-          next_decision = decision;
-          next_decided  = 1'b1;
-        end
-      end
-      if (env.vif.s_axil_wvalid && env.vif.s_axil_wready) command_w = watch_cycle;
-      if (env.vif.s_axil_awvalid && env.vif.s_axil_awready
-          && (env.vif.s_axil_awaddr & ~16'h3) == command_addr) begin
-        command_aw = watch_cycle;
-      end
-      if (command_aw >= 0 && command_answered < 0 && env.vif.s_axil_bvalid) begin
-        command_issued   = command_aw > command_w ? command_aw : command_w;
-        command_answered = watch_cycle;
-      end
-    end
-  endtask
+  // The watched command was issued in a gate beat's hold and answered within bound after it
+  function void expect_answer_after_hold(input longint accepted, input int bound,
+                                         input string what);
+    longint after;
+    after = command_b_cycle - (accepted + GATE_HOLD);
+    env.note($sformatf("%s: issued %0d cycles after the gate beat, answered %0d after its hold",
+                       what, command_issued() - accepted, after));
+    env.sb.check(command_b_cycle >= 0 && command_issued() - accepted <= GATE_HOLD, $sformatf(
+                 "%s: issued %0d cycles after the gate beat, not in its hold",
+                 what,
+                 command_issued() - accepted
+                 ));
+    env.sb.check(after >= 1 && after <= bound, $sformatf(
+                 "%s: answered %0d cycles after the last cycle of the hold, expected 1 to %0d",
+                 what,
+                 after,
+                 bound
+                 ));
+  endfunction
+
+  function int command_bound(input held_command_e kind);
+    case (kind)
+      HELD_POLICY_WRITE: return GATE_ANSWER_MAX;
+      HELD_CLASSIFY_WRITE: return CLASSIFY_ANSWER_MAX;
+      default: return COUNTER_ANSWER_MAX;
+    endcase
+  endfunction
 
   function logic [15:0] command_register(input held_command_e kind);
     case (kind)
@@ -256,212 +243,109 @@ class ldn_test_cover extends ldn_test_bursts;
       HELD_CLASSIFY_WRITE: env.place_profile(TENANT_A, ROUTE_A, METHOD_GET, profile);
       default: env.counter_request(key, TENANT_A, ROUTE_A, METHOD_GET, 1'b0);
     endcase
-    command_done = 1'b1;
   endtask
 
-  // Wait for STATUS to show the gate pass running or not
-  task wait_gate_pass(input bit running, output bit seen);
-    logic [31:0] status;
-    seen = 1'b0;
-    for (int poll = 0; poll < 200 && !seen; poll++) begin
-      env.read(REG_STATUS, status);
-      seen = status[STATUS_GATE_PASS_BIT] == running;
-      if (!seen) env.wait_cycles(20);
-    end
-  endtask
-
-  // Hold a beat at the time gate, clear CTRL.enable in the pass or after it, and send one
-  // command. The command must wait for the held beat, which is still accepted, and only it.
-  task held_beat_command(input held_command_e kind, input bit after_pass, input logic [127:0] key,
-                         output bit completed);
+  // Disable the block a given number of cycles after a gate beat, then issue a command in the
+  // pass. The command waits for the pass alone, and the beat behind waits for the enable.
+  task disabled_pass_command(input held_command_e kind, input int disable_after,
+                             input logic [127:0] key);
     logic [63:0] t;
     logic [31:0] status;
     logic [31:0] value;
+    logic [31:0] gate_tag;
+    logic [31:0] behind;
     longint accepted;
-    profile_t profile;
-    logic [1:0] expected;
-    int bound;
-    int limit;
-    int waited;
-    bit seen;
-    string when;
-    completed = 1'b0;
-    when = after_pass ? "after" : "during";
-    env.note($sformatf(
-             "%s while a held beat waits, block disabled %s the gate pass", kind.name(), when));
+    longint disabled;
+    string what;
+    what = $sformatf("%s with the block disabled %0d cycles after a gate beat", kind.name(),
+                     disable_after);
+    env.note(what);
+    env.drain();
+    wait_pass_end();
 
-    // A full egress queue keeps the beat held once its pass is over
-    if (after_pass) begin
-      env.dec.ready_percent = 0;
-      send_burst(key, TENANT_A, ROUTE_A, METHOD_GET, DECISION_QUEUE_DEPTH, env.sb.stream_now + 10,
-                 10);
-      waited = 0;
-      while (!env.req.idle() && waited < 2000) begin
-        env.wait_cycles(1);
-        waited++;
-      end
-      env.sb.check(env.req.idle(), "the burst that takes every decision credit was held");
-    end
-
-    // Start the monitor, then present a beat 2 ms ahead and one behind it
-    watching = 1'b1;
-    episode++;
-    watch_cycle = 0;
-    held_shown = -1;
-    held_taken = -1;
-    held_accepts = 0;
-    held_decided = 1'b0;
-    next_decided = 1'b0;
-    command_addr = command_register(kind);
-    command_aw = -1;
-    command_w = -1;
-    command_issued = -1;
-    command_answered = -1;
-    command_done = 1'b0;
-    fork
-      watch_held();
-    join_none
+    // Present a gate beat 2 ms ahead and one behind it, and disable on the chosen cycle
     t = env.sb.stream_now + 2 * MS;
-    held_tag = env.next_tag;
+    gate_tag = env.next_tag;
     env.send(key, TENANT_A, ROUTE_A, METHOD_GET, 16'd1, t);
-    next_tag = env.next_tag;
+    behind = env.next_tag;
     env.send(key, TENANT_A, ROUTE_A, METHOD_GET, 16'd1, t + 10);
-    accepted = env.sb.total_accepts;
+    forever begin
+      request_t request;
+      @(posedge env.vif.clk);
+      request = request_t'(env.vif.s_req_tdata);
+      if (env.vif.s_req_tvalid && env.vif.s_req_tready && request.tag == gate_tag) break;
+    end
+    repeat (disable_after - 1) @(posedge env.vif.clk);
+    watch_command(REG_CTRL);
+    env.enable(1'b0);
+    accepted = accepted_at[gate_tag];
+    disabled = command_issued();
+    env.note($sformatf("CTRL write taken %0d cycles after the gate beat", disabled - accepted));
+    if (disable_after == 1) begin
+      env.sb.check(disabled - accepted == 1, $sformatf(
+                   "%s: CTRL write taken %0d cycles after the gate beat, test wanted 1",
+                   what,
+                   disabled - accepted
+                   ));
+    end
+    env.read(REG_STATUS, status);
+    env.sb.check(status[STATUS_GATE_PASS_BIT], $sformatf("%s: no time gate pass after the disable", what));
 
-    // Disable during the pass, or once STATUS shows it over with the beat still held
-    if (after_pass) begin
-      wait_gate_pass(1'b1, seen);
-      env.sb.check(seen, "no gate pass for the beat 2 ms ahead");
-      wait_gate_pass(1'b0, seen);
-      env.sb.check(seen, "the gate pass did not end");
-      env.enable(1'b0);
-      env.wait_cycles(100);
-    end else begin
-      env.wait_cycles(30);
-      env.enable(1'b0);
-      env.read(REG_STATUS, status);
-      env.sb.check(status[STATUS_GATE_PASS_BIT], "the disable landed after the gate pass");
-    end
-    env.sb.check(held_shown >= 0 && held_accepts == 0 && env.sb.total_accepts == accepted,
-                 "the beat 2 ms ahead was not held");
-
-    // Issue the command, and let the sink go on after a while
-    fork
-      issue_held_command(kind, key);
-      if (after_pass) begin
-        env.wait_cycles(200);
-        env.note("the sink takes decisions again");
-        env.dec.ready_percent = 100;
-      end
-    join_none
-    limit  = after_pass ? 1000 : GATE_HOLD_MAX + 500;
-    waited = 0;
-    while (command_answered < 0 && waited < limit) begin
-      env.wait_cycles(1);
-      waited++;
-    end
-    env.sb.check(command_answered >= 0, $sformatf(
-                 "%s not answered within %0d cycles while disabled", kind.name(), limit));
-    if (command_answered < 0) begin
-      watching = 1'b0;
-      return;
-    end
-    while (!command_done) env.wait_cycles(1);
-
-    // The held beat went first, once, and the command answered in time
-    case (kind)
-      HELD_POLICY_WRITE: bound = GATE_ANSWER_MAX;
-      HELD_CLASSIFY_WRITE: bound = CLASSIFY_ANSWER_MAX;
-      default: bound = COUNTER_ANSWER_MAX;
-    endcase
-    env.figure($sformatf(
-               "%s %s the pass: held beat taken %0d cycles after shown, response %0d after it",
-               kind.name(),
-               when,
-               held_taken - held_shown,
-               command_answered - held_taken
-               ));
-    env.sb.check(command_issued < held_taken && held_taken < command_answered, $sformatf(
-                 "%s issued at %0d and answered at %0d, held beat taken at %0d",
-                 kind.name(),
-                 command_issued,
-                 command_answered,
-                 held_taken
-                 ));
-    env.sb.check(command_answered - held_taken <= bound, $sformatf(
-                 "%s answered %0d cycles after the held beat, bound %0d",
-                 kind.name(),
-                 command_answered - held_taken,
-                 bound
-                 ));
-    if (!after_pass) begin
-      env.sb.check(held_taken - held_shown <= GATE_HOLD_MAX, $sformatf(
-                   "held beat waited %0d cycles", held_taken - held_shown));
-    end
+    // The command is answered after the pass, without an enable
+    watch_command(command_register(kind));
+    issue_held_command(kind, key);
+    expect_answer_after_hold(accepted, command_bound(kind), what);
+    env.read(REG_STATUS, status);
+    env.sb.check(!status[STATUS_GATE_PASS_BIT], $sformatf(
+                 "%s: answered while the pass still runs", what));
     if (kind == HELD_COUNTER_READ) begin
       env.read(REG_CTR_RESULT + CTR_CURR_OFFSET, value);
       env.sb.check(value[23:0] == 24'd1, $sformatf(
-                   "counter read shows %0d calls in the held beat's window, expected 1", value));
+                   "counter read shows %0d calls in the gate beat's window, expected 1", value));
     end
 
-    // Nothing else goes in while disabled
+    // Nothing goes in while disabled, and the beat behind sees the command once enabled
     env.wait_cycles(300);
-    env.sb.check(held_accepts == 1 && env.sb.total_accepts == accepted + 1, $sformatf(
-                 "%0d beats and the held one %0d times accepted while disabled",
-                 env.sb.total_accepts - accepted,
-                 held_accepts
-                 ));
-    env.sb.check(!env.req.idle(), "the beat behind the held one was accepted while disabled");
-
-    // Enable, and check both verdicts on either side of the command
+    env.sb.check(!accepted_at.exists(behind) && !env.req.idle(), $sformatf(
+                 "%s: the beat behind the gate beat was accepted while disabled", what));
     env.enable(1'b1);
     env.drain();
-    watching = 1'b0;
-    env.sb.check(held_decided && held_decision.verdict == VERDICT_ALLOW, $sformatf(
-                 "held beat decided %0d, verdict %0d, expected allow under the old entry",
-                 held_decided,
-                 held_decision.verdict
-                 ));
-    expected = (kind == HELD_COUNTER_READ) ? VERDICT_ALLOW : VERDICT_DENY;
-    env.sb.check(next_decided && next_decision.verdict == expected, $sformatf(
-                 "beat behind decided %0d, verdict %0d, expected %0d",
-                 next_decided,
-                 next_decision.verdict,
-                 expected
-                 ));
+    env.sb.check(accepted_at.exists(behind), $sformatf("%s: beat behind never accepted", what));
 
     // Put policy 1 back on the key
     if (kind == HELD_POLICY_WRITE) env.program_policy(1, 1000, 1000, MS);
     if (kind == HELD_CLASSIFY_WRITE) begin
-      profile = env.make_profile(3'b001, 1, TEMPLATE_DIGEST);
-      env.place_profile(TENANT_A, ROUTE_A, METHOD_GET, profile);
+      env.place_profile(TENANT_A, ROUTE_A, METHOD_GET, env.make_profile(3'b001, 1, TEMPLATE_DIGEST));
     end
-    completed = 1'b1;
   endtask
 
-  // Commands reach the table while a beat held by the time gate waits with the block disabled
-  task test_disable_held_beat();
+  // Commands reach the tables in a gate beat's pass while the block is disabled
+  task test_disable_in_pass();
     logic [127:0] key;
-    bit completed;
+    int disable_after[2];
     key = env.random_digest();
+    watch_gate();
+    gate_bound_off = 1'b1;
+    env.axil.max_delay = 0;
     env.bring_up();
     env.program_policy(1, 1000, 1000, MS);
     env.program_policy(2, 0, 0, MS);
     env.place_profile(TENANT_A, ROUTE_A, METHOD_GET, env.make_profile(3'b001, 1, TEMPLATE_DIGEST));
     env.enable(1'b1);
     send_burst(key, TENANT_A, ROUTE_A, METHOD_GET, 20, START_TS, 10);
-    env.drain();
 
-    for (int timing = 0; timing < 2; timing++) begin
+    disable_after = '{1, 1500};
+    foreach (disable_after[i]) begin
       for (int kind = HELD_POLICY_WRITE; kind <= HELD_COUNTER_READ; kind++) begin
-        held_beat_command(held_command_e'(kind), timing == 1, key, completed);
-        if (!completed) return;
+        disabled_pass_command(held_command_e'(kind), disable_after[i], key);
       end
     end
 
     env.note("traffic with the block enabled again");
     send_burst(key, TENANT_A, ROUTE_A, METHOD_GET, 100, env.sb.stream_now + 10, 10);
     env.drain();
+    gate_summary(7);
+    expect_exact_latency();
     env.counter_request(key, TENANT_A, ROUTE_A, METHOD_GET, 1'b0);
     env.check_events();
     env.check_time();

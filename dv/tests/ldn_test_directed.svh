@@ -96,6 +96,7 @@ class ldn_test_directed extends ldn_test_base;
     longint unsigned gaps[$];
     key0 = env.random_digest();
     key1 = env.random_digest();
+    watch_gate();
     setup_three_policies(MS, 5, 64'd2_500_000, 50, 64'd3_600_000_000_000, 1000);
     gaps = '{
         64'd500_000,
@@ -127,14 +128,18 @@ class ldn_test_directed extends ldn_test_base;
     env.check_time();
     for (int policy = 1; policy <= 3; policy++) env.policy_read(policy);
     env.check_events();
+    gate_summary();
+    expect_exact_latency();
     expect_hits(COVER_ROLL_STALE, "roll over two or more windows");
     expect_hits(COVER_RESTART, "restart after four windows");
+    expect_hits(COVER_GATE_RESTART, "gate beat that restarts");
   endtask
 
   // Restart after the current window moved on from the last swept one
   task test_restart_label();
     logic [127:0] key;
     logic [ 63:0] t;
+    longint accepted;
     key = env.random_digest();
     env.bring_up();
     env.program_policy(1, 3, 3, MS);
@@ -161,11 +166,14 @@ class ldn_test_directed extends ldn_test_base;
     env.counter_request(key, TENANT_A, ROUTE_A, METHOD_GET, 1'b0);
     env.check_events();
 
-    env.note("counter read and policy read while a restarting beat waits at the time gate");
+    env.note("counter read and policy read in the pass of a restarting gate beat");
     env.wait_cycles(10000);
+    accepted = env.sb.total_accepts;
     env.send(key, TENANT_A, ROUTE_A, METHOD_GET, 16'd1, t + 12 * MS);
+    send_burst(key, TENANT_A, ROUTE_A, METHOD_GET, 3, t + 12 * MS, 1);
     env.wait_cycles(50);
-    env.sb.check(env.sb.expected.size() == 0 && !env.req.idle(), "the beat was not held");
+    env.sb.check(env.sb.total_accepts == accepted + 1 && !env.req.idle(),
+                 "the gate beat was not taken alone");
     env.counter_request(key, TENANT_A, ROUTE_A, METHOD_GET, 1'b0);
     env.policy_read(1);
     env.drain();
@@ -173,14 +181,16 @@ class ldn_test_directed extends ldn_test_base;
     expect_hits(COVER_RESTART, "restart");
   endtask
 
-  // A pause of 1 ms closes the time gate for one sweeper pass
+  // A step of 1 ms makes a gate beat, and its pass holds the beats behind it
   task test_time_gate();
     logic [127:0] key;
     logic [63:0] t;
     logic [63:0] done;
+    logic [31:0] status;
     logic [31:0] tag;
     int waited;
     key = env.random_digest();
+    watch_gate();
     env.bring_up();
     env.program_policy(1, 1000, 1000, MS);
     env.place_profile(TENANT_A, ROUTE_A, METHOD_GET, env.make_profile(3'b001, 1, TEMPLATE_DIGEST));
@@ -188,34 +198,46 @@ class ldn_test_directed extends ldn_test_base;
 
     env.note("full-rate traffic, then a timestamp 1 ms ahead");
     send_burst(key, TENANT_A, ROUTE_A, METHOD_GET, 200, START_TS, 10);
-    t   = START_TS + 2000 + MS;
+    env.drain();
+    wait_pass_end();
+    send_burst(key, TENANT_A, ROUTE_A, METHOD_GET, 200, START_TS + 2000, 10);
+    t   = START_TS + 2000 + 199 * 10 + MS;
     tag = env.next_tag;
     env.send(key, TENANT_A, ROUTE_A, METHOD_GET, 16'd1, t);
-    send_burst(key, TENANT_A, ROUTE_A, METHOD_GET, 200, t + 10, 10);
     beat_wait(tag, waited);
-    env.figure($sformatf("time gate hold after a 1 ms step: %0d cycles", waited));
-    env.sb.check(waited > 0 && waited <= 4200, $sformatf(
-                 "time gate held the beat %0d cycles, expected 1 to 4200", waited));
+    env.sb.check(waited == 0, $sformatf("gate beat waited %0d cycles at the port", waited));
+    tag = env.next_tag;
+    send_burst(key, TENANT_A, ROUTE_A, METHOD_GET, 200, t + 10, 10);
+    env.wait_cycles(100);
+    env.read(REG_STATUS, status);
+    env.sb.check(status[STATUS_GATE_PASS_BIT], "STATUS shows no pass after the gate beat");
+    beat_wait(tag, waited);
+    env.figure($sformatf("beat behind a gate beat after a 1 ms step held %0d cycles", waited));
     env.drain();
     env.read64(REG_TDONE_LO, done);
-    env.sb.check(done >= t, $sformatf("TDONE %0d below the gated timestamp %0d", done, t));
+    env.sb.check(done >= t, $sformatf("TDONE %0d below the gate beat's timestamp %0d", done, t));
 
-    env.note("a beat just short of T_done + 1 ms passes, one at it is held");
-    env.wait_cycles(10000);
+    // T_done equals now once every pass begun before has ended
+    env.note("a beat 1 ns short of T_done + 1 ms passes, one at it holds the beat behind");
+    quiet_pass();
     env.read64(REG_TDONE_LO, done);
+    env.send(key, TENANT_A, ROUTE_A, METHOD_GET, 16'd1, done + MS - 1);
     tag = env.next_tag;
     env.send(key, TENANT_A, ROUTE_A, METHOD_GET, 16'd1, done + MS - 1);
     beat_wait(tag, waited);
-    env.sb.check(waited <= 1, $sformatf("beat below T_done + 1 ms held %0d cycles", waited));
-    env.drain();
-    env.wait_cycles(10000);
+    env.sb.check(waited == 0, $sformatf(
+                 "beat behind one below T_done + 1 ms held %0d cycles", waited));
+    quiet_pass();
     env.read64(REG_TDONE_LO, done);
+    env.send(key, TENANT_A, ROUTE_A, METHOD_GET, 16'd1, done + MS);
     tag = env.next_tag;
     env.send(key, TENANT_A, ROUTE_A, METHOD_GET, 16'd1, done + MS);
     beat_wait(tag, waited);
-    env.sb.check(waited > 0 && waited <= 4200, $sformatf(
-                 "beat at T_done + 1 ms held %0d cycles, expected 1 to 4200", waited));
+    env.sb.check(waited == GATE_HOLD, $sformatf(
+                 "beat behind one at T_done + 1 ms held %0d cycles, expected %0d", waited, GATE_HOLD));
     env.drain();
+    gate_summary(3);
+    expect_exact_latency();
     env.check_time();
   endtask
 

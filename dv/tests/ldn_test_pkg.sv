@@ -18,6 +18,7 @@ package ldn_test_pkg;
   `include "ldn_test_bucket_exact.svh"
   `include "ldn_test_retry.svh"
   `include "ldn_test_retry_corners.svh"
+  `include "ldn_test_gate.svh"
   `include "ldn_test_traffic.svh"
 
 endpackage

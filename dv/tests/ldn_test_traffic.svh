@@ -1,9 +1,13 @@
 // Random traffic and measured targets
 
-class ldn_tests extends ldn_test_retry_corners;
+class ldn_tests extends ldn_test_gate;
 
   localparam int THROUGHPUT_REQUESTS = 100000;
   localparam int WARM_UP_REQUESTS = 2000;
+  localparam longint unsigned REPLAY_STEP = 64'd1_000;
+
+  // A beat every cycle at 575 MHz, in picoseconds
+  localparam longint unsigned CYCLE_PS = 64'd1_739;
   localparam logic [15:0] ROUTE_C = 16'h0303;
 
   // Share of bucket policies in random traffic, and bucket policies in the throughput tests
@@ -279,6 +283,23 @@ class ldn_tests extends ldn_test_retry_corners;
     endcase
   endfunction
 
+  // Timestamps of a full-rate stream that run no faster than real time: up to 3 ns a beat, and
+  // never ahead of one clock period per beat since the first
+  function logic [63:0] real_time_ts(input logic [63:0] t, input logic [63:0] first, input int i);
+    logic [63:0] limit;
+    limit = first + 64'(i) * CYCLE_PS / 1000;
+    t = t + 64'($urandom_range(3));
+    return t > limit ? limit : t;
+  endfunction
+
+  // Start every policy's windows with one beat, then begin the stream 50 us before the next
+  // 1 ms boundary, so that the stream crosses it
+  function logic [63:0] throughput_start(input logic [127:0] key, input logic [19:0] tenant,
+                                         input logic [15:0] route);
+    env.send(key, tenant, route, METHOD_GET, 16'd1, START_TS);
+    return START_TS + MS - 64'd50_000;
+  endfunction
+
   function int requests_wanted();
     int total;
     total = THROUGHPUT_REQUESTS;
@@ -292,6 +313,7 @@ class ldn_tests extends ldn_test_retry_corners;
     logic [19:0] tenants[32];
     logic [15:0] routes[2];
     logic [63:0] t;
+    logic [63:0] first;
     real rate;
     longint holds;
     int total;
@@ -328,9 +350,10 @@ class ldn_tests extends ldn_test_retry_corners;
     end
     for (int i = 0; i < 20000; i++) keys.push_back(env.random_digest());
     env.enable(1'b1);
-    t = START_TS;
+    first = throughput_start(keys[0], tenants[0], routes[0]);
+    t = first;
     for (int i = 0; i < total; i++) begin
-      t = t + $urandom_range(40);
+      t = real_time_ts(t, first, i);
       env.send(keys[$urandom_range(keys.size()-1)], tenants[$urandom_range(31)],
                routes[$urandom_range(1)], METHOD_GET, 16'd1, t);
     end
@@ -345,6 +368,7 @@ class ldn_tests extends ldn_test_retry_corners;
   task test_throughput_hot();
     logic [127:0] key;
     logic [63:0] t;
+    logic [63:0] first;
     real rate;
     longint holds;
     int total;
@@ -362,9 +386,10 @@ class ldn_tests extends ldn_test_retry_corners;
           tiers_mask(3'b111), 1, TEMPLATE_DIGEST, 2, TEMPLATE_TENANT, 3, TEMPLATE_ROUTE));
     end
     env.enable(1'b1);
-    t = START_TS;
+    first = throughput_start(key, TENANT_A, ROUTE_A);
+    t = first;
     for (int i = 0; i < total; i++) begin
-      t = t + $urandom_range(40);
+      t = real_time_ts(t, first, i);
       env.send(key, TENANT_A, ROUTE_A, METHOD_GET, 16'd1, t);
     end
     measure_rate("single hot key", total, rate, holds);
@@ -383,6 +408,7 @@ class ldn_tests extends ldn_test_retry_corners;
   task test_one_bank();
     logic [127:0] keys[$];
     logic [63:0] t;
+    logic [63:0] first;
     real rate;
     longint holds;
     int total;
@@ -401,10 +427,11 @@ class ldn_tests extends ldn_test_retry_corners;
     find_bank_keys(0, 0, total, TENANT_A, ROUTE_A, METHOD_GET, keys);
     env.note($sformatf("%0d distinct keys in bank 0 of tier 0", keys.size()));
     env.enable(1'b1);
-    t = START_TS;
+    first = throughput_start(env.random_digest(), TENANT_A, ROUTE_A);
+    t = first;
     for (int i = 0; i < total; i++) begin
       logic [15:0] route;
-      t = t + $urandom_range(40);
+      t = real_time_ts(t, first, i);
       route = ROUTE_A;
       if (bucket_mix)
         route = $urandom_range(2) == 0 ? ROUTE_A : $urandom_range(1) ? ROUTE_B : ROUTE_C;
@@ -418,6 +445,64 @@ class ldn_tests extends ldn_test_retry_corners;
       expect_hits(COVER_TOKEN_CALL, "token-bucket tier with a way");
       expect_hits(COVER_GCRA_CALL, "GCRA tier with a way");
     end
+  endtask
+
+  // Timestamps 1 us apart run 575 times faster than real time and fire the gate about every
+  // 1,000 beats
+  task test_gate_replay();
+    logic [127:0] keys[$];
+    logic [63:0] t;
+    real rate;
+    longint holds;
+    int total;
+    int gates;
+    int runs_before;
+    total = 20000;
+    void'($value$plusargs("requests=%d", total));
+    gate_setup();
+    gate_anchor();
+    for (int i = 0; i < 64; i++) keys.push_back(env.random_digest());
+
+    env.note($sformatf("%0d beats with timestamps %0d ns apart", total, REPLAY_STEP));
+    runs_before = hold_runs.size();
+    t = model.now;
+    for (int i = 0; i < total; i++) begin
+      int route;
+      t = t + REPLAY_STEP;
+      route = $urandom_range(2);
+      env.send(i % 4 == 0 ? gate_keys[route] : keys[$urandom_range(63)], TENANT_A,
+               gate_routes[route], METHOD_GET, 16'd1, t);
+    end
+    measure_rate($sformatf("timestamps %0d ns apart", REPLAY_STEP), total, rate, holds);
+    env.drain();
+
+    // Every hold is one gate hold, and a gate beat comes once every 1 ms / step beats
+    gates = 0;
+    for (int i = runs_before; i < hold_runs.size(); i++) begin
+      gates++;
+      env.sb.check(hold_runs[i] == GATE_HOLD, $sformatf(
+                   "TREADY held %0d cycles in the replay, a gate hold is %0d", hold_runs[i], GATE_HOLD));
+    end
+    env.figure($sformatf(
+               "replay at %0d ns a beat: %0d gate holds in %0d beats, %.4f requests per cycle",
+               REPLAY_STEP,
+               gates,
+               total,
+               rate
+               ));
+    env.sb.check(gates >= total / 1001 - 1 && gates <= total / 1000 + 1, $sformatf(
+                 "%0d gate holds in %0d beats %0d ns apart, expected one every %0d beats",
+                 gates,
+                 total,
+                 REPLAY_STEP,
+                 GATE_NS / REPLAY_STEP
+                 ));
+    expect_exact_latency();
+    foreach (gate_keys[route]) begin
+      env.counter_request(gate_keys[route], TENANT_A, gate_routes[route], METHOD_GET, 1'b0);
+    end
+    env.check_events();
+    env.check_time();
   endtask
 
   task run(input string name);
@@ -450,6 +535,12 @@ class ldn_tests extends ldn_test_retry_corners;
       "throughput_random": test_throughput_random();
       "throughput_hot": test_throughput_hot();
       "one_bank": test_one_bank();
+      "gate_replay": test_gate_replay();
+      "gate_kinds": test_gate_kinds();
+      "gate_edge": test_gate_edge();
+      "gate_pending": test_gate_pending();
+      "gate_enable": test_gate_enable();
+      "tready_registered": test_tready_registered();
       "burst_lengths": test_burst_lengths();
       "burst_page_cut": test_burst_page_cut();
       "burst_ring_wrap": test_burst_ring_wrap();
@@ -461,7 +552,7 @@ class ldn_tests extends ldn_test_retry_corners;
       "stall": test_stall();
       "host_errors": test_host_errors();
       "gate_commands": test_gate_commands();
-      "disable_held_beat": test_disable_held_beat();
+      "disable_in_pass": test_disable_in_pass();
       "stats_hold": test_stats_hold();
       "stats_clear_race": test_stats_clear_race();
       "expired_key": test_expired_key();
