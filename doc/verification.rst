@@ -213,9 +213,9 @@ A counter or statistics request is placed in its stolen slot, which lies
 between the cycle in which its write is accepted and the cycle in which its
 response is first presented. The model computes the result for every slot
 position that traffic allows in that interval, and the test helper accepts
-the read-back result when it equals one of them. A beat that is held by the
-time gate when a table command or control request arrives must be accepted
-before it, and a command that completes first fails the run.
+the read-back result when it equals one of them. A gate beat needs no rule of
+its own here, because it is accepted before its hold begins and the hold keeps
+every stolen slot.
 
 A statistics read-and-clear is checked in the same way. The model keeps the
 sums of the policy at every allowed place and clears nothing until the
@@ -446,18 +446,20 @@ fails.
    * - ``window_gap``
      - Gaps of 0.5, 2, 2+, 3, 4 and 5 windows, and two hours on a one-hour
        policy. Policy reads check that labels and starts stay on the
-       window grid.
-     - ROLL_STALE, RESTART
+       window grid, and every gate beat must hold TREADY for exactly 4,120
+       cycles.
+     - ROLL_STALE, RESTART, GATE_RESTART
    * - ``time_gate``
-     - A 1 ms step holds the beat for 1 to 4,200 cycles and ``TDONE`` then
-       reaches the gated timestamp. After an idle pass a beat at
-       ``T_done + 1 ms - 1`` waits at most one cycle and one at
-       ``T_done + 1 ms`` is held.
+     - A beat 1 ms ahead of full-rate traffic is taken at once, ``STATUS``
+       shows its pass, the beat behind it waits and ``TDONE`` then reaches
+       the gate beat's timestamp. After two idle passes the beat behind one
+       at ``T_done + 1 ms - 1`` is not held, and the beat behind one at
+       ``T_done + 1 ms`` is held for exactly 4,120 cycles.
      -
    * - ``restart_label``
      - A step into the next window followed at once by a jump of five
-       windows, then a counter read and a policy read issued while a beat that
-       restarts the policy waits at the time gate. The read must see the
+       windows, then a counter read and a policy read issued in the hold of
+       a gate beat that restarts the policy. The read must see the
        windows as they were before that beat.
      - RESTART
    * - ``late_timestamp``
@@ -566,19 +568,61 @@ fails.
        records queued behind a host that takes no address.
      -
    * - ``gate_commands``
-     - A policy write and a counter read issued while a beat holds the time
-       gate, counter reads of a hot key while its requests are in flight, and
-       a DECERR write between two writes that succeed.
+     - A policy write and a counter read issued in the hold of a gate beat,
+       which must be taken and decided at once. The write must answer at most
+       27 cycles after the hold's last cycle. Then counter reads of a hot key
+       while its requests are in flight, and a DECERR write between two
+       writes that succeed.
      -
-   * - ``disable_held_beat``
-     - A beat 2 ms ahead is held by the time gate and ``CTRL.enable`` is
-       cleared during its pass, then a policy write, a classification write
-       and a counter read are issued, one per held beat. The same again with
-       the block disabled after the pass while a full egress queue still holds
-       the beat. Each command must answer within the bound of the interface
-       specification (section Policies) after the held beat, which must be
-       accepted exactly once and decided under the old entry, while the beat
-       behind it waits until the block is enabled again.
+   * - ``disable_in_pass``
+     - A gate beat 2 ms ahead is accepted and ``CTRL.enable`` is cleared in
+       the next cycle, or 1,500 cycles later, then a policy write, a
+       classification write and a counter read are issued in the hold, one
+       per gate beat. ``STATUS`` must show the pass after the disable. Each
+       command must answer after the hold and within the bound of the
+       interface specification (section Policies), without an enable, and
+       the beat behind the gate beat must wait until the block is enabled
+       again.
+     -
+   * - ``gate_kinds``
+     - Nine policies, one of each type for W of 1 ms, 2.5 ms and 10 ms, on
+       three profiles that put each type on each tier. Gate beats step the
+       1 ms tier one, two and three windows ahead, to one nanosecond before
+       the restart, exactly onto it and past it, so that the longer tiers
+       advance while the 1 ms tier restarts. Each gate beat is followed by a
+       beat of the same key, held and then decided on the new anchors, a
+       beat of another profile and a late beat. A policy read and a counter
+       read after an idle pass, in which the scrubber visits the gate beat's
+       row, must find the anchor and the count. The policies sit near the
+       end of the table, so the pass reaches them last.
+     - GATE_ADVANCE_1, GATE_ADVANCE_2, GATE_ADVANCE_3, GATE_RESTART,
+       GATE_BUCKET, LATE, and GATE_MIXED with three tiers
+   * - ``gate_edge``
+     - After two idle passes, when ``TDONE`` equals ``NOW``, a beat at
+       ``T_done + 1 ms - 1`` holds nothing and one at ``T_done + 1 ms`` holds
+       the beat behind it. Late beats right behind a gate beat. Two gate beats
+       one pass apart, the second exactly at the first one's timestamp plus
+       1 ms, and a beat 1 ns below the next ``T_done + 1 ms`` after each pass.
+     - LATE
+   * - ``gate_pending``
+     - A policy write, a classification write and a counter read whose write
+       is accepted 0 to 120 cycles before a gate beat. Each command must
+       answer in its usual time, with its slot ahead of the gate beat, or
+       within its bound after the hold. The scoreboard finds the place of
+       each table write from the decisions of the gate beat and the beat
+       behind it.
+     -
+   * - ``gate_enable``
+     - Beats queued before the first enable, beats queued through a reset
+       and the initialization pass, and a beat 5 ms ahead after a disable.
+       The first beat after each enable is a gate beat and holds the second.
+     -
+   * - ``tready_registered``
+     - Gate timestamps on ``s_req_tdata`` with TVALID low for two passes
+       must leave TREADY high and take no beat. Then 40 beats around a gate
+       beat are driven by the test, which changes TDATA and TVALID four
+       times within every cycle and samples TREADY after each change. TREADY
+       must not change within a cycle.
      -
    * - ``burst_lengths``
      - Bursts of exactly one to eight records, and a lone record that
@@ -641,7 +685,7 @@ fails.
    * - ``policy_write_time``
      - Policy write commands timed from the later of their AW and W
        handshakes to ``BVALID``: eight on an idle block, eight while
-       requests stream, and one that meets a time gate hold. Each is checked
+       requests stream, and one issued in a gate beat's hold. Each is checked
        against the response time given in the interface specification
        (section Policies), and the times are reported.
      -
@@ -758,7 +802,7 @@ fails.
        kind of policy write, checked against the restart rule: writes that
        keep the windows, five restarting writes that each refill a drained
        key, a restart from the middle of a later window, six restarts in a
-       row, and a write behind a beat held by the time gate.
+       row, and a write in the hold of a gate beat that restarts.
      -
    * - ``bucket_reg_labels``
      - Six policies of all types on the three tiers of two profiles, with
@@ -794,9 +838,9 @@ fails.
      - BUCKET_MARK, COUNT_DENIED
    * - ``bucket_late_gate``
      - Late calls on each bucket type, within a window and across a
-       boundary, with their late flags and records at ``now``. A step of
-       2.5 ms passes the time gate without a restart, and a step of 50.5 ms
-       restarts both policies at the held beat, where ``B`` calls of either
+       boundary, with their late flags and records at ``now``. A gate beat
+       2.5 ms ahead advances both policies without a restart, and one 50.5 ms
+       ahead restarts them, where ``B`` calls of either
        type conform because the drains are exact. Then 800 random calls with
        late timestamps, gates and restarts.
      - LATE, RESTART, BUCKET_PREV_FRAME
@@ -1019,6 +1063,11 @@ fails.
      - With ``+bucket_policies``: TOKEN_CALL and GCRA_CALL in all three,
        BUCKET_DRAINED and MIXED_TYPES in ``throughput_random``,
        BUCKET_PREV_FRAME in ``throughput_hot``
+   * - ``gate_replay``
+     - 20,000 beats 1 us apart, about 575 times faster than real time, after
+       one gate beat. Every hold must be one gate hold of 4,120 cycles, one
+       for every 1,000 or 1,001 beats, and the throughput is reported.
+     -
 
 Seed sweep of the random tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1173,9 +1222,11 @@ closing report.
        cycle from the first beat to the last.
      - At least 1.0
 
-The throughput tests start from ``ts`` 100 ms and advance about 20 ns a
-request, so the time gate closes once at the start and never after the
-warm-up.
+The throughput tests send one beat at ``ts`` 100 ms, which is a gate beat
+and starts every policy's windows, then stream from 50 us before the next
+1 ms boundary. Each step is 0 to 3 ns, and the stream never runs ahead of one
+clock period (1.739 ns) a beat since its start, so the timestamps advance no
+faster than real time and the gate fires only at the first beat.
 
 The three throughput targets are also measured with bucket policies, under
 the same pass rules. These runs of ``dv/tests/tests.list`` print the figures
@@ -1523,6 +1574,13 @@ bucket of the previous window (``BUCKET_PREV_DRAINED``), the count-denied cap
 tier's own denial (``BUCKET_DENY``) and mark (``BUCKET_MARK``), a bucket tier
 reported (``BUCKET_REPORTED``) and a policy write that restarts a bucket
 policy (``BUCKET_RESTART``).
+
+The model counts the tiers of certain gate beats, those at or beyond ``now``
+plus 1 ms, by what the beat does to the tier's policy. It counts an advance of
+one, two or three windows from the window of ``now`` (``GATE_ADVANCE_1`` to
+``GATE_ADVANCE_3``), a restart (``GATE_RESTART``), a bucket tier that
+advances or restarts (``GATE_BUCKET``), and a beat with one tier advancing
+and another restarting (``GATE_MIXED``).
 
 The checkers hold 51 further cover points on the units' own
 handshakes, pools and queues. ``make coverage`` lists them in
