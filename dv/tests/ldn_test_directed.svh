@@ -188,6 +188,7 @@ class ldn_test_directed extends ldn_test_base;
     logic [63:0] done;
     logic [31:0] status;
     logic [31:0] tag;
+    logic [31:0] behind;
     int waited;
     key = env.random_digest();
     watch_gate();
@@ -206,14 +207,18 @@ class ldn_test_directed extends ldn_test_base;
     env.send(key, TENANT_A, ROUTE_A, METHOD_GET, 16'd1, t);
     beat_wait(tag, waited);
     env.sb.check(waited == 0, $sformatf("gate beat waited %0d cycles at the port", waited));
-    tag = env.next_tag;
+    behind = env.next_tag;
     send_burst(key, TENANT_A, ROUTE_A, METHOD_GET, 200, t + 10, 10);
     env.wait_cycles(100);
     env.read(REG_STATUS, status);
     env.sb.check(status[STATUS_GATE_PASS_BIT], "STATUS shows no pass after the gate beat");
-    beat_wait(tag, waited);
-    env.figure($sformatf("beat behind a gate beat after a 1 ms step held %0d cycles", waited));
     env.drain();
+    env.sb.check(accepted_at.exists(tag) && accepted_at.exists(behind)
+                 && accepted_at[behind] - accepted_at[tag] == GATE_HOLD + 1, $sformatf(
+                 "beat behind the gate beat after a 1 ms step accepted %0d cycles after it, expected %0d",
+                 accepted_at[behind] - accepted_at[tag],
+                 GATE_HOLD + 1
+                 ));
     env.read64(REG_TDONE_LO, done);
     env.sb.check(done >= t, $sformatf("TDONE %0d below the gate beat's timestamp %0d", done, t));
 
