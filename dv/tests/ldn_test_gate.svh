@@ -261,7 +261,6 @@ class ldn_test_gate extends ldn_test_retry_corners;
     longint issued;
     longint answered;
     longint accepted;
-    int usual;
     string what;
     what = $sformatf("%s %0d cycles ahead of the gate beat", kind.name(), offset);
     env.note(what);
@@ -286,12 +285,14 @@ class ldn_test_gate extends ldn_test_retry_corners;
     accepted = accepted_at.exists(gate_tag) ? accepted_at[gate_tag] : -1;
     expect_held_behind(gate_tag, behind, what);
 
-    // Answered in its usual time with its slot ahead of the gate beat, or soon after the hold
-    usual = kind == HELD_POLICY_WRITE ? POLICY_ANSWER_MAX : command_bound(kind);
+    // A slot ahead of the gate beat answers within the bound of the gate beat's cycle, and one
+    // that waited on the hold within the bound of the hold's last cycle
     env.note($sformatf("%s: answered %0d cycles after its write, gate beat accepted %0d after it",
                        what, answered - issued, accepted - issued));
     env.sb.check(answered >= 0 && accepted >= 0, $sformatf("%s: command or gate beat lost", what));
-    if (answered - issued > usual) expect_answer_after_hold(accepted, command_bound(kind), what);
+    if (answered - accepted > command_bound(kind)) begin
+      expect_answer_after_hold(accepted, command_bound(kind), what);
+    end
 
     // Put the key back on policy 1 with its own limit
     if (kind == HELD_POLICY_WRITE) env.program_policy(1, 1000, 1000, MS);
