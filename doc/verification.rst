@@ -606,9 +606,10 @@ fails.
      - LATE
    * - ``gate_pending``
      - A policy write, a classification write and a counter read whose write
-       is accepted 0 to 120 cycles before a gate beat. Each command must
-       answer in its usual time, with its slot ahead of the gate beat, or
-       within its bound after the hold. The scoreboard finds the place of
+       is accepted 0 to 120 cycles before a gate beat. A command whose slot
+       came ahead of the gate beat must answer within its bound of the gate
+       beat's handshake, and any other within its bound of the hold's last
+       cycle. The scoreboard finds the place of
        each table write from the decisions of the gate beat and the beat
        behind it.
      -
