@@ -46,7 +46,7 @@ class ldn_test_base;
   int hold_run;
   bit hold_open;
 
-  // One register write watched on the same cycle count: the later of AW and W, then BVALID
+  // Cycles of the later of AW and W and of BVALID for one watched register write
   logic [15:0] command_watched;
   longint command_aw_cycle;
   longint command_w_cycle;

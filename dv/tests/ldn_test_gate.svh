@@ -92,7 +92,7 @@ class ldn_test_gate extends ldn_test_retry_corners;
                  "%s: beat behind accepted %0d cycles after the first, expected 1", what, gap));
   endfunction
 
-  // First beats after enable: one gate beat that restarts every policy
+  // Send the first beats after enable, the first of which restarts every policy
   task gate_anchor();
     logic [31:0] tags[3];
     env.note("first beats after enable");
@@ -437,7 +437,7 @@ class ldn_test_gate extends ldn_test_retry_corners;
     env.req.paused = 1'b0;
   endtask
 
-  // TREADY is a register: no TDATA or TVALID change shows in the same cycle
+  // TREADY shows no change of TDATA or TVALID within the same cycle
   task test_tready_registered();
     logic [319:0] beats[$];
     logic [63:0] t;
