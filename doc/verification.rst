@@ -594,7 +594,8 @@ fails.
        beat of another profile and a late beat. A policy read and a counter
        read after an idle pass, in which the scrubber visits the gate beat's
        row, must find the anchor and the count. The policies sit near the
-       end of the table, so the pass reaches them last.
+       end of the table, so the pass reaches them last and the scrubber has
+       the idle bank cycles of the hold to reach the gate beat's row first.
      - GATE_ADVANCE_1, GATE_ADVANCE_2, GATE_ADVANCE_3, GATE_RESTART,
        GATE_BUCKET, LATE, and GATE_MIXED with three tiers
    * - ``gate_edge``
