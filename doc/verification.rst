@@ -1231,9 +1231,10 @@ clock period (1.739 ns) a beat since its start, so the timestamps advance no
 faster than real time and the gate fires only at the first beat.
 
 ``gate_replay`` measures the other side of that rule. Its row of
-``dv/tests/tests.list`` (seed 306) sends 20,000 beats 1 us apart and, under
-``make test``, saw 19 gate holds of 4,120 cycles and 0.1953 requests per
-cycle, as the interface specification (section Time gate) predicts.
+``dv/tests/tests.list`` (seed 306) sends 20,000 beats 1 us apart. Run by the
+top-level runner of ``make test`` in either simulator, it saw 19 gate holds of
+4,120 cycles and 0.1953 requests per cycle, as the interface specification
+(section Time gate) predicts.
 
 The three throughput targets are also measured with bucket policies, under
 the same pass rules. These runs of ``dv/tests/tests.list`` print the figures
