@@ -591,9 +591,10 @@ fails.
        the restart, exactly onto it and past it, so that the longer tiers
        advance while the 1 ms tier restarts. Each gate beat is followed by a
        beat of the same key, held and then decided on the new anchors, a
-       beat of another profile and a late beat. A policy read and a counter
-       read after an idle pass, in which the scrubber visits the gate beat's
-       row, must find the anchor and the count. The policies sit near the
+       beat of another profile and a late beat. A policy read, and a counter
+       read after a further 4,120 idle cycles in which the scrubber can visit
+       the gate beat's row, must find the anchor and the count. The policies
+       sit near the
        end of the table, so the pass reaches them last and the scrubber has
        the idle bank cycles of the hold to reach the gate beat's row first.
      - GATE_ADVANCE_1, GATE_ADVANCE_2, GATE_ADVANCE_3, GATE_RESTART,
