@@ -602,7 +602,8 @@ fails.
    * - ``gate_edge``
      - After two idle passes, when ``TDONE`` equals ``NOW``, a beat at
        ``T_done + 1 ms - 1`` holds nothing and one at ``T_done + 1 ms`` holds
-       the beat behind it. Late beats right behind a gate beat. Two gate beats
+       the beat behind it, after which ``TDONE`` equals its timestamp and
+       ``STATUS`` shows no pass. Late beats right behind a gate beat. Two gate beats
        one pass apart, the second exactly at the first one's timestamp plus
        1 ms, and a beat 1 ns below the next ``T_done + 1 ms`` after each pass.
      - LATE

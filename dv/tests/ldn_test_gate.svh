@@ -174,6 +174,8 @@ class ldn_test_gate extends ldn_test_retry_corners;
   // Timestamps at T_done + 1 ms and 1 ns below, and gate beats one pass apart
   task test_gate_edge();
     logic [63:0] t;
+    logic [63:0] done;
+    logic [31:0] status;
     logic [31:0] tags[$];
     int sent;
     gate_setup();
@@ -201,6 +203,13 @@ class ldn_test_gate extends ldn_test_retry_corners;
     expect_held_behind(tags[0], tags[1], "beat at T_done + 1 ms");
     expect_not_held(tags[1], tags[2], "beat behind the pass");
     sent++;
+
+    // Read T_done before the next pass can end, and STATUS after the hold
+    env.read64(REG_TDONE_LO, done);
+    env.read(REG_STATUS, status);
+    env.wait_settled();
+    env.sb.check(done == t, $sformatf("TDONE %0d after the gate beat's pass, expected %0d", done, t));
+    env.sb.check(!status[STATUS_GATE_PASS_BIT], "STATUS shows a gate pass after the hold");
     quiet_pass();
 
     env.note("late beats right behind a gate beat");
