@@ -1,6 +1,6 @@
 // Gate beats under the scrubber
 
-class ldn_test_scrub_gate extends ldn_test_retry_corners;
+class ldn_test_scrub_gate extends ldn_test_gate;
 
   localparam int GATE_LIMIT = 5;
 
