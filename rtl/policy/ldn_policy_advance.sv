@@ -35,7 +35,7 @@ module ldn_policy_advance
 
   logic [5:0] valid_q;
 
-  // Stage A, low halves of T - S, now - S, 3W and 5W
+  // Stage A, halves of T - S and now - S, low halves of 3W and 5W
   logic [EPOCH_W-1:0] label_a;
   logic [TS_W-1:0] start_a;
   logic [WINDOW_W-1:0] window_a;
@@ -43,7 +43,8 @@ module ldn_policy_advance
   logic [TAG_W-1:0] tag_a;
   logic [HALF_W:0] ref_diff_lo_a;
   logic [HALF_W:0] now_diff_lo_a;
-  logic [HALF_W-1:0] ref_hi_a;
+  logic [HALF_W:0] ref_diff_hi_a;
+  logic [HALF_W:0] now_diff_hi_a;
   logic [HALF_W:0] triple_lo_a;
   logic [HALF_W:0] quintuple_lo_a;
 
@@ -115,7 +116,7 @@ module ldn_policy_advance
   assign busy = |valid_q;
   assign out_valid = valid_q[5];
 
-  // Subtract the low halves and form 3W and 5W
+  // Subtract both halves and form the low halves of 3W and 5W
   always_ff @(posedge clk) begin
     label_a <= in_entry.anchor.label;
     start_a <= in_entry.anchor.start;
@@ -124,28 +125,24 @@ module ldn_policy_advance
     tag_a <= in_tag;
     ref_diff_lo_a <= {1'b0, in_ref_time[HALF_W-1:0]} - {1'b0, in_entry.anchor.start[HALF_W-1:0]};
     now_diff_lo_a <= {1'b0, gate_now[HALF_W-1:0]} - {1'b0, in_entry.anchor.start[HALF_W-1:0]};
-    ref_hi_a <= in_ref_time[TS_W-1:HALF_W];
+    ref_diff_hi_a <= {1'b0, in_ref_time[TS_W-1:HALF_W]}
+        - {1'b0, in_entry.anchor.start[TS_W-1:HALF_W]};
+    now_diff_hi_a <= {1'b0, gate_now[TS_W-1:HALF_W]} - {1'b0, in_entry.anchor.start[TS_W-1:HALF_W]};
     triple_lo_a <= {1'b0, in_entry.window[HALF_W-1:0]} + {1'b0, in_entry.window[HALF_W-2:0], 1'b0};
     quintuple_lo_a <= {1'b0, in_entry.window[HALF_W-1:0]}
         + {1'b0, in_entry.window[HALF_W-3:0], 2'b00};
   end
 
-  // Finish the differences and multiples
+  // Take the low halves' borrows and finish the multiples. The borrow is a decrement
+  // only, because a three-operand subtract of the high halves missed the clock.
   always_ff @(posedge clk) begin
     label_b <= label_a;
     start_b <= start_a;
     window_b <= window_a;
     gate_b <= gate_a;
     tag_b <= tag_a;
-    ref_diff_b <= {
-      {1'b0, ref_hi_a} - {1'b0, start_a[TS_W-1:HALF_W]} - (HALF_W + 1)'(ref_diff_lo_a[HALF_W]),
-      ref_diff_lo_a[HALF_W-1:0]
-    };
-    now_diff_b <= {
-      {1'b0, gate_now[TS_W-1:HALF_W]} - {1'b0, start_a[TS_W-1:HALF_W]}
-          - (HALF_W + 1)'(now_diff_lo_a[HALF_W]),
-      now_diff_lo_a[HALF_W-1:0]
-    };
+    ref_diff_b <= {ref_diff_hi_a - (HALF_W + 1)'(ref_diff_lo_a[HALF_W]), ref_diff_lo_a[HALF_W-1:0]};
+    now_diff_b <= {now_diff_hi_a - (HALF_W + 1)'(now_diff_lo_a[HALF_W]), now_diff_lo_a[HALF_W-1:0]};
     triple_b <= {
       (MULTIPLE_W - HALF_W)'(window_a[WINDOW_W-1:HALF_W])
           + (MULTIPLE_W - HALF_W)'(window_a[WINDOW_W-1:HALF_W-1])
