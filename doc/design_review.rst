@@ -153,11 +153,13 @@ Second review
      - A gate pass moves anchors under requests already in flight, and a
        policy write during the pass restarts windows at a stale time.
      - high
-     - The pass waits for lookups in flight, policy and table commands wait
-       for the pass, and the held beat is accepted before any stolen slot,
-       also when the block has been disabled since.
+     - The pass waits for lookups in flight, and beats and stolen slots wait
+       from the gate beat to the end of its pass, also when the block has
+       been disabled since. Since the registered time gate, the gate beat is
+       accepted at once and decided by the rule of its own pass.
      - ``ldn_policy`` (commands meeting a gate pass), ``ldn_ingress`` (gate
-       pass with stolen slots pending) and top-level ``disable_held_beat``.
+       pass with stolen slots pending) and top-level ``disable_in_pass`` and
+       ``gate_pending``.
    * - S5
      - Whether a policy advances or restarts after a time jump depends on
        the sweeper's position.
@@ -443,3 +445,89 @@ on a row that frees 100,000 ns later, tier 1 denying with a wait of
 651,563 ns). A cost above the cap of any enabled tier now gives no time. The
 model test ``ldn_ref_retry_full_allow`` and the top-level ``retry_full_set``
 cover the case.
+
+Registered time gate, retry overflow and wildcard classification
+----------------------------------------------------------------
+
+The time gate decided after the handshake, the overflow case of the retry
+field and the TCAM of wildcard classification were reviewed together, from
+the requirements and the whole plan. Rows G1, G2, G4 and G5 are built and
+tested. G3 belongs to the TCAM, which is not built yet, so its fix is planned
+and no test covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - W 1 ms, anchor label 10. A gate beat at 15.3 ms, four windows past
+       the window of ``now``, takes label 14 and its way is written back
+       while TREADY is low. A scrubber that compared the way's epoch with
+       the stored label 10 would read it as 2^20 - 4 behind and clear it
+       before the pass advances the policy, and the count would be lost.
+     - high
+     - A scrub clears a way only when it is valid and its coarse expiry,
+       set from the start of its window plus 2W, has passed. The label is
+       never read, so a way up to four labels ahead of its policy's stored
+       label is live. No RTL change was needed, and the specification now
+       states the rule.
+     - ``ldn_ctr_path`` (ways one to five labels ahead kept, two and more
+       behind cleared, on a copy with a label rule it fails),
+       ``a_scrub_only_expired`` in the hazard checker, and top-level
+       ``scrub_gate`` (the scrubbers moved onto the gate beats' rows).
+   * - G2
+     - The gate compare must run from TDATA through a 64-bit compare into
+       the TREADY and grant registers in one cycle.
+     - not a fault
+     - TREADY is a register. The compare runs from the accepted beat into
+       the next cycle's hold and grant registers, an input-to-register path
+       inside the port's input budget, and no input but ``rst_n`` reaches an
+       output.
+     - ``make elab`` (no input-to-output path in any build),
+       ``make synth-unit UNIT=ldn_ingress`` (the compare into ``tready_q``
+       with 41 ps to spare in the netlist), ``make pnr UNIT=ldn_ingress``,
+       and top-level ``tready_registered``.
+   * - G3
+     - A TCAM entry rewritten from tenant 5 to tenant 9 in the slot after a
+       tenant-5 request. Written whole at the match stage, the request
+       matches the old entry and selects the new profile.
+     - medium
+     - Each part lands when the write's slot passes the stage that reads
+       it: value, mask and valid at the match stage, the profile at the
+       select stage.
+     - Not built yet.
+   * - G4
+     - ts 2^64 - 2^50 accepted, then a late beat at ts 0 denied on a 1 ms
+       tier. The wait rounds up to exp 55, frac 0, worth 2^64, which a
+       64-bit decode wraps to 0, so a carry test passes it and the field
+       shows a time that can never be used.
+     - low
+     - The check is made in the code domain. ``2^64 - 1 - ts`` is encoded
+       rounded down in an early stage, and the field holds no time when the
+       wait's code is above it.
+     - Top-level ``retry_late_overflow``, ``retry_late_sum`` (sums of
+       exactly 2^64 - 1 and one more) and ``retry_late_beyond`` (waits of
+       2^64 and above), ``ldn_ref_selftest`` and ``ldn_retry``.
+   * - G5
+     - 100,000 beats back to back with timestamps 1 us apart, a replay
+       faster than real time. ``T_done`` trails ``now`` by 4 to 8 ms, so a
+       gate beat comes about every 1,000 beats and the throughput falls to
+       about 0.2.
+     - low
+     - The specification states that the gate fires without a pause only
+       when the timestamps advance by more than 1 ms in about 8,200 cycles,
+       and the throughput targets are stated for timestamps that advance no
+       faster than real time.
+     - Top-level ``throughput_random``, ``throughput_hot`` and ``one_bank``
+       (timestamps at real time or slower) and ``gate_replay`` (1 us apart,
+       0.1953 requests per cycle).
+
+The same review found the gate's outcome sound, because a restart needs a
+jump of more than three windows, which is always a gate beat, and whole
+window advances keep the grid. Policy writes and control requests just before
+a gate beat were also found sound.
