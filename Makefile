@@ -24,17 +24,21 @@ MODEL_RUNS := $(MODELS:%=model-%)
 FRESH := fresh-lint fresh-test fresh-elab fresh-model
 
 .PHONY: all lint test elab model mutants clean check-tools print-test $(FRESH)
-.PHONY: lint-regs $(VERILATOR_LINT) $(SLANG_LINT) $(ELAB_RUNS) $(SIM_RUNS) $(VERILATOR_RUNS) $(MODEL_RUNS)
+.PHONY: lint-regs lint-sim-rows $(VERILATOR_LINT) $(SLANG_LINT) $(ELAB_RUNS) $(SIM_RUNS) $(VERILATOR_RUNS) $(MODEL_RUNS)
 
 all: lint test elab
 
 # Lint every shipped build with Verilator and slang
-lint: $(VERILATOR_LINT) $(SLANG_LINT) lint-regs
+lint: $(VERILATOR_LINT) $(SLANG_LINT) lint-regs lint-sim-rows
 	@$(SUMMARY) lint
 
 # Register header and testbench map against the register tables of the specification
 lint-regs: | fresh-lint
 	@$(CHECK) lint regs -- python3 dv/scripts/check_regs.py
+
+# Every top-level test, and each build and option set of a test, keeps a row marked sim
+lint-sim-rows: | fresh-lint
+	@$(CHECK) lint sim-rows -- python3 dv/tests/run_tests.py --check-tag sim
 
 $(VERILATOR_LINT): lint-verilator-%: | fresh-lint
 	@$(CHECK) lint verilator-$* -- verilator --lint-only -Wall syn/lint_waivers.vlt \
@@ -48,9 +52,11 @@ $(SLANG_LINT): lint-slang-%: | fresh-lint
 test: test-top-verilator test-top-sim $(VERILATOR_RUNS) $(SIM_RUNS)
 	@$(SUMMARY) test
 
-# Top-level tests of dv/tests/tests.list, each build compiled once per simulator
+# Top-level tests of dv/tests/tests.list, each build compiled once per simulator. Every row runs
+# under Verilator, and the simulator takes the rows marked sim unless TOP_SIM_ROWS is emptied.
 TOP_JOBS ?= $(JOBS)
 TOP_RUNNER = python3 dv/tests/run_tests.py --jobs $(TOP_JOBS)
+TOP_SIM_ROWS ?= --tagged sim
 
 # Make test holds one core a job. The two top-level runners start together and share make's
 # jobs, and a unit build takes one job, because make keeps the other jobs busy.
@@ -60,7 +66,7 @@ test: UNIT_BUILD_JOBS = 1
 .PHONY: test-top-sim test-top-verilator test-verilator coverage-stamp
 
 test-top-sim: | fresh-test
-	@$(TOP_RUNNER) --out build/dv/sim $(TOP_SIM_ARGS) --results build/results/test/top.sim.res || \
+	@$(TOP_RUNNER) --out build/dv/sim $(TOP_SIM_ARGS) $(TOP_SIM_ROWS) --results build/results/test/top.sim.res || \
 		test -s build/results/test/top.sim.res || echo "FAIL test top-runner sim" >build/results/test/top.sim.res
 
 # The Verilator runs always collect coverage, so make coverage needs no runs of its own
@@ -114,6 +120,23 @@ fresh-formal:
 # Apply every row of the mutant table
 mutants:
 	@dv/mutants/run.sh
+
+# Full regression outside CI: the CI targets with every top-level row in the simulator as well.
+# Each target runs even after a failure, and the verdicts are counted once at the end.
+REGRESS_TARGETS := lint test elab coverage formal mutants
+.PHONY: regress
+
+regress:
+	@rm -rf build/results
+	@for target in $(REGRESS_TARGETS); do \
+		echo "== make $$target"; start=$$(date +%s); \
+		if ! $(MAKE) -s --no-print-directory TOP_SIM_ROWS= $$target && \
+			! grep -qs '^FAIL' build/results/$$target/*.res; then \
+			mkdir -p build/results/regress; echo "FAIL regress make-$$target" >build/results/regress/make-$$target.res; \
+		fi; \
+		echo "== make $$target took $$(( $$(date +%s) - start )) s"; \
+	done
+	@$(SUMMARY) regress $(REGRESS_TARGETS)
 
 # Compare the admission rules with their exact forms, outside CI
 .PHONY: accuracy

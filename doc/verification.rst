@@ -302,31 +302,42 @@ and statistics), ``1tier``, ``no_event`` and ``no_stats``. The option
 option that begins with ``+`` (for example ``+requests=6000``) is passed to
 the test as a plusarg in either simulator.
 
+The option word ``sim`` marks a row that CI also runs in the simulator. It
+selects the row and is never passed to the test. Every row runs under
+Verilator, which measures the coverage. Every test must have at least one row
+marked ``sim``, and so must every build and option set of a test. Only a row
+that repeats another row of its test on a new seed is left unmarked.
+``make lint`` fails when a test, a build of a test or an option set of a test
+has no marked row (``lint sim-rows``). ``make regress`` runs every row in
+both simulators.
+
 You run the list under Verilator with::
 
    python3 dv/tests/run_tests.py --jobs 2
 
 The runner compiles the builds side by side into ``build/dv``, dividing
 ``--build-jobs`` among them, runs every entry, prints one line per run and
-closes with ``N passed, M failed``. A run passes only when it exits 0 and its
-log closes with ``N passed, 0 failed``. The runs start longest first, using
-the times of the previous run kept in ``timings.json`` of the output folder.
-Use ``--only REGEX`` to select runs and ``--coverage`` to collect line,
-branch and cover point counts. For the team simulator the runner takes a run
-template (``--simulator command --run-cmd ...``), which ``tools/`` supplies.
+closes with ``N passed, M failed``. A run passes only when it exits 0 and its log closes with ``N passed, 0 failed``. The runs
+start longest first, using the times of the previous run kept in
+``timings.json`` of the output folder. Use ``--only REGEX`` to select runs,
+``--tagged sim`` to take only the marked rows and ``--coverage`` to collect
+line, branch and cover point counts. For the team simulator the runner takes
+a run template (``--simulator command --run-cmd ...``), which ``tools/``
+supplies.
 The simulator keeps each compiled build in ``build/sim-cache``, so every build
 and option set is compiled once for all its runs, and the unit tests once for
 all their seeds.
 
-``make test`` runs every unit test of ``dv/tests.mk`` and every entry of
-``dv/tests/tests.list`` in both simulators. Its Verilator runs are built with
-coverage on and leave one coverage database for each run that passes, so
-``make coverage`` reads them and builds no testbench of its own.
+``make test`` runs every unit test of ``dv/tests.mk`` in both simulators,
+every row of ``dv/tests/tests.list`` under Verilator and the rows marked
+``sim`` in the simulator. Its Verilator runs are built with coverage on and
+leave one coverage database for each run that passes, so ``make coverage``
+reads them and builds no testbench of its own.
+
 Under ``make test`` every job that make was given (``make -j2``) holds one
 core. The two top-level runners start together and each takes half of the
-jobs (``TOP_JOBS``), and each unit build compiles with one job. A unit or
-top-level target that you call on its own takes all of make's jobs, or one
-job without ``-j``. You can set the count of a single run with
+jobs (``TOP_JOBS``), and each unit build compiles with one job. A unit or top-level target that you
+call on its own takes all of make's jobs, or one job without ``-j``. You can set the count of a single run with
 ``BUILD_JOBS`` when you call ``dv/scripts/run_test.sh`` directly. Each
 simulator run takes one thread.
 

@@ -17,13 +17,16 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 
 BUILDS = ("default", "1tier", "no_event", "no_stats")
 
+# Option words that mark a row and never reach the test
+TAGS = ("sim",)
+
 CLOSING_LINE = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
 
 # The error limit lets a run go on past a failed assertion and exit 0, so the log decides
 ASSERTION_FAILED = re.compile(r"%Error|Assertion failed")
 
 
-def read_list(path, only):
+def read_list(path, only, tagged=None):
     entries = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.split("#", 1)[0].strip()
@@ -35,11 +38,35 @@ def read_list(path, only):
         name, build, seed = fields[:3]
         if build not in BUILDS:
             sys.exit(f"{path}:{number}: unknown build {build}")
-        entry = {"test": name, "build": build, "seed": seed, "options": fields[3:]}
+        options = [word for word in fields[3:] if word not in TAGS]
+        tags = [word for word in fields[3:] if word in TAGS]
+        entry = {"test": name, "build": build, "seed": seed, "options": options, "tags": tags}
         if only and not re.search(only, f"{name} {build} {seed}"):
+            continue
+        if tagged and tagged not in tags:
             continue
         entries.append(entry)
     return entries
+
+
+def unmarked(entries, tag):
+    """Each test, build, and build with options of a test, that no row marked with the tag runs."""
+    marked = [entry for entry in entries if tag in entry["tags"]]
+    problems = []
+    for test in sorted({entry["test"] for entry in entries}):
+        if not any(entry["test"] == test for entry in marked):
+            problems.append(f"test {test} has no row marked {tag}")
+    for test, build, options in sorted({(entry["test"], entry["build"], tuple(entry["options"]))
+                                        for entry in entries}):
+        if not any((entry["test"], entry["build"], tuple(entry["options"])) == (test, build, options)
+                   for entry in marked):
+            shown = " ".join((build,) + options)
+            problems.append(f"test {test} has no row marked {tag} in {shown}")
+    for build in BUILDS:
+        if any(entry["build"] == build for entry in entries) and \
+                not any(entry["build"] == build for entry in marked):
+            problems.append(f"build {build} has no row marked {tag}")
+    return problems
 
 
 def file_list(args, build, out, write=False):
@@ -137,6 +164,8 @@ def main():
                         help="NAME=TEXT added to the run for tests that carry option NAME")
     parser.add_argument("--design", help="file list used instead of the design's own")
     parser.add_argument("--only", help="regular expression on 'test build seed'")
+    parser.add_argument("--tagged", help="run only the rows that carry this option word (sim)")
+    parser.add_argument("--check-tag", help="fail when a test or build has no row with this word")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--build-jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900)
@@ -148,7 +177,17 @@ def main():
     if args.simulator != "verilator" and not args.run_cmd:
         sys.exit("--run-cmd is needed unless the simulator is verilator")
 
-    entries = read_list(pathlib.Path(args.list), args.only)
+    # Check the marks of the whole list and stop
+    if args.check_tag:
+        entries = read_list(pathlib.Path(args.list), None)
+        problems = unmarked(entries, args.check_tag)
+        for problem in problems:
+            print(f"{args.list}: {problem}")
+        count = sum(args.check_tag in entry["tags"] for entry in entries)
+        print(f"{count} of {len(entries)} rows marked {args.check_tag}, {len(problems)} problems")
+        sys.exit(1 if problems else 0)
+
+    entries = read_list(pathlib.Path(args.list), args.only, args.tagged)
     if not entries:
         sys.exit("no test selected")
     out = pathlib.Path(args.out).resolve()

@@ -73,8 +73,9 @@ These are the features of release 1.0.
 | Command | What it does |
 |---|---|
 | `bash .ci/run` | The CI run: installs what it needs, then `make lint test elab coverage formal mutants`. |
-| `make lint` | Verilator and slang on every shipped build. |
-| `make test` | Unit and top-level tests in the simulator and under Verilator, every checker bound. |
+| `make regress` | The full regression: the targets of `.ci/run` with every top-level row in the simulator as well (outside CI). |
+| `make lint` | Verilator and slang on every shipped build, and a check that every top-level test and build keeps a row marked `sim`. |
+| `make test` | Every unit test in the simulator and under Verilator, every row of `dv/tests/tests.list` under Verilator and the rows marked `sim` in the simulator, every checker bound. |
 | `make elab` | Synthesis lint of every shipped build. |
 | `make coverage` | Line and branch coverage and the cover points, from the Verilator runs of `make test`. |
 | `make formal` | The SymbiYosys proofs. |
