@@ -58,10 +58,10 @@ TOP_JOBS ?= $(JOBS)
 TOP_RUNNER = python3 dv/tests/run_tests.py --jobs $(TOP_JOBS)
 TOP_SIM_ROWS ?= --tagged sim
 
-# Make test holds one core a job. The two top-level runners start together and share make's
-# jobs, and a unit build takes one job, because make keeps the other jobs busy.
+# Make test holds one core a job. The two top-level runners start together, each in one job of
+# make, and take further jobs from make's jobserver whenever one is free, so that neither waits
+# on a core that the other has finished with. A unit build takes one job.
 UNIT_BUILD_JOBS ?= $(JOBS)
-test: TOP_JOBS = $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
 test: UNIT_BUILD_JOBS = 1
 .PHONY: test-top-sim test-top-verilator test-verilator coverage-stamp
 

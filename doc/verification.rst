@@ -315,9 +315,10 @@ You run the list under Verilator with::
 
    python3 dv/tests/run_tests.py --jobs 2
 
-The runner compiles the builds side by side into ``build/dv``, dividing
-``--build-jobs`` among them, runs every entry, prints one line per run and
-closes with ``N passed, M failed``. A run passes only when it exits 0 and its log closes with ``N passed, 0 failed``. The runs
+The runner compiles the builds into ``build/dv``, the build with the most
+runs first, and starts the runs of a build as soon as it is built. It prints
+one line per run and closes with ``N passed, M failed``. A run passes only
+when it exits 0 and its log closes with ``N passed, 0 failed``. The runs
 start longest first, using the times of the previous run kept in
 ``timings.json`` of the output folder. Use ``--only REGEX`` to select runs,
 ``--tagged sim`` to take only the marked rows and ``--coverage`` to collect
@@ -326,7 +327,9 @@ a run template (``--simulator command --run-cmd ...``), which ``tools/``
 supplies.
 The simulator keeps each compiled build in ``build/sim-cache``, so every build
 and option set is compiled once for all its runs, and the unit tests once for
-all their seeds.
+all their seeds. The runner lets one run of each build and option set compile
+it before the other runs of that image start, because runs that start
+together on an empty cache would each compile it.
 
 ``make test`` runs every unit test of ``dv/tests.mk`` in both simulators,
 every row of ``dv/tests/tests.list`` under Verilator and the rows marked
@@ -335,8 +338,12 @@ leave one coverage database for each run that passes, so ``make coverage``
 reads them and builds no testbench of its own.
 
 Under ``make test`` every job that make was given (``make -j2``) holds one
-core. The two top-level runners start together and each takes half of the
-jobs (``TOP_JOBS``), and each unit build compiles with one job. A unit or top-level target that you
+core. The two top-level runners start together in one job of make each and
+take further jobs from make's jobserver whenever one is free, so a runner
+with many runs left gets the cores that the other runner and the unit tests
+have finished with. Each unit build and each top-level build compiles with
+one job. A make older than 4.4 does not pass its jobserver to the runners,
+and each runner then keeps to one job. A unit or top-level target that you
 call on its own takes all of make's jobs, or one job without ``-j``. You can set the count of a single run with
 ``BUILD_JOBS`` when you call ``dv/scripts/run_test.sh`` directly. Each
 simulator run takes one thread.

@@ -152,6 +152,84 @@ def run_one(args, entry, out, binaries):
     return entry, name, passed, code, time.time() - started, log
 
 
+class Slots:
+    """Job slots: the one that make gave the runner, and more from make's jobserver.
+
+    Without a jobserver the runner takes up to its job count. With one that it cannot open, as
+    under a make older than 4.4, it keeps to its own slot to avoid running more jobs than make
+    was given.
+    """
+
+    def __init__(self, limit):
+        self.limit = limit
+        self.own_free = True
+        self.fifo = None
+        flags = os.environ.get("MAKEFLAGS", "")
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", flags)
+        if match:
+            try:
+                self.fifo = os.open(match.group(1), os.O_RDWR | os.O_NONBLOCK)
+            except OSError:
+                self.fifo = None
+        self.shared = self.fifo is not None
+        if not self.shared and "--jobserver-auth=" in flags:
+            self.limit = 1
+
+    def take(self, running):
+        if running >= self.limit:
+            return None
+        if self.own_free:
+            self.own_free = False
+            return "own"
+        if not self.shared:
+            return "free"
+        try:
+            return os.read(self.fifo, 1) or None
+        except BlockingIOError:
+            return None
+
+    def give(self, slot):
+        if slot == "own":
+            self.own_free = True
+        elif slot != "free":
+            os.write(self.fifo, slot)
+
+
+def schedule(tasks, slots, report):
+    """Run each task in a free slot once the task it waits for is done, in the order given.
+
+    A task whose report returns False takes the tasks that wait for it off the list.
+    """
+    pending = list(tasks)
+    done = set()
+    running = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, slots.limit)) as pool:
+        while pending or running:
+            for task in list(pending):
+                if task["after"] is not None and task["after"] not in done:
+                    continue
+                slot = slots.take(len(running))
+                if slot is None:
+                    break
+                pending.remove(task)
+                running[pool.submit(task["run"])] = (task, slot)
+
+            if not running:
+                for task in pending:
+                    print(f"not run: {task['key']} waits for {task['after']}", flush=True)
+                return
+
+            # Poll, because a slot can come free in make as well as here
+            finished, _ = concurrent.futures.wait(
+                running, timeout=1, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in finished:
+                task, slot = running.pop(future)
+                slots.give(slot)
+                done.add(task["key"])
+                if not report(task, future.result()):
+                    pending = [other for other in pending if other["after"] != task["key"]]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", default=str(ROOT / "dv/tests/tests.list"))
@@ -201,12 +279,24 @@ def main():
     for build in {entry["build"] for entry in entries}:
         file_list(args, build, out, write=True)
 
+    # Start the longest runs first, by the times of the last run
+    timings_file = out / "timings.json"
+    timings = json.loads(timings_file.read_text()) if timings_file.exists() else {}
+    entries.sort(key=lambda entry: -timings.get(run_name(entry), 0.0))
+
     binaries = {}
     failures = []
+    passed = 0
+    slots = Slots(args.jobs)
+    tasks = []
+
     if args.simulator == "verilator":
-        builds = sorted({entry["build"] for entry in entries})
+        # Build the variants with the most runs first, each in one slot, and start the runs of
+        # a build as soon as it is built
+        builds = sorted({entry["build"] for entry in entries},
+                        key=lambda build: -sum(entry["build"] == build for entry in entries))
         workers = max(1, min(len(builds), args.build_jobs))
-        per_build = max(1, args.build_jobs // workers)
+        per_build = 1 if slots.shared else max(1, args.build_jobs // workers)
 
         # Compile through ccache where it is installed
         environment = dict(os.environ)
@@ -216,43 +306,61 @@ def main():
 
         def build_one(build):
             command, binary = build_verilator(args, build, out, per_build)
+            binaries[build] = binary
             log = out / "logs" / f"build_{build}.log"
             started = time.time()
             with open(log, "w") as handle:
                 result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
                                         env=environment)
-            return build, binary, result.returncode, time.time() - started, log
+            return build, result.returncode, time.time() - started, log
 
-        # Build the variants side by side, sharing the build jobs
         print(f"building {', '.join(builds)} with Verilator, {per_build} jobs each", flush=True)
-        with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-            for build, binary, code, seconds, log in pool.map(build_one, builds):
-                if code != 0:
-                    print(f"FAIL build {build} ({seconds:.0f} s), see {log}", flush=True)
-                    failures.append(f"build {build}")
-                else:
-                    print(f"built {build} ({seconds:.0f} s)", flush=True)
-                binaries[build] = binary
-        entries = [entry for entry in entries if f"build {entry['build']}" not in failures]
+        tasks += [{"key": f"build {build}", "after": None, "build": build,
+                   "run": lambda build=build: build_one(build)} for build in builds]
+        openers = {}
+        after = lambda entry: f"build {entry['build']}"
+    else:
+        # Let one run of each image of the simulator compile it before the other runs start,
+        # so that the image is compiled once. The shortest run of the image goes first.
+        image = lambda entry: (entry["build"], tuple(option for option in entry["options"]
+                                                      if not option.startswith("+")))
+        openers = {}
+        for entry in sorted(entries, key=lambda entry: timings.get(run_name(entry), 0.0)):
+            openers.setdefault(image(entry), run_name(entry))
+        after = lambda entry: (None if openers[image(entry)] == run_name(entry)
+                               else f"run {openers[image(entry)]}")
 
-    # Start the longest runs first, by the times of the last run
-    timings_file = out / "timings.json"
-    timings = json.loads(timings_file.read_text()) if timings_file.exists() else {}
-    entries.sort(key=lambda entry: -timings.get(run_name(entry), 0.0))
+    opening = set(openers.values())
+    runs = [{"key": f"run {run_name(entry)}", "after": after(entry), "entry": entry,
+             "run": lambda entry=entry: run_one(args, entry, out, binaries)} for entry in entries]
+    tasks += [task for task in runs if run_name(task["entry"]) in opening]
+    tasks += [task for task in runs if run_name(task["entry"]) not in opening]
 
-    passed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_one, args, entry, out, binaries) for entry in entries]
-        for done, job in enumerate(concurrent.futures.as_completed(jobs), 1):
-            entry, name, ok, code, seconds, log = job.result()
-            status = "PASS" if ok else "FAIL"
-            print(f"[{done}/{len(jobs)}] {status} {name} ({seconds:.1f} s)"
-                  + ("" if ok else f" exit {code}, see {log}"), flush=True)
-            timings[name] = round(seconds, 1)
-            if ok:
-                passed += 1
-            else:
-                failures.append(name)
+    def report(task, result):
+        nonlocal passed
+        if "build" in task:
+            build, code, seconds, log = result
+            if code == 0:
+                print(f"built {build} ({seconds:.0f} s)", flush=True)
+                return True
+            print(f"FAIL build {build} ({seconds:.0f} s), see {log}", flush=True)
+            failures.append(f"build {build}")
+            return False
+        entry, name, ok, code, seconds, log = result
+        report.done += 1
+        status = "PASS" if ok else "FAIL"
+        print(f"[{report.done}/{len(runs)}] {status} {name} ({seconds:.1f} s)"
+              + ("" if ok else f" exit {code}, see {log}"), flush=True)
+        timings[name] = round(seconds, 1)
+        if ok:
+            passed += 1
+        else:
+            failures.append(name)
+        return True
+
+    report.done = 0
+    schedule(tasks, slots, report)
+    entries = [entry for entry in entries if f"build {entry['build']}" not in failures]
     timings_file.write_text(json.dumps(timings, indent=1, sort_keys=True) + "\n")
 
     if args.results:
