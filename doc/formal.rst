@@ -28,7 +28,7 @@ choice when an access is accepted (a register access), names the object, and
 the harness keeps a small model of what that object must see. Because the
 proof holds for every value of that input, it holds for every object.
 
-Unbounded proofs use k-induction (``smtbmc`` with yices) or property-directed
+Unbounded proofs use k-induction (``smtbmc`` with yices or bitwuzla) or property-directed
 reachability (``abc pdr``). Where k-induction needs them, the harness states
 helper invariants over the unit's internal state. They are proved with the
 property and are listed with it below. A bounded proof gives its depth in
@@ -61,7 +61,7 @@ Results
      - 45 s
    * - ``ldn_ctr_bank`` prove
      - Forwarding returns the youngest value
-     - smtbmc yices, k-induction
+     - smtbmc bitwuzla, k-induction
      - unbounded (k = 8)
      - pass
      - 230 s
@@ -137,6 +137,43 @@ bucket level`_, and so does its cover time.
 A depth of 24 cycles decides every slot that enters the counter path in the
 first 11 cycles after reset, more than the six slots ahead that the hazard
 window compares.
+
+Solvers
+-------
+
+Three cover tasks run on boolector and the counter bank proof on bitwuzla,
+because each reached the same result several times faster than on its
+earlier solver. Every cover task reached the same cover points at the same
+steps, and the proof passed at the same k. The table gives the CPU time of
+each task, with the proofs run on two cores (``taskset -c 6,7``) and other
+tasks beside them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Earlier solver
+     - Solver now
+   * - ``ldn_ctr_bank`` prove
+     - yices, 167 s
+     - bitwuzla, 51 s
+   * - ``ldn_ctr_bank`` cover
+     - yices, 168 s
+     - boolector, 7 s
+   * - ``ldn_ctr_path_bucket`` cover
+     - bitwuzla, 423 s
+     - boolector, 267 s
+   * - ``ldn_event`` cover
+     - yices, 97 s
+     - boolector, 4 s
+
+Boolector was slower on the other tasks that were tried, and those keep their
+solvers. On ``ldn_ctr_bank`` prove it had not finished after 325 s, on
+``ldn_ctr_path_bucket`` step_24 after 446 s (bitwuzla 208 s), and on
+``ldn_ctr_path_count`` it was still at step 18 of the BMC after four minutes
+and at step 19 of the cover task after seven, where bitwuzla finishes each
+task in under four minutes. ``ldn_ctr_path_order`` cover took 63 s against
+31 s on yices.
 
 Event completion
 ----------------

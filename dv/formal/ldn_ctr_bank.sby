@@ -12,7 +12,8 @@ cover: mode cover
 cover: depth 20
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc boolector
 
 [script]
 read_slang -F dv/formal/ldn_ctr_bank_formal.f --top ldn_ctr_bank_formal
