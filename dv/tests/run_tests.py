@@ -198,7 +198,8 @@ class Slots:
 def schedule(tasks, slots, report):
     """Run each task in a free slot once the task it waits for is done, in the order given.
 
-    A task whose report returns False takes the tasks that wait for it off the list.
+    A task whose report returns False takes the tasks that wait for it off the list. The tasks
+    that could not start are returned.
     """
     pending = list(tasks)
     done = set()
@@ -216,8 +217,8 @@ def schedule(tasks, slots, report):
 
             if not running:
                 for task in pending:
-                    print(f"not run: {task['key']} waits for {task['after']}", flush=True)
-                return
+                    print(f"FAIL {task['key']}, not run, waits for {task['after']}", flush=True)
+                return pending
 
             # Poll, because a slot can come free in make as well as here
             finished, _ = concurrent.futures.wait(
@@ -228,6 +229,7 @@ def schedule(tasks, slots, report):
                 done.add(task["key"])
                 if not report(task, future.result()):
                     pending = [other for other in pending if other["after"] != task["key"]]
+    return []
 
 
 def main():
@@ -359,7 +361,8 @@ def main():
         return True
 
     report.done = 0
-    schedule(tasks, slots, report)
+    failures += [run_name(task["entry"]) for task in schedule(tasks, slots, report)
+                 if "entry" in task]
     entries = [entry for entry in entries if f"build {entry['build']}" not in failures]
     timings_file.write_text(json.dumps(timings, indent=1, sort_keys=True) + "\n")
 
