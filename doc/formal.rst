@@ -64,7 +64,7 @@ Results
      - smtbmc bitwuzla, k-induction
      - unbounded (k = 8)
      - pass
-     - 230 s
+     - 54 s
    * - ``ldn_ctr_path_order`` prove
      - Verdicts leave the commit in acceptance order, and every slot commits
        within a fixed bound
@@ -141,39 +141,45 @@ window compares.
 Solvers
 -------
 
-Three cover tasks run on boolector and the counter bank proof on bitwuzla,
-because each reached the same result several times faster than on its
-earlier solver. Every cover task reached the same cover points at the same
-steps, and the proof passed at the same k. The table gives the CPU time of
-each task, with the proofs run on two cores (``taskset -c 6,7``) and other
-tasks beside them.
+The counter bank proof runs on bitwuzla, because it passed at the same k in
+46 s of solver time against 129 s on yices, the two run side by side on one
+core each (``taskset -c 6`` and ``taskset -c 7``). Boolector had not
+finished it after 325 s. The slowest other tasks were tried on another
+solver and keep their own. The times below are solver times. Those marked
+CI come from the two-core run of ``.ci/run`` given in the verification
+document, those marked alone from side-by-side runs as above, and a solver
+that was much slower was tried once beside other proofs and stopped.
 
 .. list-table::
    :header-rows: 1
 
    * - Task
-     - Earlier solver
-     - Solver now
-   * - ``ldn_ctr_bank`` prove
-     - yices, 167 s
-     - bitwuzla, 51 s
-   * - ``ldn_ctr_bank`` cover
-     - yices, 168 s
-     - boolector, 7 s
+     - Solver kept
+     - Tried instead
    * - ``ldn_ctr_path_bucket`` cover
-     - bitwuzla, 423 s
-     - boolector, 267 s
+     - bitwuzla, 218 s (alone)
+     - boolector, 201 s (alone), the same cover points at the same steps
+   * - ``ldn_ctr_path_bucket`` step_24
+     - bitwuzla, 176 s (CI)
+     - boolector, stopped undecided after 446 s
+   * - ``ldn_ctr_path_count`` bmc
+     - bitwuzla, 88 s (CI)
+     - boolector, stopped at step 18 after 4 minutes
+   * - ``ldn_ctr_path_count`` cover
+     - bitwuzla, 100 s (CI)
+     - boolector, stopped at step 19 after 6 minutes
+   * - ``ldn_ctr_path_order`` cover
+     - yices, 9 s (CI)
+     - boolector, 59 s
    * - ``ldn_event`` cover
-     - yices, 97 s
-     - boolector, 4 s
+     - yices, 11 s (alone)
+     - boolector, 5 s (alone)
+   * - ``ldn_ctr_bank`` cover
+     - yices, 1 s (alone)
+     - boolector, 1 s (alone)
 
-Boolector was slower on the other tasks that were tried, and those keep their
-solvers. On ``ldn_ctr_bank`` prove it had not finished after 325 s, on
-``ldn_ctr_path_bucket`` step_24 after 446 s (bitwuzla 208 s), and on
-``ldn_ctr_path_count`` it was still at step 18 of the BMC after four minutes
-and at step 19 of the cover task after seven, where bitwuzla finishes each
-task in under four minutes. ``ldn_ctr_path_order`` cover took 63 s against
-31 s on yices.
+A gain of a few seconds, or of less than a tenth, was not worth a change of
+solver.
 
 Event completion
 ----------------

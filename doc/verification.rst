@@ -383,59 +383,88 @@ Continuous integration
 ``.ci/run`` installs any missing base package, checks that every tool is on
 the path, and then runs these targets in order with ``make -j`` and the
 machine's core count. It runs every target even after a failure, prints the
-time of each, and closes with ``N passed, M failed`` over all of them. The
-aim is thirty minutes on eight cores. The job is stopped after two hours.
+time of each, and closes with ``N passed, M failed`` over all of them. CI
+must pass within 75 minutes on a machine of two cores, and the job is
+stopped after two hours. ``make regress`` runs the same targets with every
+top-level row in the simulator as well, and counts the verdicts in the same
+way.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 56 30
+   :widths: 14 50 18 18
 
    * - Target
      - What it runs
-     - Time
+     - CI, two cores
+     - ``make regress``, two cores
    * - ``make lint``
-     - Verilator and slang lint of the four shipped builds, and a check of
-       the C register header and the testbench register package against the
-       register tables of the interface specification.
-     - 11 s
+     - Verilator and slang lint of the four shipped builds, a check of the
+       C register header and the testbench register package against the
+       register tables of the interface specification, and the check of the
+       rows marked ``sim``.
+     - 16 s
+     - 16 s
    * - ``make test``
-     - Every unit test of ``dv/tests.mk`` on its seeds and every entry of
-       ``dv/tests/tests.list``, each in the simulator and under Verilator
-       with assertions and coverage on. Every checker is bound in every run.
-     - 2,436 s
+     - Every unit test of ``dv/tests.mk`` on its seeds in both simulators,
+       every row of ``dv/tests/tests.list`` under Verilator and the rows
+       marked ``sim`` in the simulator, with assertions and coverage on.
+       Under ``make regress`` every row runs in the simulator as well. Every
+       checker is bound in every run.
+     - 2,371 s
+     - about 2,440 s
    * - ``make elab``
      - Synthesis lint of the four shipped builds.
-     - 2 s
+     - 1 s
+     - 1 s
    * - ``make coverage``
      - Inventories of the four builds, then the merged report of the
        databases of ``make test``.
-     - 119 s
+     - 124 s
+     - 124 s
    * - ``make formal``
      - Every task of every ``.sby`` file in ``dv/formal/``.
-     - 565 s
+     - 917 s
+     - 917 s
    * - ``make mutants``
      - Every row of ``dv/mutants/mutants.tsv``.
-     - 198 s
+     - 386 s
+     - 386 s
+   * - Whole run
+     - ``.ci/run``, or ``make regress`` after the installs.
+     - 63 min 40 s
+     - about 65 min
 
-The times are of one run of ``.ci/run`` on a fresh clone of this revision
-with an empty home folder. It started on six cores (``taskset -c 2-7``) and
-was given all eight after 30 minutes, once the two-core run below was
-stopped, and it took 55 minutes 31 seconds, closing with 472 passed and
-0 failed. The simulator compiles each file list once for all its
-seeds and tests, the mutant run takes the unmutated verdict of a row's test
-from ``make test`` while that verdict is current, and the top-level Verilator
-builds optimize only the code that runs every cycle.
+The CI times are of one run of ``.ci/run`` on a fresh clone with an empty
+home folder, held to two cores (``taskset -c 6,7``) while other jobs ran on
+the other six cores of the machine. It closed with 541 passed and
+0 failed, with the two runs of ``retry_late_overflow`` reported as known
+issues. ``make regress`` was not run whole on two cores. It runs nine more
+rows in the simulator than CI, and their marked twins (the same test, build
+and options on another seed) took 130 s of one core in all in that run, so
+its ``make test`` should take about a minute longer and its other targets
+the same.
 
-A run held to two cores (``taskset -c 0,1``, with every other process of the
-machine kept off those cores) on the revision just before the last timing fix
-of the policy lookup was stopped after 64 minutes, inside ``make test``.
-Lint had passed in 21 s, the simulator's 156 top-level runs had passed, and
-113 of the 156 Verilator top-level runs had passed. The four top-level
-Verilator builds took 14 to 23 minutes each, built together on the two cores,
-and they are most of the time. With the two-core times of the other targets
-from the earlier revision, the whole run comes to about 105 minutes. That is
-inside the two hours at which CI is stopped but above the 90 minutes aimed
-at, and ``dv/known_issues.txt`` lists it.
+The work of ``make test`` came to 4,721 s of one core in that run: the
+four top-level Verilator builds 926 s, the top-level runs 1,461 s under
+Verilator and 1,436 s in the simulator, and the unit builds and runs 898 s.
+The target took 2,371 s, so both cores were busy to its end. The runners
+take further jobs from make's jobserver, so a runner with many runs left
+gets a core that the other runner or a unit test has finished with. In this
+run the two runners had nearly equal work, so the gain over one job each
+was small. Leaving
+the nine repeated seeds out of the simulator saves about 65 s, because only
+nine of the 186 rows repeat a build and option set of their test. The
+counter bank proof moved to a faster solver (see *Formal proofs*, section
+*Solvers*). In the run above the cover tasks of ``ldn_ctr_bank``,
+``ldn_ctr_path_bucket`` and ``ldn_event`` ran on boolector as well. They are
+back on their own solvers, which side-by-side runs found slower by 17 s of
+one core in all.
+
+An earlier revision took 102 minutes 57 seconds held to cores 0 and 1 while
+another CI run used the other six cores (``make test`` 3,983 s, ``make
+coverage`` 174 s, ``make formal`` 1,415 s, ``make mutants`` 583 s). Coverage
+and mutants, which did not change, ran 1.4 to 1.5 times faster in the run
+above, so most of the difference comes from the load beside the run.
 
 Tests
 -----

@@ -13,7 +13,7 @@ cover: depth 20
 
 [engines]
 prove: smtbmc bitwuzla
-cover: smtbmc boolector
+cover: smtbmc yices
 
 [script]
 read_slang -F dv/formal/ldn_ctr_bank_formal.f --top ldn_ctr_bank_formal

@@ -32,7 +32,7 @@ bmc: smtbmc bitwuzla
 step_22: smtbmc bitwuzla -- --assume-skipped 0
 step_23: smtbmc bitwuzla -- --assume-skipped 0
 step_24: smtbmc bitwuzla -- --assume-skipped 0
-cover: smtbmc boolector
+cover: smtbmc bitwuzla
 
 [script]
 read_slang -F dv/formal/ldn_ctr_path_bucket_formal.f --top ldn_ctr_path_bucket_formal

@@ -13,7 +13,7 @@ cover: depth 40
 
 [engines]
 bmc: abc bmc3
-cover: smtbmc boolector
+cover: smtbmc yices
 
 [script]
 read_slang -F dv/formal/ldn_event_formal.f --top ldn_event_formal
