@@ -457,7 +457,7 @@ nine of the 186 rows repeat a build and option set of their test. The
 counter bank proof moved to a faster solver (see *Formal proofs*, section
 *Solvers*). In the run above the cover tasks of ``ldn_ctr_bank``,
 ``ldn_ctr_path_bucket`` and ``ldn_event`` ran on boolector as well. They are
-back on their own solvers, which side-by-side runs found slower by 17 s of
+back on their own solvers, which side-by-side runs found slower by 23 s of
 one core in all.
 
 An earlier revision took 102 minutes 57 seconds held to cores 0 and 1 while
