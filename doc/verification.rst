@@ -411,7 +411,7 @@ way.
        Under ``make regress`` every row runs in the simulator as well. Every
        checker is bound in every run.
      - 2,371 s
-     - about 2,440 s
+     - about 2,470 s
    * - ``make elab``
      - Synthesis lint of the four shipped builds.
      - 1 s
@@ -439,9 +439,11 @@ home folder, held to two cores (``taskset -c 6,7``) while other jobs ran on
 the other six cores of the machine. It closed with 541 passed and
 0 failed, with the two runs of ``retry_late_overflow`` reported as known
 issues. ``make regress`` was not run whole on two cores. It runs nine more
-rows in the simulator than CI, and their marked twins (the same test, build
-and options on another seed) took 130 s of one core in all in that run, so
-its ``make test`` should take about a minute longer and its other targets
+rows in the simulator than CI. Run alone on the same two cores, those nine
+took 120 s (221 s of one core, with three builds compiled afresh), and
+their marked twins (the same test, build and options on another seed) took
+130 s of one core in the CI run. The regression's ``make test`` should
+therefore take one to two minutes longer than in CI, and its other targets
 the same.
 
 The work of ``make test`` came to 4,721 s of one core in that run: the
@@ -451,11 +453,10 @@ The target took 2,371 s, so both cores were busy to its end. The runners
 take further jobs from make's jobserver, so a runner with many runs left
 gets a core that the other runner or a unit test has finished with. In this
 run the two runners had nearly equal work, so the gain over one job each
-was small. Leaving
-the nine repeated seeds out of the simulator saves about 65 s, because only
-nine of the 186 rows repeat a build and option set of their test. The
-counter bank proof moved to a faster solver (see *Formal proofs*, section
-*Solvers*). In the run above the cover tasks of ``ldn_ctr_bank``,
+was small. Leaving the nine repeated seeds out of the simulator saves one to
+two minutes, because only nine of the 186 rows repeat a build and option set
+of their test. The counter bank proof moved to a faster solver (see *Formal
+proofs*, section *Solvers*). In the run above the cover tasks of ``ldn_ctr_bank``,
 ``ldn_ctr_path_bucket`` and ``ldn_event`` ran on boolector as well. They are
 back on their own solvers, which side-by-side runs found slower by 23 s of
 one core in all.
