@@ -28,7 +28,7 @@ choice when an access is accepted (a register access), names the object, and
 the harness keeps a small model of what that object must see. Because the
 proof holds for every value of that input, it holds for every object.
 
-Unbounded proofs use k-induction (``smtbmc`` with yices) or property-directed
+Unbounded proofs use k-induction (``smtbmc`` with yices or bitwuzla) or property-directed
 reachability (``abc pdr``). Where k-induction needs them, the harness states
 helper invariants over the unit's internal state. They are proved with the
 property and are listed with it below. A bounded proof gives its depth in
@@ -61,10 +61,10 @@ Results
      - 45 s
    * - ``ldn_ctr_bank`` prove
      - Forwarding returns the youngest value
-     - smtbmc yices, k-induction
+     - smtbmc bitwuzla, k-induction
      - unbounded (k = 8)
      - pass
-     - 230 s
+     - 54 s
    * - ``ldn_ctr_path_order`` prove
      - Verdicts leave the commit in acceptance order, and every slot commits
        within a fixed bound
@@ -137,6 +137,49 @@ bucket level`_, and so does its cover time.
 A depth of 24 cycles decides every slot that enters the counter path in the
 first 11 cycles after reset, more than the six slots ahead that the hazard
 window compares.
+
+Solvers
+-------
+
+The counter bank proof runs on bitwuzla, because it passed at the same k in
+46 s of solver time against 129 s on yices, the two run side by side on one
+core each (``taskset -c 6`` and ``taskset -c 7``). Boolector had not
+finished it after 325 s. The slowest other tasks were tried on another
+solver and keep their own. The times below are solver times. Those marked
+CI come from the two-core run of ``.ci/run`` given in the verification
+document, those marked alone from side-by-side runs as above, and a solver
+that was much slower was tried once beside other proofs and stopped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Solver kept
+     - Tried instead
+   * - ``ldn_ctr_path_bucket`` cover
+     - bitwuzla, 218 s (alone)
+     - boolector, 201 s (alone), the same cover points at the same steps
+   * - ``ldn_ctr_path_bucket`` step_24
+     - bitwuzla, 176 s (CI)
+     - boolector, stopped undecided after 446 s
+   * - ``ldn_ctr_path_count`` bmc
+     - bitwuzla, 88 s (CI)
+     - boolector, stopped at step 18 after 4 minutes
+   * - ``ldn_ctr_path_count`` cover
+     - bitwuzla, 100 s (CI)
+     - boolector, stopped at step 19 after 6 minutes
+   * - ``ldn_ctr_path_order`` cover
+     - yices, 9 s (CI)
+     - boolector, 59 s
+   * - ``ldn_event`` cover
+     - yices, 11 s (alone)
+     - boolector, 5 s (alone)
+   * - ``ldn_ctr_bank`` cover
+     - yices, 1 s (alone)
+     - boolector, 1 s (alone)
+
+A gain of a few seconds, or of less than a tenth, was not worth a change of
+solver.
 
 Event completion
 ----------------

@@ -308,31 +308,49 @@ and statistics), ``1tier``, ``no_event`` and ``no_stats``. The option
 option that begins with ``+`` (for example ``+requests=6000``) is passed to
 the test as a plusarg in either simulator.
 
+The option word ``sim`` marks a row that CI also runs in the simulator. It
+selects the row and is never passed to the test. Every row runs under
+Verilator, which measures the coverage. Every test must have at least one row
+marked ``sim``, and so must every build and option set of a test. Only a row
+that repeats another row of its test on a new seed is left unmarked.
+``make lint`` fails when a test, a build of a test or an option set of a test
+has no marked row (``lint sim-rows``). ``make regress`` runs every row in
+both simulators.
+
 You run the list under Verilator with::
 
    python3 dv/tests/run_tests.py --jobs 2
 
-The runner compiles the builds side by side into ``build/dv``, dividing
-``--build-jobs`` among them, runs every entry, prints one line per run and
-closes with ``N passed, M failed``. A run passes only when it exits 0 and its
-log closes with ``N passed, 0 failed``. The runs start longest first, using
-the times of the previous run kept in ``timings.json`` of the output folder.
-Use ``--only REGEX`` to select runs and ``--coverage`` to collect line,
-branch and cover point counts. For the team simulator the runner takes a run
-template (``--simulator command --run-cmd ...``), which ``tools/`` supplies.
+The runner compiles the builds into ``build/dv``, the build with the most
+runs first, and starts the runs of a build as soon as it is built. It prints
+one line per run and closes with ``N passed, M failed``. A run passes only
+when it exits 0 and its log closes with ``N passed, 0 failed``. The runs
+start longest first, using the times of the previous run kept in
+``timings.json`` of the output folder. Use ``--only REGEX`` to select runs,
+``--tagged sim`` to take only the marked rows and ``--coverage`` to collect
+line, branch and cover point counts. For the team simulator the runner takes
+a run template (``--simulator command --run-cmd ...``), which ``tools/``
+supplies.
 The simulator keeps each compiled build in ``build/sim-cache``, so every build
 and option set is compiled once for all its runs, and the unit tests once for
-all their seeds.
+all their seeds. The runner lets one run of each build and option set compile
+it before the other runs of that image start, because runs that start
+together on an empty cache would each compile it.
 
-``make test`` runs every unit test of ``dv/tests.mk`` and every entry of
-``dv/tests/tests.list`` in both simulators. Its Verilator runs are built with
-coverage on and leave one coverage database for each run that passes, so
-``make coverage`` reads them and builds no testbench of its own.
+``make test`` runs every unit test of ``dv/tests.mk`` in both simulators,
+every row of ``dv/tests/tests.list`` under Verilator and the rows marked
+``sim`` in the simulator. Its Verilator runs are built with coverage on and
+leave one coverage database for each run that passes, so ``make coverage``
+reads them and builds no testbench of its own.
+
 Under ``make test`` every job that make was given (``make -j2``) holds one
-core. The two top-level runners start together and each takes half of the
-jobs (``TOP_JOBS``), and each unit build compiles with one job. A unit or
-top-level target that you call on its own takes all of make's jobs, or one
-job without ``-j``. You can set the count of a single run with
+core. The two top-level runners start together in one job of make each and
+take further jobs from make's jobserver whenever one is free, so a runner
+with many runs left gets the cores that the other runner and the unit tests
+have finished with. Each unit build and each top-level build compiles with
+one job. A make older than 4.4 does not pass its jobserver to the runners,
+and each runner then keeps to one job. A unit or top-level target that you
+call on its own takes all of make's jobs, or one job without ``-j``. You can set the count of a single run with
 ``BUILD_JOBS`` when you call ``dv/scripts/run_test.sh`` directly. Each
 simulator run takes one thread.
 
@@ -371,63 +389,93 @@ Continuous integration
 ``.ci/run`` installs any missing base package, checks that every tool is on
 the path, and then runs these targets in order with ``make -j`` and the
 machine's core count. It runs every target even after a failure, prints the
-time of each, and closes with ``N passed, M failed`` over all of them. The
-aim is thirty minutes on eight cores. The job is stopped after two hours.
+time of each, and closes with ``N passed, M failed`` over all of them. CI
+must pass within 75 minutes on a machine of two cores, and the job is
+stopped after two hours. ``make regress`` runs the same targets with every
+top-level row in the simulator as well, and counts the verdicts in the same
+way.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 56 30
+   :widths: 14 50 18 18
 
    * - Target
      - What it runs
-     - Time
+     - CI, two cores
+     - ``make regress``, two cores
    * - ``make lint``
-     - Verilator and slang lint of the four shipped builds, and a check of
-       the C register header and the testbench register package against the
-       register tables of the interface specification.
-     - 11 s
+     - Verilator and slang lint of the four shipped builds, a check of the
+       C register header and the testbench register package against the
+       register tables of the interface specification, and the check of the
+       rows marked ``sim``.
+     - 16 s
+     - 16 s
    * - ``make test``
-     - Every unit test of ``dv/tests.mk`` on its seeds and every entry of
-       ``dv/tests/tests.list``, each in the simulator and under Verilator
-       with assertions and coverage on. Every checker is bound in every run.
-     - 2,436 s
+     - Every unit test of ``dv/tests.mk`` on its seeds in both simulators,
+       every row of ``dv/tests/tests.list`` under Verilator and the rows
+       marked ``sim`` in the simulator, with assertions and coverage on.
+       Under ``make regress`` every row runs in the simulator as well. Every
+       checker is bound in every run.
+     - 2,371 s
+     - about 2,470 s
    * - ``make elab``
      - Synthesis lint of the four shipped builds, and a check that no input
        of ``ldn_top`` but ``rst_n`` reaches an output through logic alone.
        The check flattens each build, cuts it at registers and memory
        writes, and lists every input-output pair it finds
        (``dv/scripts/check_io_paths.py``).
-     - 2 s before the path check, 40 s with it (``make -j2 elab``)
+     - 1 s before the path check, 40 s with it (``make -j2 elab``)
+     - 1 s before the path check, 40 s with it (``make -j2 elab``)
    * - ``make coverage``
      - Inventories of the four builds, then the merged report of the
        databases of ``make test``.
-     - 119 s
+     - 124 s
+     - 124 s
    * - ``make formal``
      - Every task of every ``.sby`` file in ``dv/formal/``.
-     - 565 s
+     - 917 s
+     - 917 s
    * - ``make mutants``
      - Every row of ``dv/mutants/mutants.tsv``.
-     - 198 s
+     - 386 s
+     - 386 s
+   * - Whole run
+     - ``.ci/run``, or ``make regress`` after the installs.
+     - 63 min 40 s
+     - about 65 min
 
-The times are of one run of ``.ci/run`` on a fresh clone of this revision
-with an empty home folder. It started on six cores (``taskset -c 2-7``) and
-was given all eight after 30 minutes, once the two-core run below was
-stopped, and it took 55 minutes 31 seconds, closing with 472 passed and
-0 failed. The simulator compiles each file list once for all its
-seeds and tests, the mutant run takes the unmutated verdict of a row's test
-from ``make test`` while that verdict is current, and the top-level Verilator
-builds optimize only the code that runs every cycle.
+The CI times are of one run of ``.ci/run`` on a fresh clone with an empty
+home folder, held to two cores (``taskset -c 6,7``) while other jobs ran on
+the other six cores of the machine. It closed with 541 passed and
+0 failed, with the two runs of ``retry_late_overflow`` reported as known
+issues. ``make regress`` was not run whole on two cores. It runs nine more
+rows in the simulator than CI. Run alone on the same two cores, those nine
+took 120 s (221 s of one core, with three builds compiled afresh), and
+their marked twins (the same test, build and options on another seed) took
+130 s of one core in the CI run. The regression's ``make test`` should
+therefore take one to two minutes longer than in CI, and its other targets
+the same.
 
-A run held to two cores (``taskset -c 0,1``, with every other process of the
-machine kept off those cores) on the revision just before the last timing fix
-of the policy lookup was stopped after 64 minutes, inside ``make test``.
-Lint had passed in 21 s, the simulator's 156 top-level runs had passed, and
-113 of the 156 Verilator top-level runs had passed. The four top-level
-Verilator builds took 14 to 23 minutes each, built together on the two cores,
-and they are most of the time. With the two-core times of the other targets
-from the earlier revision, the whole run comes to about 105 minutes. That is
-inside the two hours at which CI is stopped but above the 90 minutes aimed
-at, and ``dv/known_issues.txt`` lists it.
+The work of ``make test`` came to 4,721 s of one core in that run: the
+four top-level Verilator builds 926 s, the top-level runs 1,461 s under
+Verilator and 1,436 s in the simulator, and the unit builds and runs 898 s.
+The target took 2,371 s, so both cores were busy to its end. The runners
+take further jobs from make's jobserver, so a runner with many runs left
+gets a core that the other runner or a unit test has finished with. In this
+run the two runners had nearly equal work, so the gain over one job each
+was small. Leaving the nine repeated seeds out of the simulator saves one to
+two minutes, because only nine of the 186 rows repeat a build and option set
+of their test. The counter bank proof moved to a faster solver (see *Formal
+proofs*, section *Solvers*). In the run above the cover tasks of ``ldn_ctr_bank``,
+``ldn_ctr_path_bucket`` and ``ldn_event`` ran on boolector as well. They are
+back on their own solvers, which side-by-side runs found slower by 23 s of
+one core in all.
+
+An earlier revision took 102 minutes 57 seconds held to cores 0 and 1 while
+another CI run used the other six cores (``make test`` 3,983 s, ``make
+coverage`` 174 s, ``make formal`` 1,415 s, ``make mutants`` 583 s). Coverage
+and mutants, which did not change, ran 1.4 to 1.5 times faster in the run
+above, so most of the difference comes from the load beside the run.
 
 Tests
 -----
