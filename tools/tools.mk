@@ -72,7 +72,7 @@ export SIM_THREADS
 GATE_THREADS ?= 3
 GATE_START.zero := -initreg 0
 GATE_START.x :=
-gate_sim = SIM_THREADS= tools/sim.sh run $(1) ldn_tb $(2) +test=smoke -nospecify --threads $(GATE_THREADS) \
+gate_sim = env SIM_THREADS= tools/sim.sh run $(1) ldn_tb $(2) +test=smoke -nospecify --threads $(GATE_THREADS) \
 	$(GATE_START.$(3))
 
 # Top-level tests in the simulator: the run template of dv/tests/run_tests.py
