@@ -69,7 +69,9 @@ module ldn_tb #(
   );
 
   // Move the scrubbers when a test asks. The position is forced for one clock and released,
-  // so that the bank's own register keeps it and walks on from there.
+  // so that the bank's own register keeps it and walks on from there. A gate-level run
+  // has no hierarchy to force and leaves the scrubbers alone.
+`ifndef LDN_GATE_CTR_ENTRIES
   for (genvar t = 0; t < NUM_TIERS; t++) begin : g_scrub_move
     localparam int POSITION_W = $clog2(CTR_ENTRIES);
 
@@ -86,6 +88,7 @@ module ldn_tb #(
       end
     end
   end
+`endif
 
   // Build options as the model sees them
 `ifdef LDN_NO_EVENT
