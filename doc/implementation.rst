@@ -301,35 +301,41 @@ Full design
      - ``make synth`` (65,536 entries)
      - ``make gate``, synthesis (8,192 entries)
    * - Cells
-     - 698,652
-     - 696,078
+     - 707,428
+     - 704,055
    * - Registers
-     - 153,530
-     - 152,696
+     - 154,481
+     - 153,634
    * - Macros
      - 527
      - 239
    * - Area, all cells (um²)
-     - 1,831,094
-     - 806,846
+     - 1,832,335
+     - 808,111
    * - Area, macros (um²)
      - 1,727,569
      - 703,869
    * - Setup slack, layout estimate
-     - 14 ps
-     - 7 ps
+     - 5 ps
+     - 18 ps
    * - Latest path of the estimate
-     - ``ldn_stats``, ``low_carry`` to ``final_totals``, the add of the high
-       halves of the tier sum
-     - ``ldn_policy_lookup`` of tier 0, ``anchor_c8`` to the low part of the
-       window start subtract (``u_diff``)
+     - ``ldn_commit_tier`` of tier 1, ``post_q`` to ``room_q``
+     - ``ldn_interp`` of tier 2, ``frac_early_q`` to the cost products
+       (``cost_prod_q``)
    * - Setup slack, netlist
-     - -295 ps
-     - -277 ps
+     - -354 ps
+     - -246 ps
 
-These figures are of the present revision, with the timing fixes of the
-counter bank and the statistics sum, and both builds are synthesized at the
-default effort. The synthesis that ``make gate`` runs is the synthesis step
+These figures are of the present revision, with the registered time gate,
+the end-of-range rule of the retry field and the timing fixes of the counter
+bank and the statistics sum, and both builds are synthesized at the default
+effort. With the registered time gate merged, the build at 8,192 entries
+first missed by 0.3 ps in the sweeper (``gate_now`` to ``now_diff_b`` of
+``ldn_policy_advance``), a three-operand subtract of the high halves of
+``now - S`` after the borrow of the low halves. The high halves are now
+subtracted a stage earlier, beside the low halves, so the later stage takes
+only the borrow. The policy unit bench and mutant row M008 pass on the
+change. The synthesis that ``make gate`` runs is the synthesis step
 of ``make pnr-full``, with the same netlist. Both builds meet the clock in the
 layout estimate. Synthesis sizes every path to just meet the clock, so the
 latest paths of both builds lie within a few tens of picoseconds of it,
@@ -617,7 +623,8 @@ revision with ``make pnr UNIT=<unit>`` and ``PNR_THREADS=2``,
 in the list of ``make pnr``, because ``ldn_ctr_path`` lays it out with the
 rest of the counter path. The row of ``ldn_ingress`` is the layout of the
 registered time gate with ``PNR_THREADS=1``, and the row of ``ldn_policy`` its
-layout with ``PNR_THREADS=2``. The first run of ``ldn_policy`` at the flow's
+layout with ``PNR_THREADS=2``, after the sweeper's high-half subtract moved a
+stage earlier (see *Full design*). The first run of ``ldn_policy`` at the flow's
 hold margin of zero met setup at both corners and missed hold at BC by 3.0
 ps, from ``static_wdata_c6`` to a data pin of a tier 1 static macro, so the
 layout settings repair hold in ``ldn_policy`` to a margin of 15 ps.
@@ -662,15 +669,15 @@ routed netlist is proved equivalent to its RTL.
      - 8 s
      - 125 s
    * - ``ldn_policy``
-     - 45,094
+     - 45,342
      - 77
-     - 12
-     - 54.4
-     - 31.9
-     - 644.3
-     - 5.0
-     - 16 s
-     - 224 s
+     - 30
+     - 73.5
+     - 35.3
+     - 679.0
+     - 8.7
+     - 28 s
+     - 280 s
    * - ``ldn_ctr_bank`` (8,192 entries)
      - 74,850
      - 32
