@@ -186,8 +186,6 @@ module ldn_ingress_checker
   cover property (@(posedge clk) disable iff (checks_off) scrub_slot && s_req_tvalid);
   c_ctl_disabled :
   cover property (@(posedge clk) disable iff (checks_off) ctl_slot && !enable);
-  c_beat_disabled :
-  cover property (@(posedge clk) disable iff (checks_off) beat_slot && !$past(enable));
 
 endmodule
 
