@@ -137,6 +137,48 @@ far more than a layout of a few minutes can take, so it signs off unit by
 unit. Every unit is synthesized and laid out alone with the same
 constraints and the same settings.
 
+On the revision with the registered time gate and the timing fixes of the
+write-back pool and the statistics sum, ``make pnr-full`` ran once to its end
+(704,055 cells before layout, 239 macros). A first run on the same logic was
+stopped in its global route when the machine's disk filled, and the run
+below resumed from its clock tree. Its synthesis met the clock in the
+estimate by 18 ps at the default effort. Every net is routed with no router
+violation, and timing missed at both corners:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Worst setup (ps)
+     - Worst hold (ps)
+   * - WC
+     - -331.4 (total -31,666)
+     - 23.9
+   * - BC
+     - 125.9
+     - -10.9
+
+The worst setup path runs from the timestamp pins of the request port
+(``s_req_tdata[195]``) through the 64-bit gate compare of
+``ldn_ingress_slot`` into the grant registers of the stolen slots
+(``cls_gnt_q``). It was -395 ps after the clock tree and -348 ps after the
+repairs of the global route, with 533 ends missing there. The compare is now
+an input-to-register path, as planned, but it feeds every grant and hold
+register of the slot, and these are placed near the units they serve, far
+from the pins. The fix planned for it is in the RTL: the compare drives
+only the TREADY register and one gate register placed beside the port, and a
+stolen slot is granted only in a cycle that takes no beat, so the grants
+read the registered gate flag. The worst hold path at BC runs from
+``static_wdata_c6`` to a data pin of a static macro of ``ldn_policy``, the
+pin that the unit's own layout repairs with a hold margin of 15 ps, which
+the whole-design layout does not set. The worst register path at WC, -290.7 ps, runs from
+an entry of the tier 1 write-back pool (``wb_entry``) through the write-back
+select to a counter bank macro across the die, mostly in buffers along the
+wire. In all, 465 ends miss setup at WC and 42 miss hold at BC. Such a path
+needs a register stage beside the macros or a floorplan that keeps a tier's
+banks near its pool. The routed netlist was not checked for equivalence. The
+whole-design layout is therefore listed as missed after this run.
+
 Sign-off units
 ~~~~~~~~~~~~~~
 

@@ -402,80 +402,81 @@ way.
    * - Target
      - What it runs
      - CI, two cores
-     - ``make regress``, two cores
+     - ``make regress``, three of six shared cores
    * - ``make lint``
      - Verilator and slang lint of the four shipped builds, a check of the
        C register header and the testbench register package against the
        register tables of the interface specification, and the check of the
        rows marked ``sim``.
-     - 16 s
-     - 16 s
+     - 12 s
+     - 10 s
    * - ``make test``
      - Every unit test of ``dv/tests.mk`` on its seeds in both simulators,
        every row of ``dv/tests/tests.list`` under Verilator and the rows
        marked ``sim`` in the simulator, with assertions and coverage on.
        Under ``make regress`` every row runs in the simulator as well. Every
        checker is bound in every run.
-     - 2,371 s
-     - about 2,470 s
+     - 2,721 s
+     - 1,677 s
    * - ``make elab``
      - Synthesis lint of the four shipped builds, and a check that no input
        of ``ldn_top`` but ``rst_n`` reaches an output through logic alone.
        The check flattens each build, cuts it at registers and memory
        writes, and lists every input-output pair it finds
        (``dv/scripts/check_io_paths.py``).
-     - 1 s before the path check, 40 s with it (``make -j2 elab``)
-     - 1 s before the path check, 40 s with it (``make -j2 elab``)
+     - 47 s
+     - 27 s
    * - ``make coverage``
      - Inventories of the four builds, then the merged report of the
        databases of ``make test``.
-     - 124 s
-     - 124 s
+     - 158 s
+     - 105 s
    * - ``make formal``
      - Every task of every ``.sby`` file in ``dv/formal/``.
-     - 917 s
-     - 917 s
+     - 916 s
+     - 777 s
    * - ``make mutants``
      - Every row of ``dv/mutants/mutants.tsv``.
-     - 386 s
-     - 386 s
+     - 396 s
+     - 252 s
    * - Whole run
      - ``.ci/run``, or ``make regress`` after the installs.
-     - 63 min 40 s
-     - about 65 min
+     - 70 min 50 s
+     - 47 min 28 s
 
-The CI times are of one run of ``.ci/run`` on a fresh clone with an empty
-home folder, held to two cores (``taskset -c 6,7``) while other jobs ran on
-the other six cores of the machine. It closed with 541 passed and
-0 failed, with the two runs of ``retry_late_overflow`` reported as known
-issues. ``make regress`` was not run whole on two cores. It runs nine more
-rows in the simulator than CI. Run alone on the same two cores, those nine
-took 120 s (221 s of one core, with three builds compiled afresh), and
-their marked twins (the same test, build and options on another seed) took
-130 s of one core in the CI run. The regression's ``make test`` should
-therefore take one to two minutes longer than in CI, and its other targets
-the same.
+The CI times are of one run of ``.ci/run`` on a fresh clone of the revision
+with the registered time gate, with an empty home folder, held to two cores
+(``taskset -c 6,7``) while a whole-design layout, ``make regress`` and a
+coverage run used the other six cores of the machine. It closed with 574
+passed and 1 failed. The failure was the coverage report, which found the
+cover point ``c_beat_disabled`` of the ingress checker never hit. A beat
+taken in the cycle after a disable belonged to the held beat, which the
+registered handshake removed, and the assertion ``a_disable_hold`` now
+forbids it, so the point was dropped. ``make coverage`` on the revision with
+the point dropped then passed (99.8% of lines, 100.0% of branches, 124 of
+125 cover points hit and the other one waived).
 
-The work of ``make test`` came to 4,721 s of one core in that run: the
-four top-level Verilator builds 926 s, the top-level runs 1,461 s under
-Verilator and 1,436 s in the simulator, and the unit builds and runs 898 s.
-The target took 2,371 s, so both cores were busy to its end. The runners
-take further jobs from make's jobserver, so a runner with many runs left
-gets a core that the other runner or a unit test has finished with. In this
-run the two runners had nearly equal work, so the gain over one job each
-was small. Leaving the nine repeated seeds out of the simulator saves one to
-two minutes, because only nine of the 186 rows repeat a build and option set
-of their test. The counter bank proof moved to a faster solver (see *Formal
-proofs*, section *Solvers*). In the run above the cover tasks of ``ldn_ctr_bank``,
-``ldn_ctr_path_bucket`` and ``ldn_event`` ran on boolector as well. They are
-back on their own solvers, which side-by-side runs found slower by 23 s of
-one core in all.
+``make regress`` ran on the same revision as the CI run, with ``make -j3``
+on six cores that it shared with the layout, so its times are not two-core
+times. It closed with 582 passed and 1 failed, the same coverage report.
+Every one of the 199 top-level rows passed in both simulators. Its two-core
+time was not measured. It runs nine more rows in the simulator than CI,
+which took 120 s on two cores when run alone on an earlier revision, so it
+should take about two minutes longer than CI.
 
-An earlier revision took 102 minutes 57 seconds held to cores 0 and 1 while
-another CI run used the other six cores (``make test`` 3,983 s, ``make
-coverage`` 174 s, ``make formal`` 1,415 s, ``make mutants`` 583 s). Coverage
-and mutants, which did not change, ran 1.4 to 1.5 times faster in the run
-above, so most of the difference comes from the load beside the run.
+The split of the rows saves little, because only nine of the rows repeat a
+build and option set of their test. Most of the time of ``make test`` is the
+four top-level Verilator builds and the runs themselves. The runners take
+further jobs from make's jobserver, so a runner with many runs left gets a
+core that the other runner or a unit test has finished with. The counter
+bank proof moved to a faster solver (see *Formal proofs*, section
+*Solvers*).
+
+An earlier revision, with the retry field, took 102 minutes 57 seconds held
+to cores 0 and 1 while another CI run used the other six cores (``make
+test`` 3,983 s, ``make coverage`` 174 s, ``make formal`` 1,415 s, ``make
+mutants`` 583 s). A run on the revision with the split alone took 63
+minutes 40 seconds with other jobs on the other cores.
 
 Tests
 -----

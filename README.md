@@ -9,10 +9,11 @@ memory.
 
 This revision is release 1.0 with two features added after it: token-bucket
 and GCRA policy types, with one later change to them (the exact bucket
-drain), and the retry-after field of the decision. The features of the
-release are listed under *Features* and the checks it passed under *Release
-1.0*. The additions and the change, each with the checks it passed, are
-described under *Added after release 1.0*. The measured results are those of
+drain), and the retry-after field of the decision. A later change made the
+request handshake a register, with the time gate decided after it. The
+features of the release are listed under *Features* and the checks it passed
+under *Release 1.0*. The additions and the changes, each with the checks it
+passed, are described under *Added after release 1.0*. The measured results are those of
 this revision unless a row says otherwise.
 
 ```
@@ -40,9 +41,10 @@ These are the features of release 1.0.
 - One decision per clock, fixed latency from acceptance to decision (26
   cycles in release 1.0, 40 cycles in this revision), in request order. The
   only stall is `s_req_tready`.
-- The request port has no skid stage. `s_req_tready` comes from a register
-  and the time gate of the presented timestamp, so that latency counts from
-  the handshake itself and stays fixed.
+- The request port has no skid stage, so that latency counts from the
+  handshake itself and stays fixed. In release 1.0 `s_req_tready` came from a
+  register and the time gate of the presented timestamp. Since the registered
+  handshake (see below) it is a register alone.
 - Pipelined for 575 MHz in ASAP7 (see the results for what meets it).
 - Up to three tiers (key, tenant, route), each a four-way set-associative
   counter table of 65,536 entries in eight single-port banks with a
@@ -76,7 +78,7 @@ These are the features of release 1.0.
 | `make regress` | The full regression: the targets of `.ci/run` with every top-level row in the simulator as well (outside CI). |
 | `make lint` | Verilator and slang on every shipped build, and a check that every top-level test and build keeps a row marked `sim`. |
 | `make test` | Every unit test in the simulator and under Verilator, every row of `dv/tests/tests.list` under Verilator and the rows marked `sim` in the simulator, every checker bound. |
-| `make elab` | Synthesis lint of every shipped build. |
+| `make elab` | Synthesis lint of every shipped build, and a check that no input but `rst_n` reaches an output through logic alone. |
 | `make coverage` | Line and branch coverage and the cover points, from the Verilator runs of `make test`. |
 | `make formal` | The SymbiYosys proofs. |
 | `make mutants` | The mutant table, each row against its test. |
@@ -212,8 +214,8 @@ branches, with 122 of 123 cover points hit and the other one waived. Held to two
 (`taskset -c 0,1`), on the revision before the last timing fix, the run was stopped after 64 minutes inside `make test`
 with nothing failed. From the two-core times of the other targets measured
 earlier it comes to about 105 minutes, above the 90 minutes aimed at and
-inside the two hours at which CI is stopped, and `dv/known_issues.txt` lists
-it. The Murphi models and the whole-design layout were not run again for
+inside the two hours at which CI is stopped, and `dv/known_issues.txt` listed
+it until the registered handshake's revision. The Murphi models and the whole-design layout were not run again for
 this change.
 
 ### Retry-after
@@ -254,7 +256,7 @@ and type, and the throughput is unchanged.
 | Check | Make target | Result |
 |---|---|---|
 | Directed tests of the field: each case of each policy type, design review cases A1, A4 and A5, late requests, cost 0, costs above the limit and `B`, `prev` 0, `curr'` at 2^24 - 1, `W` of 1 ms and 3,600 s, `e` of 0 and `W - 1`, mixed types, the join choosing each tier, the largest value, and the field's rounding at 1,023, 1,024, 2,047 and 2,048 ns | `make test` (CI) | 5 tests in 19 rows across the four builds (the tier test in the three builds with more than one tier), every row passes in both simulators; each test fails on a planted off-by-one expected value |
-| Directed tests of the field's corners, written from the specification alone: waits made of lateness up to 2047 x 2^53 ns, `W` of 2^41 with whole lanes, `W` of 3,600 s with the widest lane product, limit 0, the tier that allowed giving the largest wait, cost `B` against the reset time, the extreme bucket rates, rolled buckets, full rows of a token policy, coarse expiries that wrap, and disabled tiers | `make test` (CI) | 6 tests in 9 rows; 8 rows pass in both simulators. `retry_late_overflow` fails in both and is a known issue: a call of timestamp 0 whose wait is one nanosecond above 2047 x 2^53 gets `0xDC00`, as the encoding gives, which decodes to 2^64, so it cannot be presented again and the never-early promise cannot hold; the specification does not yet say what the field holds when the timestamp plus the decoded wait passes 2^64 - 1 |
+| Directed tests of the field's corners, written from the specification alone: waits made of lateness up to 2047 x 2^53 ns, `W` of 2^41 with whole lanes, `W` of 3,600 s with the widest lane product, limit 0, the tier that allowed giving the largest wait, cost `B` against the reset time, the extreme bucket rates, rolled buckets, full rows of a token policy, coarse expiries that wrap, and disabled tiers | `make test` (CI) | 6 tests in 9 rows; 8 rows passed in both simulators on that revision. `retry_late_overflow` failed in both and was a known issue until the end-of-range rule of the registered handshake's revision: a call of timestamp 0 whose wait is one nanosecond above 2047 x 2^53 gets `0xDC00`, as the encoding gives, which decodes to 2^64, so it cannot be presented again and the never-early promise cannot hold; the specification does not yet say what the field holds when the timestamp plus the decoded wait passes 2^64 - 1 |
 | Replay at the top level: every denied request of random traffic on sliding-window and bucket policies presented again alone at its timestamp plus the decoded field | `make test` (CI, `retry_replay`, default and one-tier builds) | every replay allowed (198 of 2,000 requests replayed in the default build) |
 | Reference model: the field bit for bit, and on every denied decision with a time the rounding, each tier's never-early and closeness bounds, and a replay of the request at its timestamp plus the decoded field on a copy of the model's state | `make test` (CI, every top-level test) | no failed check; under Verilator the top-level runs checked 346,718 denied decisions, each with its replay; the model self-test fails on each of 4 planted faults of the field |
 | Unit benches: the reciprocal over every one of the 2^23 normalized divisors and the divisor edges against exact division, and `ldn_retry` against a reference built on the model's lane, drain and encoder, with its promises | `make test` (CI) | `ldn_retry_recip` (42,943,421 checks) and `ldn_retry` (about 235,000 checks a seed, three seeds) pass in both simulators |
@@ -279,10 +281,71 @@ the same run took 102 minutes 57 seconds (lint 21 s, test 3,983 s, elab 1 s,
 coverage 174 s, formal 1,415 s, mutants 583 s) with every check passed but the
 two runs of that test and the coverage report that counted them. That is
 inside the two hours at which CI is stopped and above the 90 minutes aimed
-at, and `dv/known_issues.txt` lists it. The unit builds now split their large
+at, and `dv/known_issues.txt` listed it. The unit builds now split their large
 functions and compile the testbench initial blocks without optimization, and
 each simulation runs on one thread with the job counts fitted to the cores,
 which took `make test` on two cores from 6,599 s to 3,983 s.
+
+### Registered request handshake
+
+`s_req_tready` is now a register, ANDed only with the open-port term of
+reset, and no path runs from any input but `rst_n` to an output port. A beat
+whose timestamp is at or above `T_done + 1 ms` (a gate beat) is accepted like
+any other. The compare is made on the accepted beat, and from the next cycle
+`s_req_tready` and every stolen slot are held for exactly 4,120 cycles, in
+which the sweeper runs one pass with the gate beat's time. The gate beat is
+decided with the windows that its pass will write (one to three whole windows
+ahead of the window of `now`, or the restart four or more windows ahead), so
+its decision is the reference model's and its latency is the usual 40 cycles.
+The pass always runs to its end, also when `CTRL.enable` falls. The gate fires
+without a pause only when the timestamps run about 70 times faster than real
+time. `doc/interface.rst` (sections *Flow control and latency* and *Time
+gate*) gives the rules, and `VERSION` is unchanged.
+
+Three smaller changes landed with it. The scrubber's rule is now stated: it
+clears a way only when its coarse expiry has passed and never reads a label,
+so the ways of a gate beat, up to four labels ahead of their policy's stored
+label, stay live. The retry field holds no time when the request's timestamp
+plus the decoded wait passes 2^64 - 1, decided in the code domain, so
+`retry_late_overflow` passes and has left the known issues. The retry unit's
+seed table is a generated file of its own, its delay lines carry only what is
+read (16,709 registers in `make synth-unit UNIT=ldn_retry`, 18,743 before),
+and its long lane and encoder paths are split. The write-back pool and the
+statistics sum were given timing margin, so the whole design at 8,192 entries
+synthesizes at the default effort.
+
+| Check | Make target | Result |
+|---|---|---|
+| Directed gate tests: gate beats of each kind and type, tiers that advance and restart in one beat, `T_done + 1 ms` exactly and 1 ns below, late beats, commands pending at the gate beat, two gate beats one pass apart, the first beat after enable and initialization, a disable after a gate beat, `s_req_tready` against changing TDATA, and the hold and latency of every beat; the earlier gate tests rewritten from the new specification | `make test` (CI) | 6 new tests in 7 rows and 8 rewritten tests in 10 rows, every row passes in both simulators |
+| Gate beats with the scrubbers moved onto their rows during the pass (G1) | `make test` (CI, `scrub_gate`) | 2 rows (default and one-tier builds), both pass in both simulators |
+| Retry field at the end of the timestamp range: sums of exactly 2^64 - 1 and one more, waits of 2^64 and above | `make test` (CI, `retry_late_overflow`, `retry_late_sum`, `retry_late_beyond`) | 3 tests in 5 rows (default and one-tier builds), every row passes in both simulators; the model self-test and the `ldn_retry` bench fail on planted faults of the rule applied to copies |
+| Unit benches of the changed units | `make test` (CI) | `ldn_ingress` (both builds), `ldn_policy` (each gate beat's lookup against a division model), `ldn_ctr_path` (ways ahead of their label kept), `ldn_retry` (2,000 slots at the end of the range), `ldn_ctr_bank` and `ldn_stats` pass in both simulators |
+| No input-to-output path but from `rst_n`, every build | `make elab` (CI) | passes, and fails on the revision before with `s_req_tdata` to `s_req_tready` |
+| Mutant rows drawn on the gate lines (M047 to M050) | `make mutants` (CI) | four killed; M001 and M002 left the table with their lines |
+| Full design at 65,536 entries | `make synth` | meets 575 MHz in the layout estimate, 5 ps to spare |
+| Full design at 8,192 entries, synthesis step of the whole-design layout | `make gate` | meets 575 MHz in the layout estimate at the default effort, 18 ps to spare; the netlist passes `smoke` from zero and from X |
+| Sign-off layout and equivalence of the changed units | `make pnr UNIT=...` | `ldn_ingress`, `ldn_policy`, `ldn_ctr_bank`, `ldn_stats`, `ldn_ctr_path` and `ldn_retry` alone pass, each routed netlist proved equivalent, worst setup 73.5 ps (WC, `ldn_policy`), worst hold 8.7 ps (BC, `ldn_policy`) |
+| Layout of the whole design, 8,192 entries | `make pnr-full` | missed after one run on this revision: every net routed with no router violation, worst setup -331.4 ps at WC (465 ends) and 125.9 ps at BC, worst hold 23.9 ps at WC and -10.9 ps at BC (42 ends); worst from the request's timestamp pins through the gate compare into the grant registers of the stolen slots, and among register paths from the tier 1 write-back pool to a counter bank macro (-290.7 ps); an earlier run on the same logic was stopped by a full disk, and the routed netlist is not checked for equivalence |
+
+`.ci/run` on a fresh clone of this revision's logic, with an empty home
+folder and held to two cores (`taskset -c 6,7`) while a whole-design layout
+and the full regression ran on the other six cores, took 70 minutes 50
+seconds (lint 12 s, test 2,721 s, elab 47 s, coverage 158 s, formal 916 s,
+mutants 396 s), within the 75 minutes aimed at, so `ci-two-cores` has left
+the known issues. It closed with 574 passed and 1 failed: the coverage
+report found a cover point of the ingress checker (`c_beat_disabled`) never
+hit, which the registered handshake made unreachable and an assertion now
+forbids. The point was dropped after the run, and `make coverage` on the
+revision without it passed with 99.8% of lines, 100.0% of branches and 124
+of 125 cover points hit, the other one waived. `make regress` on the same
+revision (every one of the 199 top-level rows in both simulators, then
+coverage, formal and mutants) closed with 582 passed and 1 failed, the same
+cover point, in 47 minutes 28 seconds with three jobs on six shared cores.
+Its two-core time was not measured. CI now runs in the simulator only the
+top-level rows marked `sim` in `dv/tests/tests.list` (one row for every test,
+build and option set, 190 of 199), and `make regress` runs them all. The 48
+mutant rows gave 41 killed, 5 proved equivalent and 2 waived. The Murphi
+models and `make accuracy` were not run again for this change.
 
 ## Measured results
 
@@ -300,21 +363,23 @@ given for comparison.
 | Retry field of a denied request | allowed when presented again at its timestamp plus the field with nothing between; before rounding no later than the first whole nanosecond at which the real-valued estimate is at most `limit - c - 1/32` | as specified on every denied decision of every top-level test (346,718 under Verilator, each replayed), and on 1,424,850 fields of Poisson, on-off and ramp traffic | `make test`, `make accuracy` |
 | Bucket calls against an exact token bucket and GCRA | token bucket equal to the exact form on every call, GCRA level within 2^-10 of a call of real arithmetic on both sides, a call of cost `B` at the reset time conforms | as specified on every bucket call; GCRA level within 0.00098 of a call of exact | `make test` (every bucket call of every top-level test), `make accuracy` |
 | Estimate above the exact formula | never below, under 1/64 | never below, at most 0.0039 (top level) and 0.0141 (counter path, 20,000 samples) | `make test` (`random`, `ldn_ctr_path`) |
-| Time gate hold after a 1 ms step | one sweeper pass | 4,134 cycles | `make test` (`time_gate`) |
+| Time gate hold after a gate beat | one sweeper pass | 4,120 cycles from the cycle after the gate beat, on every gate beat | `make test` (`time_gate` and the gate tests) |
+| Decisions per cycle, timestamps 1 us apart (faster than real time) | none, reported | 0.1953, one hold of 4,120 cycles every 1,000 or 1,001 beats | `make test` (`gate_replay`) |
 | Record throughput in a denial storm, host accepting every beat | one W beat per cycle | 1.0000 in the default and one-tier builds | `make test` (`burst_storm`) |
-| Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate, 22 ps to spare | `make synth` |
-| Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate, 3 ps to spare, at the full synthesis effort that this build now takes (at the default effort it missed by 10 ps in a statistics path) | `make gate` (the synthesis step of `make pnr-full`) |
-| Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 65.6 ps (WC, `ldn_policy`), worst hold 5.5 ps (BC, `ldn_ctr_path`); the three units that the retry field changed (`ldn_ctr_path` with the retry unit, `ldn_ingress`, `ldn_csr`) were laid out again, and `ldn_retry` alone passes as well | `make pnr` |
+| Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate, 5 ps to spare | `make synth` |
+| Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate at the default synthesis effort, 18 ps to spare | `make gate` (the synthesis step of `make pnr-full`) |
+| Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 73.5 ps (WC, `ldn_policy`), worst hold 8.7 ps (BC, `ldn_policy`); the units that the registered handshake and the timing fixes changed (`ldn_ingress`, `ldn_policy`, `ldn_ctr_bank`, `ldn_stats`, `ldn_ctr_path` with the retry unit) were laid out again, and `ldn_retry` alone passes as well | `make pnr` |
 | Routed netlists equal to the RTL | every sign-off unit | all nine proved equivalent | `make pnr` |
 | Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` |
-| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | missed on this revision after two runs: every net routed with no router violation in the second, worst setup -769.2 ps (WC) and -211.4 ps (BC), worst hold 3.5 ps (BC); the first left 47 router violations on M6 and gave no timing. Met on the revision before the exact drain: every net routed with no router violation, worst setup 28.4 ps (WC), worst hold 6.6 ps (BC); the routed netlist is not checked for equivalence. Release 1.0 missed hold at BC by 2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` (resumed at its detailed route once the further router calls were added) |
-| Line and branch coverage of `rtl/` | 90% | 99.7% of lines, 99.8% of branches (`rtl/retry` 100% of both) | `make coverage` |
-| Cover points of the test plan | every point hit or waived with its reason | 122 of 123 hit, the other one waived with its reason | `make coverage` |
+| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | missed on this revision after one run: every net routed with no router violation, worst setup -331.4 ps (WC) and 125.9 ps (BC), worst hold 23.9 ps (WC) and -10.9 ps (BC), worst from the timestamp pins through the gate compare into the stolen-slot grant registers; the revision with the retry field missed by -769.2 ps (WC) with the compare in front of `s_req_tready`. Met on the revision before the exact drain: every net routed with no router violation, worst setup 28.4 ps (WC), worst hold 6.6 ps (BC); the routed netlist is not checked for equivalence. Release 1.0 missed hold at BC by 2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` |
+| Line and branch coverage of `rtl/` | 90% | 99.8% of lines (3,552 of 3,560), 100.0% of branches (904 of 904) | `make coverage` |
+| Cover points of the test plan | every point hit or waived with its reason | 124 of 125 hit, the other one waived with its reason | `make coverage` |
 
 The design signs off unit by unit, as the requirements allow past 40,000
 cells, because only the units' routed netlists are proved equal to the RTL.
 The whole-design layout met timing at both corners on the revision before the
-exact drain, but its routed netlist was not checked for equivalence. Synthesis and layout figures are in
+exact drain, but its routed netlist was not checked for equivalence, and it
+misses on this revision. Synthesis and layout figures are in
 `doc/implementation.rst`, coverage and cover points in `doc/verification.rst`
 and the formal proofs in `doc/formal.rst`. The known
 issues are listed in `dv/known_issues.txt`.
