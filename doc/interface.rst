@@ -375,10 +375,28 @@ Classification
 
 The classification table maps ``{tenant, route, method}`` to a profile. It
 has two ways of 4,096 entries, bucket 0 indexing way 0 and bucket 1 way 1,
-an eight-entry stash and a default entry. A lookup takes the first valid
-entry whose key matches, in the order way 0, way 1, stash slots 0 to 7, and
-otherwise the default entry. Software places entries (it knows the hash and
-the seeds), so a key must not be placed twice.
+an eight-entry stash, a wildcard table (TCAM) of 256 entries and a default
+entry. Software places exact-match entries (it knows the hash and the seeds),
+so a key must not be placed twice in the ways and the stash.
+
+A TCAM entry holds a 40-bit value and a 40-bit care mask, both laid out as
+the key ``{method, route, tenant}`` (tenant in bits 19:0, route in 35:20,
+method in 39:36), a valid bit and a profile. A key matches a valid entry when
+``(key XOR value) AND mask`` is zero: a mask bit of zero makes that key bit a
+don't-care, and a mask of all zeros matches every key. Value bits under a
+zero mask bit are stored and read back as written and take no part in the
+match.
+
+A lookup returns the profile of the first of these that exists:
+
+#. a valid entry of way 0, way 1 or stash slots 0 to 7 (in that order) whose
+   key equals the request's key;
+#. the valid TCAM entry of lowest index that matches the key;
+#. the default entry.
+
+So an exact match hides every TCAM entry, a TCAM entry hides the default
+entry, the lowest matching index wins among overlapping TCAM entries, and an
+invalid TCAM entry is ignored whatever its value and mask.
 
 .. list-table:: Profile
    :header-rows: 1
@@ -396,7 +414,9 @@ the seeds), so a key must not be placed twice.
 
 After reset every entry is invalid and the default entry is all zero, so
 every request is allowed by no tier (verdict allow, tier 3, remaining
-16,777,215).
+16,777,215). Reset clears the valid bit of every TCAM entry, and the
+initialization pass writes every field of every TCAM entry to zero, so after
+``STATUS.init_done`` an entry reads back all zero.
 
 Policies
 --------
@@ -1276,12 +1296,13 @@ Global
    * - ``0x004``
      - ``VERSION``
      - RO
-     - ``0x00010002``, with [31:16] the major and [15:0] the minor version.
+     - ``0x00010003``, with [31:16] the major and [15:0] the minor version.
    * - ``0x008``
      - ``CONFIG``
      - RO
      - [1:0] tiers, [8] events present, [9] statistics present, [10]
-       retry-after field present, [20:16] log2 of ``CTR_ENTRIES``.
+       retry-after field present, [11] classification TCAM present, [20:16]
+       log2 of ``CTR_ENTRIES``, [27:24] log2 of the TCAM's entries (8).
    * - ``0x010``
      - ``CTRL``
      - RW
@@ -1306,7 +1327,10 @@ Version 1.1 (``0x00010001``) is the first with the bucket policy types and
 write only sliding-window policies. ``CONFIG`` has no bit for the bucket
 types. Version 1.2 (``0x00010002``) adds the ``retry`` field of the decision
 beat, which ``CONFIG`` bit 10 also shows, and a decision latency of 40
-cycles.
+cycles. Version 1.3 (``0x00010003``) adds the classification TCAM, the
+``CLS_MASK_TENANT`` and ``CLS_MASK_ROUTE_METHOD`` registers and ``CLS_CMD``
+target 4, which ``CONFIG`` bit 11 and bits 27:24 also show. Before 1.3 bit 2
+of ``CLS_CMD`` was ignored.
 
 Ingress
 ~~~~~~~
@@ -1358,8 +1382,21 @@ Software stages a key and a profile and commits them with one command. A
 write command takes one stolen slot. Requests accepted before the write's W
 beat is accepted use the old entry, and requests accepted after its write
 response is presented use the new entry. For requests accepted in between
-the order is free. A read of the default entry loads its profile and leaves
-the staged key and valid bit unchanged.
+the order is free, but each such request sees the whole old entry or the
+whole new entry, never the new value or mask with the old profile or the
+reverse. A read of the default entry loads its profile and leaves the staged
+key, mask and valid bit unchanged.
+
+A TCAM entry is staged like an exact-match entry, with its value in
+``CLS_TENANT`` and ``CLS_ROUTE_METHOD``, its care mask in ``CLS_MASK_TENANT``
+and ``CLS_MASK_ROUTE_METHOD``, and its profile and valid bit in
+``CLS_PROF0`` and ``CLS_PROF1``, and one write command with target 4 writes
+all of it. A TCAM read loads value, mask, profile and valid bit into those
+registers. Commands of the other targets neither read nor change the mask
+registers. TCAM entries may be written while the block is enabled and under
+full traffic, with the ordering above. A command with target 5 to 7, or with
+target 4 and an index of 256 or more, answers SLVERR and reads or writes
+nothing.
 
 .. list-table::
    :header-rows: 1
@@ -1389,14 +1426,23 @@ the staged key and valid bit unchanged.
    * - ``0x010``
      - ``CLS_CMD``
      - WO
-     - [1:0] target (0 way 0, 1 way 1, 2 stash, 3 default), [15:4] index
-       (row of the way, or stash slot), [31] 1 read, 0 write. A read loads
-       the entry into the staging registers. An out-of-range stash slot
-       answers SLVERR.
+     - [2:0] target (0 way 0, 1 way 1, 2 stash, 3 default, 4 TCAM), [15:4]
+       index (row of the way, stash slot or TCAM entry), [31] 1 read, 0
+       write. A read loads the entry into the staging registers. An
+       out-of-range stash slot or TCAM index, and targets 5 to 7, answer
+       SLVERR.
    * - ``0x014``
      - ``CLS_BUCKETS``
      - RO
      - Buckets of the staged key: [11:0] bucket 0, [27:16] bucket 1.
+   * - ``0x018``
+     - ``CLS_MASK_TENANT``
+     - RW
+     - [19:0] care mask of the tenant for a TCAM entry.
+   * - ``0x01C``
+     - ``CLS_MASK_ROUTE_METHOD``
+     - RW
+     - [15:0] care mask of the route, [19:16] care mask of the method.
 
 Policies
 ~~~~~~~~
