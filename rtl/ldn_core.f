@@ -41,6 +41,9 @@ ingress/ldn_ingress_slot.sv
 ingress/ldn_tier_key.sv
 classify/ldn_classify.sv
 classify/ldn_cls_regs.sv
+classify/ldn_cls_tcam.sv
+classify/ldn_cls_match.sv
+classify/ldn_cls_prio.sv
 policy/ldn_policy.sv
 policy/ldn_policy_advance.sv
 policy/ldn_policy_divider.sv

@@ -7,6 +7,9 @@
 ../../rtl/common/ldn_sram.sv
 ../../rtl/common/ldn_sram_macro.sv
 ../../rtl/classify/ldn_cls_regs.sv
+../../rtl/classify/ldn_cls_tcam.sv
+../../rtl/classify/ldn_cls_match.sv
+../../rtl/classify/ldn_cls_prio.sv
 ../../rtl/classify/ldn_classify.sv
 +incdir+../checkers
 ../checkers/ldn_classify_checker.sv

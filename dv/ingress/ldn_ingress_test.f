@@ -12,6 +12,9 @@
 ../../rtl/common/ldn_sram.sv
 ../../rtl/common/ldn_sram_macro.sv
 ../../rtl/classify/ldn_cls_regs.sv
+../../rtl/classify/ldn_cls_tcam.sv
+../../rtl/classify/ldn_cls_match.sv
+../../rtl/classify/ldn_cls_prio.sv
 ../../rtl/classify/ldn_classify.sv
 ../../rtl/ingress/ldn_ingress_regs.sv
 ../../rtl/ingress/ldn_ingress_slot.sv

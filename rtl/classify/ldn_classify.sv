@@ -21,10 +21,11 @@ module ldn_classify
   localparam int unsigned BUCKET1_LSB = 32;
 
   // Command targets of CLS_CMD
-  localparam logic [1:0] TARGET_WAY0 = 2'd0;
-  localparam logic [1:0] TARGET_WAY1 = 2'd1;
-  localparam logic [1:0] TARGET_STASH = 2'd2;
-  localparam logic [1:0] TARGET_DEFAULT = 2'd3;
+  localparam logic [2:0] TARGET_WAY0 = 3'd0;
+  localparam logic [2:0] TARGET_WAY1 = 3'd1;
+  localparam logic [2:0] TARGET_STASH = 3'd2;
+  localparam logic [2:0] TARGET_DEFAULT = 3'd3;
+  localparam logic [2:0] TARGET_TCAM = 3'd4;
 
   typedef struct packed {
     logic             valid;
@@ -33,13 +34,16 @@ module ldn_classify
   } cls_entry_t;
 
   // Command execution from the register window
+  logic                           cmd_match_slot;
   logic                           cmd_exec;
   logic                           cmd_read;
-  logic        [             1:0] cmd_target;
+  logic        [             2:0] cmd_target;
   logic        [   CLS_ROW_W-1:0] cmd_index;
   cls_entry_t                     cmd_entry;
+  logic        [       KEY_W-1:0] cmd_mask;
   logic                           read_valid;
   cls_entry_t                     read_entry;
+  logic        [       KEY_W-1:0] read_mask;
 
   // Lookup pipeline, stages 1 to 5
   logic                           s1_valid;
@@ -59,6 +63,8 @@ module ldn_classify
   logic        [   CLS_STASH-1:0] s3_stash_match;
   logic                           s3_stash_hit;
   profile_t                       s3_stash_profile;
+  logic                           s3_tcam_hit;
+  profile_t                       s3_tcam_profile;
   logic                           s4_valid;
   logic        [       KEY_W-1:0] s4_key;
   profile_t                       s4_fallback;
@@ -75,6 +81,10 @@ module ldn_classify
   logic        [     ENTRY_W-1:0] way_rdata        [NUM_WAYS_CLS];
   cls_entry_t                     way_entry        [NUM_WAYS_CLS];
   logic        [NUM_WAYS_CLS-1:0] way_hit;
+  logic                           tcam_cmd;
+  logic        [       KEY_W-1:0] tcam_read_value;
+  logic        [       KEY_W-1:0] tcam_read_mask;
+  logic                           tcam_read_valid;
 
   // Initialization pass
   logic                           init_active;
@@ -85,6 +95,7 @@ module ldn_classify
   logic                           read_from_way;
   logic                           read_way;
   cls_entry_t                     read_hold;
+  logic        [       KEY_W-1:0] read_mask_hold;
 
   ldn_cls_regs u_regs (
       .clk             (clk),
@@ -93,6 +104,7 @@ module ldn_classify
       .steal           (steal),
       .seed            (cls.seed),
       .init_busy       (init_active),
+      .cmd_match_slot  (cmd_match_slot),
       .cmd_exec        (cmd_exec),
       .cmd_read        (cmd_read),
       .cmd_target      (cmd_target),
@@ -100,13 +112,15 @@ module ldn_classify
       .cmd_valid       (cmd_entry.valid),
       .cmd_profile     (cmd_entry.profile),
       .cmd_key         (cmd_entry.key),
+      .cmd_mask        (cmd_mask),
       .read_valid      (read_valid),
       .read_entry_valid(read_entry.valid),
       .read_profile    (read_entry.profile),
-      .read_key        (read_entry.key)
+      .read_key        (read_entry.key),
+      .read_mask       (read_mask)
   );
 
-  // Clear both ways after reset
+  // Clear both ways and the TCAM after reset
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       init_active <= 1'b1;
@@ -188,10 +202,41 @@ module ldn_classify
     end
   end
 
-  // Settle on the stash or the default entry a stage early
+  // Wildcard entries beside the exact match
+  assign tcam_cmd = (cmd_target == TARGET_TCAM) && !cmd_read;
+
+  ldn_cls_tcam u_tcam (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_active  (init_active),
+      .init_index   (init_row[CLS_TCAM_IDX_W-1:0]),
+      .key_write    (cmd_match_slot && tcam_cmd),
+      .profile_write(cmd_exec && tcam_cmd),
+      .write_index  (cmd_index[CLS_TCAM_IDX_W-1:0]),
+      .write_value  (cmd_entry.key),
+      .write_mask   (cmd_mask),
+      .write_valid  (cmd_entry.valid),
+      .write_profile(cmd_entry.profile),
+      .read_select  (cmd_exec),
+      .read_index   (cmd_index[CLS_TCAM_IDX_W-1:0]),
+      .read_value   (tcam_read_value),
+      .read_mask    (tcam_read_mask),
+      .read_valid   (tcam_read_valid),
+      .s1_key       (s1_key),
+      .s3_hit       (s3_tcam_hit),
+      .s3_profile   (s3_tcam_profile)
+  );
+
+  // Settle on the stash, the TCAM or the default entry a stage early
   always_ff @(posedge clk) begin
-    s4_key      <= s3_key;
-    s4_fallback <= s3_stash_hit ? s3_stash_profile : default_profile;
+    s4_key <= s3_key;
+    if (s3_stash_hit) begin
+      s4_fallback <= s3_stash_profile;
+    end else if (s3_tcam_hit) begin
+      s4_fallback <= s3_tcam_profile;
+    end else begin
+      s4_fallback <= default_profile;
+    end
   end
 
   // Way ports: initialization, then commands, then lookups
@@ -288,8 +333,11 @@ module ldn_classify
 
   always_ff @(posedge clk) begin
     if (cmd_exec && cmd_read) begin
+      read_mask_hold <= tcam_read_mask;
       if (cmd_target == TARGET_STASH) begin
         read_hold <= stash[cmd_index[CLS_STASH_IDX_W-1:0]];
+      end else if (cmd_target == TARGET_TCAM) begin
+        read_hold <= '{valid: tcam_read_valid, profile: s3_tcam_profile, key: tcam_read_value};
       end else begin
         read_hold <= '{valid: 1'b0, profile: default_profile, key: '0};
       end
@@ -298,5 +346,6 @@ module ldn_classify
 
   assign read_valid = read_pending;
   assign read_entry = !read_from_way ? read_hold : read_way ? way_entry[1] : way_entry[0];
+  assign read_mask  = read_mask_hold;
 
 endmodule

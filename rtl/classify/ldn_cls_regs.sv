@@ -13,18 +13,21 @@ module ldn_cls_regs
     input logic [SEED_W-1:0] seed,
     input logic              init_busy,
 
-    // Command in its stolen slot, three cycles after the grant
+    // Command in its stolen slot, at stage 1 and at stage 3
+    output logic                       cmd_match_slot,
     output logic                       cmd_exec,
     output logic                       cmd_read,
-    output logic     [            1:0] cmd_target,
+    output logic     [            2:0] cmd_target,
     output logic     [  CLS_ROW_W-1:0] cmd_index,
     output logic                       cmd_valid,
     output profile_t                   cmd_profile,
     output logic     [FIELD_KEY_W-1:0] cmd_key,
+    output logic     [FIELD_KEY_W-1:0] cmd_mask,
     input  logic                       read_valid,
     input  logic                       read_entry_valid,
     input  profile_t                   read_profile,
-    input  logic     [FIELD_KEY_W-1:0] read_key
+    input  logic     [FIELD_KEY_W-1:0] read_key,
+    input  logic     [FIELD_KEY_W-1:0] read_mask
 );
 
   localparam int unsigned WINDOW_ADDR_W = 12;
@@ -37,12 +40,19 @@ module ldn_cls_regs
   localparam logic [WINDOW_ADDR_W-1:0] ADDR_PROF1 = 12'h00C;
   localparam logic [WINDOW_ADDR_W-1:0] ADDR_CMD = 12'h010;
   localparam logic [WINDOW_ADDR_W-1:0] ADDR_BUCKETS = 12'h014;
+  localparam logic [WINDOW_ADDR_W-1:0] ADDR_MASK_TENANT = 12'h018;
+  localparam logic [WINDOW_ADDR_W-1:0] ADDR_MASK_ROUTE_METHOD = 12'h01C;
 
   // CLS_CMD fields
   localparam int unsigned CMD_INDEX_LSB = 4;
   localparam int unsigned CMD_READ_BIT = 31;
-  localparam logic [1:0] TARGET_STASH = 2'd2;
-  localparam logic [1:0] TARGET_DEFAULT = 2'd3;
+  localparam int unsigned CMD_TARGET_W = 3;
+  localparam logic [CMD_TARGET_W-1:0] TARGET_STASH = 3'd2;
+  localparam logic [CMD_TARGET_W-1:0] TARGET_DEFAULT = 3'd3;
+  localparam logic [CMD_TARGET_W-1:0] TARGET_TCAM = 3'd4;
+
+  // Run stages of a command's slot
+  localparam int unsigned MATCH_DELAY = 1;
 
   // CLS_PROF1 fields
   localparam int unsigned PROF1_TIER_EN_LSB = 16;
@@ -63,43 +73,48 @@ module ldn_cls_regs
     ST_RUN
   } state_e;
 
-  state_e                       state;
-  logic        [   RSP_DELAY:1] run_stage;
-  logic        [           1:0] wait_count;
-  logic                         accept;
-  logic        [CSR_DATA_W-1:0] write_mask;
-  logic        [CSR_DATA_W-1:0] write_data;
-  logic        [CSR_DATA_W-1:0] read_data;
-  logic                         bad_address;
-  logic                         bad_command;
-  logic                         cmd_write;
+  state_e                         state;
+  logic        [     RSP_DELAY:1] run_stage;
+  logic        [             1:0] wait_count;
+  logic                           accept;
+  logic        [  CSR_DATA_W-1:0] write_mask;
+  logic        [  CSR_DATA_W-1:0] write_data;
+  logic        [  CSR_DATA_W-1:0] read_data;
+  logic                           bad_address;
+  logic                           bad_command;
+  logic        [CMD_TARGET_W-1:0] write_target;
+  logic        [   CLS_ROW_W-1:0] write_index;
+  logic                           cmd_write;
 
   // Staging registers
-  logic        [  TENANT_W-1:0] staged_tenant;
-  logic        [   ROUTE_W-1:0] staged_route;
-  logic        [  METHOD_W-1:0] staged_method;
-  profile_t                     staged_profile;
-  logic                         staged_valid;
-  logic        [CSR_DATA_W-1:0] prof0_word;
-  logic        [CSR_DATA_W-1:0] prof1_word;
-  logic        [CSR_DATA_W-1:0] prof0_next;
-  logic        [CSR_DATA_W-1:0] prof1_next;
+  logic        [    TENANT_W-1:0] staged_tenant;
+  logic        [     ROUTE_W-1:0] staged_route;
+  logic        [    METHOD_W-1:0] staged_method;
+  profile_t                       staged_profile;
+  logic                           staged_valid;
+  logic        [    TENANT_W-1:0] staged_mask_tenant;
+  logic        [     ROUTE_W-1:0] staged_mask_route;
+  logic        [    METHOD_W-1:0] staged_mask_method;
+  logic        [  CSR_DATA_W-1:0] prof0_word;
+  logic        [  CSR_DATA_W-1:0] prof1_word;
+  logic        [  CSR_DATA_W-1:0] prof0_next;
+  logic        [  CSR_DATA_W-1:0] prof1_next;
 
   // Bucket helper
-  hash_state_t                  bucket_hash;
-  hash_state_t                  bucket_hash_q;
-  hash_state_t                  bucket_hash_next;
+  hash_state_t                    bucket_hash;
+  hash_state_t                    bucket_hash_q;
+  hash_state_t                    bucket_hash_next;
   // Only the bucket bits of the digest are used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [    HASH_W-1:0] bucket_digest;
+  logic        [      HASH_W-1:0] bucket_digest;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [ CLS_ROW_W-1:0] bucket0;
-  logic        [ CLS_ROW_W-1:0] bucket1;
+  logic        [   CLS_ROW_W-1:0] bucket0;
+  logic        [   CLS_ROW_W-1:0] bucket1;
 
   // Response
-  logic                         rsp_valid_q;
-  logic        [CSR_DATA_W-1:0] rsp_rdata_q;
-  logic                         rsp_error_q;
+  logic                           rsp_valid_q;
+  logic        [  CSR_DATA_W-1:0] rsp_rdata_q;
+  logic                           rsp_error_q;
 
   assign accept = regs.req_valid && regs.req_ready;
   assign regs.req_ready = (state == ST_IDLE);
@@ -140,13 +155,26 @@ module ldn_cls_regs
       ADDR_PROF1:        read_data = prof1_word;
       ADDR_CMD:          read_data = '0;
       ADDR_BUCKETS:      read_data = '0;
+      ADDR_MASK_TENANT:  read_data = CSR_DATA_W'(staged_mask_tenant);
+      ADDR_MASK_ROUTE_METHOD: begin
+        read_data = CSR_DATA_W'({staged_mask_method, staged_mask_route});
+      end
       default:           bad_address = 1'b1;
     endcase
   end
 
   assign cmd_write = accept && regs.req_write && ((regs.req_addr >> 2) == (ADDR_CMD >> 2));
-  assign bad_command = (write_data[1:0] == TARGET_STASH) &&
-      (write_data[CMD_INDEX_LSB+:CLS_ROW_W] >= CLS_ROW_W'(CLS_STASH));
+  assign write_target = write_data[CMD_TARGET_W-1:0];
+  assign write_index = write_data[CMD_INDEX_LSB+:CLS_ROW_W];
+
+  // Refuse targets past the TCAM and indices past the stash or the TCAM
+  always_comb begin
+    case (write_target)
+      TARGET_STASH: bad_command = (write_index >= CLS_ROW_W'(CLS_STASH));
+      TARGET_TCAM:  bad_command = (write_index >= CLS_ROW_W'(CLS_TCAM_ENTRIES));
+      default:      bad_command = (write_target > TARGET_TCAM);
+    endcase
+  end
 
   // Sequence accesses one at a time
   always_ff @(posedge clk) begin
@@ -210,29 +238,37 @@ module ldn_cls_regs
       cmd_index  <= '0;
     end else if (cmd_write) begin
       cmd_read   <= write_data[CMD_READ_BIT];
-      cmd_target <= write_data[1:0];
-      cmd_index  <= write_data[CMD_INDEX_LSB+:CLS_ROW_W];
+      cmd_target <= write_target;
+      cmd_index  <= write_index;
     end
   end
 
-  assign cmd_exec    = run_stage[EXEC_DELAY];
-  assign cmd_valid   = staged_valid;
-  assign cmd_profile = staged_profile;
-  assign cmd_key     = {staged_method, staged_route, staged_tenant};
+  assign cmd_match_slot = run_stage[MATCH_DELAY];
+  assign cmd_exec       = run_stage[EXEC_DELAY];
+  assign cmd_valid      = staged_valid;
+  assign cmd_profile    = staged_profile;
+  assign cmd_key        = {staged_method, staged_route, staged_tenant};
+  assign cmd_mask       = {staged_mask_method, staged_mask_route, staged_mask_tenant};
 
   // Staging registers, also loaded by a read command
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      staged_tenant  <= '0;
-      staged_route   <= '0;
-      staged_method  <= '0;
+      staged_tenant <= '0;
+      staged_route <= '0;
+      staged_method <= '0;
       staged_profile <= '0;
-      staged_valid   <= 1'b0;
+      staged_valid <= 1'b0;
+      staged_mask_tenant <= '0;
+      staged_mask_route <= '0;
+      staged_mask_method <= '0;
     end else if (read_valid) begin
       staged_profile <= read_profile;
       if (cmd_target != TARGET_DEFAULT) begin
         {staged_method, staged_route, staged_tenant} <= read_key;
         staged_valid <= read_entry_valid;
+      end
+      if (cmd_target == TARGET_TCAM) begin
+        {staged_mask_method, staged_mask_route, staged_mask_tenant} <= read_mask;
       end
     end else if (accept && regs.req_write) begin
       case (regs.req_addr & ~WINDOW_ADDR_W'(3))
@@ -255,6 +291,14 @@ module ldn_cls_regs
           staged_profile.tier_en         <= prof1_next[PROF1_TIER_EN_LSB+:MAX_TIERS];
           staged_profile.cost_per_call   <= prof1_next[PROF1_COST_BIT];
           staged_valid                   <= prof1_next[PROF1_VALID_BIT];
+        end
+        ADDR_MASK_TENANT: begin
+          staged_mask_tenant <= TENANT_W'(
+              (CSR_DATA_W'(staged_mask_tenant) & ~write_mask) | write_data);
+        end
+        ADDR_MASK_ROUTE_METHOD: begin
+          {staged_mask_method, staged_mask_route} <= (METHOD_W + ROUTE_W)'(
+              (CSR_DATA_W'({staged_mask_method, staged_mask_route}) & ~write_mask) | write_data);
         end
         default: ;
       endcase

@@ -26,14 +26,18 @@ module ldn_csr_global
   localparam int unsigned CONFIG_EVENTS_BIT = 8;
   localparam int unsigned CONFIG_STATS_BIT = 9;
   localparam int unsigned CONFIG_RETRY_BIT = 10;
+  localparam int unsigned CONFIG_TCAM_BIT = 11;
   localparam int unsigned CONFIG_ENTRIES_LSB = 16;
+  localparam int unsigned CONFIG_TCAM_ENTRIES_LSB = 24;
   localparam int unsigned LOG2_ENTRIES = $clog2(CTR_ENTRIES);
   localparam logic [CSR_DATA_W-1:0] CONFIG_VALUE =
       (CSR_DATA_W'(NUM_TIERS) << CONFIG_TIERS_LSB) |
       (CSR_DATA_W'(HAS_EVENT) << CONFIG_EVENTS_BIT) |
       (CSR_DATA_W'(HAS_STATS) << CONFIG_STATS_BIT) |
       (CSR_DATA_W'(1) << CONFIG_RETRY_BIT) |
-      (CSR_DATA_W'(LOG2_ENTRIES) << CONFIG_ENTRIES_LSB);
+      (CSR_DATA_W'(1) << CONFIG_TCAM_BIT) |
+      (CSR_DATA_W'(LOG2_ENTRIES) << CONFIG_ENTRIES_LSB) |
+      (CSR_DATA_W'(CLS_TCAM_IDX_W) << CONFIG_TCAM_ENTRIES_LSB);
 
   logic [     IRQ_W-1:0] irq_status;
   logic [     IRQ_W-1:0] irq_enable;

@@ -27,7 +27,7 @@ package ldn_csr_pkg;
   localparam logic [WINDOW_ADDR_W-1:0] GLOBAL_IRQ_STATUS = 12'h018;
   localparam logic [WINDOW_ADDR_W-1:0] GLOBAL_IRQ_ENABLE = 12'h01C;
   localparam logic [31:0] ID_VALUE = 32'h4C44_4E52;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0003;
 
   // Interrupt status bits
   localparam int unsigned IRQ_W = 2;

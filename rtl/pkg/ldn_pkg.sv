@@ -52,6 +52,8 @@ package ldn_pkg;
   localparam int unsigned CLS_ROW_W = 12;
   localparam int unsigned CLS_STASH = 8;
   localparam int unsigned CLS_STASH_IDX_W = 3;
+  localparam int unsigned CLS_TCAM_ENTRIES = 256;
+  localparam int unsigned CLS_TCAM_IDX_W = $clog2(CLS_TCAM_ENTRIES);
 
   // Policies
   localparam int unsigned NUM_POLICIES = 4096;
