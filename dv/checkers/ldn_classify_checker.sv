@@ -1,6 +1,8 @@
 // Classification table checker
 
-module ldn_classify_checker (
+module ldn_classify_checker
+  import ldn_pkg::*;
+(
     input logic clk,
     input logic rst_n,
 
@@ -15,6 +17,7 @@ module ldn_classify_checker (
 
     // Lookups and table ports
     input logic              lookup_valid,
+    input logic              s2_valid,
     input logic              s3_valid,
     input logic              s4_valid,
     input logic              cmd_exec,
@@ -23,7 +26,15 @@ module ldn_classify_checker (
 
     // Where a lookup found its profile
     input logic       stash_hit,
-    input logic [1:0] way_hit
+    input logic [1:0] way_hit,
+
+    // TCAM writes and priority encoder
+    input logic                        tcam_key_write,
+    input logic                        tcam_profile_write,
+    input logic [CLS_TCAM_ENTRIES-1:0] tcam_match,
+    input logic                        tcam_hit,
+    input logic [  CLS_TCAM_IDX_W-1:0] tcam_index,
+    input logic                        tcam_s3_hit
 );
 
   `include "ldn_checks_off.svh"
@@ -88,6 +99,46 @@ module ldn_classify_checker (
       profile
   ));
 
+  // The answer moves only when a slot reaches stage 5
+  a_answer_at_stage5 :
+  assert property (@(posedge clk) disable iff (checks_off) $changed(profile) |-> $past(s4_valid));
+  a_answer_delay :
+  assert property (@(posedge clk) disable iff (checks_off) lookup_valid |-> ##3 s4_valid);
+
+  // TCAM value, mask and valid land with the stolen slot at stage 2, the profile at stage 3
+  a_tcam_key_slot :
+  assert property (@(posedge clk) disable iff (checks_off) tcam_key_write && !init_busy |-> $past(
+      steal_gnt, 2
+  ) && !s2_valid);
+  a_tcam_profile_slot :
+  assert property (@(posedge clk) disable iff (checks_off)
+      tcam_profile_write && !init_busy |-> $past(
+      steal_gnt, 3
+  ) && !s3_valid);
+  a_tcam_key_write_once :
+  assert property (@(posedge clk) disable iff (checks_off)
+      tcam_key_write && !init_busy |-> ##1 tcam_profile_write);
+
+  // The encoder picks the lowest matching entry, and exactly one at most
+  logic [CLS_TCAM_ENTRIES-1:0] below_index;
+
+  assign below_index = (CLS_TCAM_ENTRIES'(1) << tcam_index) - 1'b1;
+
+  a_tcam_hit_any :
+  assert property (@(posedge clk) disable iff (checks_off) tcam_hit == (|tcam_match));
+  a_tcam_index_lowest :
+  assert property (@(posedge clk) disable iff (checks_off)
+      tcam_hit |-> tcam_match[tcam_index] && (tcam_match & below_index) == '0);
+  a_tcam_index_zero :
+  assert property (@(posedge clk) disable iff (checks_off) !tcam_hit |-> tcam_index == '0);
+
+  c_tcam_overlap :
+  cover property (@(posedge clk) disable iff (checks_off) tcam_hit && !$onehot(tcam_match));
+  c_tcam_beside_key_write :
+  cover property (@(posedge clk) disable iff (checks_off) tcam_key_write && !init_busy && $past(
+      tcam_hit
+  ));
+
   c_gnt_after_wait :
   cover property (@(posedge clk) disable iff (checks_off) steal_req && !steal_gnt ##1 steal_gnt);
   c_lookup_beside_cmd :
@@ -95,8 +146,10 @@ module ldn_classify_checker (
 
   // Lookup outcomes at stage 4
   logic stash_hit_q;
+  logic tcam_s3_hit_q;
 
   always_ff @(posedge clk) stash_hit_q <= stash_hit;
+  always_ff @(posedge clk) tcam_s3_hit_q <= tcam_s3_hit;
 
   c_way0_hit :
   cover property (@(posedge clk) disable iff (checks_off) s4_valid && way_hit[0]);
@@ -104,25 +157,36 @@ module ldn_classify_checker (
   cover property (@(posedge clk) disable iff (checks_off) s4_valid && !way_hit[0] && way_hit[1]);
   c_stash_hit :
   cover property (@(posedge clk) disable iff (checks_off) s4_valid && way_hit == '0 && stash_hit_q);
+  c_tcam_entry :
+  cover property (@(posedge clk) disable iff (checks_off)
+      s4_valid && way_hit == '0 && !stash_hit_q && tcam_s3_hit_q);
   c_default_entry :
-  cover property (@(posedge clk) disable iff (checks_off) s4_valid && way_hit == '0 && !stash_hit_q);
+  cover property (@(posedge clk) disable iff (checks_off)
+      s4_valid && way_hit == '0 && !stash_hit_q && !tcam_s3_hit_q);
 
 endmodule
 
 bind ldn_classify ldn_classify_checker u_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .req_valid   (regs.req_valid),
-    .req_ready   (regs.req_ready),
-    .rsp_valid   (regs.rsp_valid),
-    .steal_req   (steal.req),
-    .steal_gnt   (steal.gnt),
-    .lookup_valid(cls.req_valid),
-    .s3_valid    (s3_valid),
-    .s4_valid    (s4_valid),
-    .cmd_exec    (cmd_exec),
-    .init_busy   (init_busy),
-    .profile     (cls.profile),
-    .stash_hit   (s3_stash_hit),
-    .way_hit     (way_hit)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .req_valid         (regs.req_valid),
+    .req_ready         (regs.req_ready),
+    .rsp_valid         (regs.rsp_valid),
+    .steal_req         (steal.req),
+    .steal_gnt         (steal.gnt),
+    .lookup_valid      (cls.req_valid),
+    .s2_valid          (s2_valid),
+    .s3_valid          (s3_valid),
+    .s4_valid          (s4_valid),
+    .cmd_exec          (cmd_exec),
+    .init_busy         (init_busy),
+    .profile           (cls.profile),
+    .stash_hit         (s3_stash_hit),
+    .way_hit           (way_hit),
+    .tcam_key_write    (u_tcam.key_write_en),
+    .tcam_profile_write(u_tcam.profile_write_en),
+    .tcam_match        (u_tcam.s2_match),
+    .tcam_hit          (u_tcam.s2_hit),
+    .tcam_index        (u_tcam.s2_index),
+    .tcam_s3_hit       (s3_tcam_hit)
 );

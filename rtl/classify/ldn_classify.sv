@@ -222,7 +222,7 @@ module ldn_classify
       .read_value   (tcam_read_value),
       .read_mask    (tcam_read_mask),
       .read_valid   (tcam_read_valid),
-      .s1_key       (s1_key),
+      .s2_key       (s2_key),
       .s3_hit       (s3_tcam_hit),
       .s3_profile   (s3_tcam_profile)
   );

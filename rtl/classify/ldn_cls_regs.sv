@@ -13,7 +13,7 @@ module ldn_cls_regs
     input logic [SEED_W-1:0] seed,
     input logic              init_busy,
 
-    // Command in its stolen slot, at stage 1 and at stage 3
+    // Command in its stolen slot, at stage 2 and at stage 3
     output logic                       cmd_match_slot,
     output logic                       cmd_exec,
     output logic                       cmd_read,
@@ -52,7 +52,7 @@ module ldn_cls_regs
   localparam logic [CMD_TARGET_W-1:0] TARGET_TCAM = 3'd4;
 
   // Run stages of a command's slot
-  localparam int unsigned MATCH_DELAY = 1;
+  localparam int unsigned MATCH_DELAY = 2;
 
   // CLS_PROF1 fields
   localparam int unsigned PROF1_TIER_EN_LSB = 16;

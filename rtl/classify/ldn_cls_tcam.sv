@@ -14,7 +14,7 @@ module ldn_cls_tcam
     input logic               init_active,
     input logic [INDEX_W-1:0] init_index,
 
-    // Entry write, value and mask with the slot at stage 1, profile at stage 3
+    // Entry write, value and mask with the slot at stage 2, profile at stage 3
     input logic                   key_write,
     input logic                   profile_write,
     input logic     [INDEX_W-1:0] write_index,
@@ -30,8 +30,8 @@ module ldn_cls_tcam
     output logic [  KEY_W-1:0] read_mask,
     output logic               read_valid,
 
-    // Lookup: key at stage 1, result at stage 3
-    input  logic     [KEY_W-1:0] s1_key,
+    // Lookup: key at stage 2, result at stage 3
+    input  logic     [KEY_W-1:0] s2_key,
     output logic                 s3_hit,
     output profile_t             s3_profile
 );
@@ -48,7 +48,6 @@ module ldn_cls_tcam
   logic     [INDEX_W-1:0] row;
 
   // Lookup stages
-  logic     [ENTRIES-1:0] s1_match;
   logic     [ENTRIES-1:0] s2_match;
   logic                   s2_hit;
   logic     [INDEX_W-1:0] s2_index;
@@ -60,44 +59,46 @@ module ldn_cls_tcam
   assign profile_write_en = init_active || profile_write;
   assign row              = init_active ? init_index : write_index;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid <= '0;
-    end else if (key_write_en) begin
-      valid[row] <= !init_active && write_valid;
+  // Write entries one flop group each, so that none is taken for a RAM
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
+    logic here;
+
+    assign here = (row == INDEX_W'(i));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        valid[i] <= 1'b0;
+      end else if (key_write_en && here) begin
+        valid[i] <= !init_active && write_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (key_write_en && here) begin
+        value[i] <= init_active ? '0 : write_value;
+        mask[i]  <= init_active ? '0 : write_mask;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (profile_write_en && here) begin
+        profile[i] <= init_active ? '0 : write_profile;
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (key_write_en) begin
-      value[row] <= init_active ? '0 : write_value;
-      mask[row]  <= init_active ? '0 : write_mask;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (profile_write_en) begin
-      profile[row] <= init_active ? '0 : write_profile;
-    end
-  end
-
-  // Stage 1: compare every entry
+  // Stage 2: compare every entry and take the lowest match
   ldn_cls_match #(
       .ENTRIES(ENTRIES),
       .KEY_W  (KEY_W)
   ) u_match (
-      .key  (s1_key),
+      .key  (s2_key),
       .value(value),
       .mask (mask),
       .valid(valid),
-      .match(s1_match)
+      .match(s2_match)
   );
 
-  always_ff @(posedge clk) begin
-    s2_match <= s1_match;
-  end
-
-  // Stage 2: take the lowest matching index
   ldn_cls_prio #(
       .ENTRIES(ENTRIES)
   ) u_prio (
