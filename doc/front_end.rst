@@ -5,8 +5,9 @@ The front end takes one slot per cycle, classifies it and builds its three
 tier keys. ``ldn_ingress`` owns ``s_req_tready``, chooses what each cycle
 carries (a request beat, a control request, a scrub or a stolen slot for a
 table write), keeps ``now`` and hands every slot to the counter path at
-``STAGE_TIER`` (12). ``ldn_classify`` holds the cuckoo table that maps
-``{tenant, route, method}`` to a profile and answers at stage 5.
+``STAGE_TIER`` (12). ``ldn_classify`` holds the cuckoo table and the
+wildcard TCAM that map ``{tenant, route, method}`` to a profile, and answers
+at stage 5.
 
 The units are built from these modules.
 
@@ -29,6 +30,12 @@ The units are built from these modules.
      - Round function of the keyed hash, shared with the classification.
    * - ``ldn_classify``
      - Lookup pipeline, the two ways, stash, default entry, initialization.
+   * - ``ldn_cls_tcam``
+     - TCAM entries, their write port, match, encoder and profile select.
+   * - ``ldn_cls_match``
+     - Masked compare of a key with every TCAM entry.
+   * - ``ldn_cls_prio``
+     - Tree priority encoder, lowest matching index.
    * - ``ldn_cls_regs``
      - Classification register window, commands, ``CLS_BUCKETS``.
 
@@ -53,10 +60,12 @@ stage ever waits.
        request on ``ldn_cls_if``. First two rounds of the bucket hash.
    * - 2
      - ``ldn_classify``
-     - Last two rounds, the two buckets.
+     - Last two rounds, the two buckets. TCAM match of every entry and the
+       lowest matching index.
    * - 3
      - ``ldn_classify``
-     - Way reads, stash compare, stash or default chosen as the fallback.
+     - Way reads, stash compare, TCAM profile select. Stash, TCAM or default
+       chosen as the fallback.
    * - 4
      - ``ldn_classify``
      - Key compare of both ways, profile selected.
@@ -377,21 +386,70 @@ Classification
 The two ways are ``ldn_sram`` instances of 4,096 x 93 bits (valid, profile,
 key). The stash of eight entries and the default profile are registers. A
 lookup takes the first valid match among way 0 at bucket 0, way 1 at bucket
-1 and stash slots 0 to 7, and the default profile otherwise.
+1 and stash slots 0 to 7, then the valid TCAM entry of lowest index whose
+masked value matches, and the default profile otherwise.
+
+TCAM
+~~~~
+
+``ldn_cls_tcam`` holds ``CLS_TCAM_ENTRIES`` (256) entries in flops, each a
+40-bit value, a 40-bit care mask, a valid bit and a 52-bit profile. The
+lookup runs beside the cuckoo lookup:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - TCAM work
+   * - 2
+     - ``ldn_cls_match`` compares the stage 2 key register with every entry
+       (value, mask and valid are read here). ``ldn_cls_prio`` reduces the
+       256 match bits in a tree of eight levels to a hit and an 8-bit index,
+       which are registered.
+   * - 3
+     - The index selects the entry's profile (a 256:1 select). The fallback
+       register takes the stash profile on a stash hit, else the TCAM profile
+       on a TCAM hit, else the default profile.
+   * - 4
+     - A way hit still overrides the fallback, so an exact match hides every
+       TCAM entry.
+
+The match reads the registered key rather than the stage 1 inputs. With the
+match at stage 1, the fan-out of the key inputs to 10,240 compare bits left
+the bucket hash of stage 1 only 9 ps in the synthesis estimate.
+
+A TCAM write lands in two parts, each as the command's stolen slot passes the
+stage that reads it. Value, mask and valid are written in the cycle in which
+the slot is at stage 2 (``run_stage[2]``, two cycles after the grant), and
+the profile when it is at stage 3 (``run_stage[3]``). The slot just ahead of the write
+therefore matches and selects the whole old entry, and the slot just behind
+it the whole new entry. The staging registers hold still from the command's
+acceptance to its response, so both parts carry the same command. Because
+the grant cycle is an empty slot, either part could land one cycle earlier
+with no visible difference, and ``ldn_classify_checker`` holds each part to
+its own cycle.
+
+The entries cost 34,048 flops (256 x 133 bits), about 95 percent of the
+unit's registers. Synthesis of the unit (``make synth-unit
+UNIT=ldn_classify``) gives 142,276 cells, of which 35,723 are registers,
+against 7,506 cells before the TCAM.
 
 Commands
 ~~~~~~~~
 
-A write of ``CLS_CMD`` with a stash index of 8 or more answers with
-``rsp_error`` at once and takes no slot. Every other command raises
-``steal.req`` once the initialization pass is over. Counting its grant cycle
-as ``g``:
+A write of ``CLS_CMD`` with a stash index of 8 or more, a TCAM index of 256
+or more, or a target of 5 to 7 answers with ``rsp_error`` at once and takes
+no slot. Every other command raises ``steal.req`` once the initialization
+pass is over. Counting its grant cycle as ``g``:
 
-#. At ``g + 3`` a write lands in the way, stash slot or default entry, and a
-   read reads it. No lookup uses the way port in that cycle, because the
-   grant cycle carries no slot.
+#. At ``g + 2`` a TCAM write lands its value, mask and valid bit.
+#. At ``g + 3`` a write lands in the way, stash slot or default entry, a TCAM
+   write lands its profile, and a read reads the entry. No lookup uses the
+   way port or the TCAM select in that cycle, because the grant cycle
+   carries no slot.
 #. At ``g + 4`` a read loads the staging registers. A read of the default
-   entry loads the profile fields and keeps the staged key and valid bit.
+   entry loads the profile fields and keeps the staged key, mask and valid
+   bit. Only a TCAM read loads the mask registers.
 #. At ``g + 5`` the response is presented. ``steal.req`` falls in the next
    cycle.
 
@@ -408,8 +466,10 @@ Initialization
 ~~~~~~~~~~~~~~
 
 After reset ``init_busy`` is high for 4,096 cycles while both ways are
-written invalid, one row a cycle. Stash and default entry are cleared by the
-reset. Register accesses are taken from the first cycle after reset, and a
+written invalid, one row a cycle. The same pass writes every field of TCAM
+entry ``init_row[7:0]`` to zero through the TCAM write port, so each entry is
+cleared 16 times. Stash, default entry and the TCAM valid bits are cleared by
+the reset. Register accesses are taken from the first cycle after reset, and a
 command waits for the end of the pass.
 
 Register access
@@ -444,8 +504,16 @@ first vector carries its round-by-round trace for checking by hand.
        way 0, way 1 and two stash slots, invalid entries. Read-back of ways,
        stash and default. SLVERR for stash slots 8 to 4,095 with no slot
        taken, unmapped offsets, byte strobes. Every lookup at stage 5 against
-       the model, with lookups before and after each command's slot. Reset
-       with a command in flight.
+       the model, with lookups before and after each command's slot. TCAM:
+       exact match over TCAM over default, overlapping entries, an invalid
+       entry, catch-all entries at 0 and 255, and 60 random entries written
+       under traffic. Each of the four pairs of old and new key placed in the
+       slots just ahead of and just behind a TCAM rewrite, both ways round,
+       which must see the whole old and the whole new entry. Read-back of
+       every written entry with the mask registers, kept by other reads.
+       SLVERR for TCAM indices 256 to 4,095 and targets 5 to 7 with no slot
+       taken. Reset with a TCAM write in flight, after which every written
+       entry reads back as zero and no key matches.
    * - ``ldn_ingress``
      - The ingress with the real classification table and stand-ins for the
        policy unit, reservation owners, decision queue and register file.
@@ -498,7 +566,11 @@ The bound checkers assert in every run:
        until the grant and through the response, never during
        initialization. No lookup in the cycle after a grant, no lookup or
        command during initialization, and no command in a lookup's way
-       cycle. Profile known at stage 5.
+       cycle. Profile known at stage 5, and changed only by a slot at stage
+       5. TCAM value, mask and valid written only in the cycle two after a
+       grant with no slot at stage 2, the profile only three after a grant
+       with no slot at stage 3, or during initialization. The encoder's hit
+       equal to the OR of the match bits, and its index the lowest match.
 
 Both tests pass in the simulator and under Verilator, and lint is clean under
 Verilator ``-Wall`` and slang for one and three tiers. Synthesis of

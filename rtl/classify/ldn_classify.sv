@@ -59,7 +59,7 @@ module ldn_classify
   /* verilator lint_on UNUSEDSIGNAL */
   logic                           s3_valid;
   logic        [       KEY_W-1:0] s3_key;
-  logic        [   CLS_ROW_W-1:0] s3_bucket        [NUM_WAYS_CLS];
+  logic        [   CLS_ROW_W-1:0] s3_bucket          [NUM_WAYS_CLS];
   logic        [   CLS_STASH-1:0] s3_stash_match;
   logic                           s3_stash_hit;
   profile_t                       s3_stash_profile;
@@ -72,16 +72,18 @@ module ldn_classify
   profile_t                       s5_profile;
 
   // Tables
-  cls_entry_t                     stash            [   CLS_STASH];
+  cls_entry_t                     stash              [   CLS_STASH];
   profile_t                       default_profile;
-  logic                           way_ce           [NUM_WAYS_CLS];
-  logic                           way_we           [NUM_WAYS_CLS];
-  logic        [   CLS_ROW_W-1:0] way_addr         [NUM_WAYS_CLS];
-  logic        [     ENTRY_W-1:0] way_wdata        [NUM_WAYS_CLS];
-  logic        [     ENTRY_W-1:0] way_rdata        [NUM_WAYS_CLS];
-  cls_entry_t                     way_entry        [NUM_WAYS_CLS];
+  logic                           way_ce             [NUM_WAYS_CLS];
+  logic                           way_we             [NUM_WAYS_CLS];
+  logic        [   CLS_ROW_W-1:0] way_addr           [NUM_WAYS_CLS];
+  logic        [     ENTRY_W-1:0] way_wdata          [NUM_WAYS_CLS];
+  logic        [     ENTRY_W-1:0] way_rdata          [NUM_WAYS_CLS];
+  cls_entry_t                     way_entry          [NUM_WAYS_CLS];
   logic        [NUM_WAYS_CLS-1:0] way_hit;
   logic                           tcam_cmd;
+  logic                           tcam_key_write;
+  logic                           tcam_profile_write;
   logic        [       KEY_W-1:0] tcam_read_value;
   logic        [       KEY_W-1:0] tcam_read_mask;
   logic                           tcam_read_valid;
@@ -203,15 +205,17 @@ module ldn_classify
   end
 
   // Wildcard entries beside the exact match
-  assign tcam_cmd = (cmd_target == TARGET_TCAM) && !cmd_read;
+  assign tcam_cmd           = (cmd_target == TARGET_TCAM) && !cmd_read;
+  assign tcam_key_write     = cmd_match_slot && tcam_cmd;
+  assign tcam_profile_write = cmd_exec && tcam_cmd;
 
   ldn_cls_tcam u_tcam (
       .clk          (clk),
       .rst_n        (rst_n),
       .init_active  (init_active),
       .init_index   (init_row[CLS_TCAM_IDX_W-1:0]),
-      .key_write    (cmd_match_slot && tcam_cmd),
-      .profile_write(cmd_exec && tcam_cmd),
+      .key_write    (tcam_key_write),
+      .profile_write(tcam_profile_write),
       .write_index  (cmd_index[CLS_TCAM_IDX_W-1:0]),
       .write_value  (cmd_entry.key),
       .write_mask   (cmd_mask),
