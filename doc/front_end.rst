@@ -432,7 +432,22 @@ its own cycle.
 The entries cost 34,048 flops (256 x 133 bits), about 95 percent of the
 unit's registers. Synthesis of the unit (``make synth-unit
 UNIT=ldn_classify``) gives 142,276 cells, of which 35,723 are registers,
-against 7,506 cells before the TCAM.
+against 7,506 cells before the TCAM. The unit's layout (``make pnr
+UNIT=ldn_classify`` with ``PNR_THREADS=2``) routes every net with no router
+violation, and its routed netlist is proved equivalent to the RTL.
+
+.. list-table:: Worst slack of the ``ldn_classify`` layout (ps)
+   :header-rows: 1
+
+   * - Corner
+     - Setup
+     - Hold
+   * - WC
+     - 447.1
+     - 55.4
+   * - BC
+     - 815.8
+     - 19.6
 
 Commands
 ~~~~~~~~
