@@ -7,6 +7,7 @@ TEST.ldn_fifo := dv/common/ldn_fifo_test.f ldn_fifo_tb 1 2 3
 TEST.ldn_credit := dv/common/ldn_credit_test.f ldn_credit_tb 1 2 3
 TEST.ldn_policy := dv/policy/ldn_policy_test.f ldn_policy_tb 1 2 3
 TEST.ldn_classify := dv/classify/ldn_classify_test.f ldn_classify_tb 1 2 3
+TEST.ldn_cls_match := dv/classify/ldn_cls_match_test.f ldn_cls_match_tb 1 2 3
 TEST.ldn_ingress := dv/ingress/ldn_ingress_test.f ldn_ingress_tb 1 2 3
 TEST.ldn_ingress_1tier := dv/ingress/ldn_ingress_1tier_test.f ldn_ingress_tb 1 2
 TEST.ldn_event := dv/event/ldn_event_test.f ldn_event_tb 1 2 3
