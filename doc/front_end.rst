@@ -153,12 +153,19 @@ cycle without a slot: nothing enters the pipeline and ``resv.accept`` stays
 low. Every other kind is a slot and pulses ``resv.accept``.
 
 ``s_req_tready`` is ``rst_n`` ANDed with one register (``tready_q``), which is
-decided in the cycle before from the holds below. ``ctl.ready`` and the two
-grants are registers too. The time gate compares the timestamp of the
-accepted beat with ``T_done + 1 ms``, which is kept in a register loaded from
-``t_done`` every cycle, so a change of ``t_done`` reaches the compare one
-cycle later. The compare (``gate_beat``) feeds only the decisions for the
-next cycle.
+decided in the cycle before from the holds below. ``ctl.ready``, the two
+grants and the scrub slot also come from registers decided in the cycle
+before. The time gate compares the timestamp of the accepted beat with
+``T_done + 1 ms``, which is kept in a register loaded from ``t_done`` every
+cycle, so a change of ``t_done`` reaches the compare one cycle later.
+
+The compare (``gate_beat``) feeds only ``tready_q``, ``gate_wait`` and the
+gate flag of stage 1, which are placed beside the port. The grant, control
+and scrub registers are decided without it, because the compare is too slow
+to reach them in the whole design. A grant, control request or scrub chosen
+in the cycle of a gate beat is withdrawn in the next cycle, where
+``gate_wait`` is high and masks the register, so the hold of stolen slots
+still starts in the cycle after the gate beat.
 
 .. list-table::
    :header-rows: 1
@@ -192,7 +199,9 @@ next cycle.
      - ``SCRUB_FORCE_INTERVAL`` cycles without a scrub
      - registered
    * - Time gate
-     - A gate beat taken in this cycle, ``gate_wait`` or ``gate_busy`` high
+     - A gate beat taken in this cycle (``tready_q`` only, the other
+       decisions are masked by ``gate_wait``), ``gate_wait`` or ``gate_busy``
+       high
      - registered
 
 The decision credit counter starts at ``EGRESS_DEPTH`` (64), loses one for
@@ -213,7 +222,8 @@ in flight.
 No input of the unit but ``rst_n`` reaches an output of ``ldn_top`` in the
 same cycle. ``s_req_tvalid`` reaches ``resv.accept``, the slot's stage 1
 registers and the hold registers, and ``s_req_tdata`` reaches the gate
-compare and through it the hold registers, all inside the block.
+compare and through it ``tready_q``, ``gate_wait`` and the stage 1 gate flag,
+all inside the block.
 
 Stolen slots
 ~~~~~~~~~~~~

@@ -83,18 +83,18 @@ module ldn_ingress_slot
   logic                     gate_wait;
   logic                     gate_hold;
 
-  // Form this cycle's handshake and slot
+  // Form this cycle's handshake and slot. A grant or scrub decided in a gate beat's cycle is
+  // withdrawn here by gate_wait, because the gate compare is too slow to reach their registers.
   assign s_req_tready = rst_n && tready_q;
   assign beat_slot    = s_req_tvalid && s_req_tready;
-  assign ctl_ready    = rst_n && ctl_ready_q;
+  assign ctl_ready    = rst_n && ctl_ready_q && !gate_wait;
   assign ctl_slot     = ctl_ready && ctl_valid;
-  assign cls_gnt      = rst_n && cls_gnt_q;
-  assign pol_gnt      = rst_n && pol_gnt_q;
-  assign scrub_slot   = rst_n && (force_scrub_q || (idle_scrub_q && !beat_slot));
+  assign cls_gnt      = rst_n && cls_gnt_q && !gate_wait;
+  assign pol_gnt      = rst_n && pol_gnt_q && !gate_wait;
+  assign scrub_slot   = rst_n && !gate_wait && (force_scrub_q || (idle_scrub_q && !beat_slot));
   assign slot_valid   = beat_slot || ctl_slot || scrub_slot;
 
-  // Hold beats and stolen slots from a gate beat until its pass ends. The compare
-  // runs from the port into the next cycle's decisions only, never to TREADY itself.
+  // Hold beats from a gate beat until its pass ends
   assign gate_beat    = beat_slot && (s_req_ts >= gate_limit);
   assign gate_hold    = gate_beat || gate_wait || gate_busy;
 
@@ -124,10 +124,10 @@ module ldn_ingress_slot
   assign force_due = (since_scrub_next == SCRUB_FORCE);
 
   // Pick the next cycle's slot: classification, policy, control, forced scrub, beats
-  assign cls_pending = cls_req && !cls_granted && !cls_gnt_q;
-  assign pol_pending = pol_req && !pol_granted && !pol_gnt_q;
-  assign ctl_pending = ctl_valid && !ctl_ready_q;
-  assign grant_ok = rst_n && init_done && !gate_hold;
+  assign cls_pending = cls_req && !cls_granted && !cls_gnt;
+  assign pol_pending = pol_req && !pol_granted && !pol_gnt;
+  assign ctl_pending = ctl_valid && !ctl_ready;
+  assign grant_ok = rst_n && init_done && !gate_wait && !gate_busy;
 
   assign cls_gnt_d = grant_ok && cls_pending;
   assign pol_gnt_d = grant_ok && pol_pending && !cls_gnt_d;
@@ -139,8 +139,8 @@ module ldn_ingress_slot
   assign tready_d = rst_n && init_done && enable && credit_ok && !resv_hold && !gate_hold &&
       !cls_req && !pol_req && !ctl_pending && !force_due && !stolen_d;
 
-  assign idle_scrub_d = rst_n && init_done && !resv_hold && !gate_hold && !stolen_d &&
-      !force_due && (since_scrub_next >= SCRUB_IDLE);
+  assign idle_scrub_d = rst_n && init_done && !resv_hold && !gate_wait && !gate_busy &&
+      !stolen_d && !force_due && (since_scrub_next >= SCRUB_IDLE);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -160,8 +160,8 @@ module ldn_ingress_slot
       ctl_ready_q   <= ctl_ready_d;
       force_scrub_q <= force_scrub_d;
       idle_scrub_q  <= idle_scrub_d;
-      cls_granted   <= cls_req && (cls_granted || cls_gnt_q);
-      pol_granted   <= pol_req && (pol_granted || pol_gnt_q);
+      cls_granted   <= cls_req && (cls_granted || cls_gnt);
+      pol_granted   <= pol_req && (pol_granted || pol_gnt);
       since_scrub   <= since_scrub_next;
     end
   end
@@ -177,6 +177,6 @@ module ldn_ingress_slot
     end
   end
 
-  assign slot_pending = tready_q || ctl_ready_q;
+  assign slot_pending = tready_q || (ctl_ready_q && !gate_wait);
 
 endmodule
