@@ -28,9 +28,11 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.72
 export MACRO_PLACE_HALO = 2 2
 
-# Repair hold in ldn_policy to 15 ps, because at zero margin a static macro data
-# pin of the lookup, fed from a register beside it, missed hold at BC by 3 ps
-ifeq ($(DESIGN_NAME),ldn_policy)
+# Repair hold in ldn_policy and in the whole design to 15 ps, because at zero
+# margin the static macro data pins of the policy lookup, fed from registers
+# beside them, miss hold at BC (by 3 ps in the unit, by 10.9 ps in the whole
+# design)
+ifneq ($(filter $(DESIGN_NAME),ldn_policy ldn_top),)
 export HOLD_SLACK_MARGIN ?= 15
 endif
 
