@@ -55,6 +55,7 @@ module ldn_ingress_tb #(
   logic tb_init_ready;
   logic cls_init_busy;
   longint unsigned cycle = 0;
+  req_beat_t presented_beat;
   int unsigned passed = 0;
   int unsigned failed = 0;
 
@@ -646,6 +647,8 @@ module ldn_ingress_tb #(
   bit pol_granted;
   int unsigned pol_hold_left;
 
+  assign presented_beat = s_req_tdata;
+
   // Request stream: hold a beat until it is taken
   always @(negedge clk) begin
     req_beat_t b;
@@ -1212,6 +1215,69 @@ module ldn_ingress_tb #(
     next_ts = now_m;
   endtask
 
+  // Requests and an idle scrub chosen in the cycle of a gate beat wait for its pass
+  task automatic phase_gate_withdraw();
+    req_key_t key;
+    logic [31:0] tag;
+    longint unsigned pol_before;
+    longint unsigned ctl_before;
+    longint unsigned gates_before;
+    longint unsigned target;
+    int unsigned waited;
+    $display("ingress: requests in the cycle of a gate beat");
+    drain();
+    sweeps_on = 1'b0;
+    gate_cycles = 40;
+    key = key_pool[0];
+    tag = 32'hCAFE_0100;
+
+    // Raise a policy write, then a control request, as the gate beat is presented
+    for (int n = 0; n < 2; n++) begin
+      pol_before   = pol_grants;
+      ctl_before   = ctl_slots;
+      gates_before = gate_beats;
+      tag++;
+      directed.push_back(make_beat(key, 16'd1, time_base.t_done + MARGIN, tag));
+      wait (s_req_tvalid && presented_beat.tag == tag);
+      check(s_req_tready, "port closed for the gate beat");
+      if (n == 0) begin
+        pol_steal.req = 1'b1;
+        pol_hold_left = 1;
+      end else begin
+        drive_ctl(OP_CTR_READ, key, 12'd7);
+      end
+      waited = 0;
+      while ((n == 0 ? pol_grants == pol_before : ctl_slots == ctl_before) && waited < 500) begin
+        @(negedge clk);
+        waited++;
+      end
+      ctl.valid = 1'b0;
+      check(gate_beats == gates_before + 1, "beat with a request not taken as a gate beat");
+      check(n == 0 ? pol_grants == pol_before + 1 : ctl_slots == ctl_before + 1, $sformatf(
+            "%s raised with a gate beat not served", n == 0 ? "policy write" : "control request"));
+      check(last_stolen == gate_end_cycle + 1, $sformatf(
+            "request raised with a gate beat served %0d cycles after the hold",
+            last_stolen - gate_end_cycle
+            ));
+      idle_cycles(10);
+    end
+
+    // Put a gate beat on each cycle around the one that picks the next idle scrub
+    for (int unsigned offset = 0; offset < 10; offset++) begin
+      gates_before = gate_beats;
+      while (last_scrub <= gate_end_cycle) @(negedge clk);
+      target = last_scrub + SCRUB_IDLE_INTERVAL - 6 + offset;
+      while (cycle < target) @(negedge clk);
+      tag++;
+      directed.push_back(make_beat(key, 16'd1, time_base.t_done + MARGIN, tag));
+      idle_cycles(4);
+      check(gate_beats == gates_before + 1, "gate beat near an idle scrub not taken");
+      while (gate_hold_m) @(negedge clk);
+    end
+    sweeps_on = 1'b1;
+    next_ts   = now_m;
+  endtask
+
   // Late timestamps count at now
   task automatic phase_late();
     logic [31:0] lo;
@@ -1350,6 +1416,7 @@ module ldn_ingress_tb #(
     phase_credits();
     phase_holds(2000);
     phase_gate();
+    phase_gate_withdraw();
     phase_late();
     phase_mixed(3000);
     phase_scrub();
