@@ -518,6 +518,6 @@ forms ``T_done + 1 ms``. Its report of the request timestamp
 (``request_path.txt``), with an ideal clock and wires by fan-out, gives the
 gate compare into ``tready_q`` 41 ps of slack, while the worst path of the
 unit in that report has -259 ps. The layout (``make pnr UNIT=ldn_ingress``)
-meets setup and hold at both corners, with 106.0 ps of setup slack at WC for
-every path, and the figures are given in the implementation notes (section
-Results).
+meets setup and hold at both corners. Its worst setup path at WC is the gate
+compare into ``tready_q``, with 95.4 ps of slack, and the figures are given
+in the implementation notes (section Results).
