@@ -472,7 +472,10 @@ first vector carries its round-by-round trace for checking by hand.
        lookup. Stolen slots and control requests asked for during the hold
        and served after it, a gate beat right after a classification or
        policy grant, a beat on the limit while disabled that is not taken,
-       a full 4,096-cycle pass after enable. A disable right after a gate
+       a full 4,096-cycle pass after enable. A policy write and a control
+       request raised in the cycle of a gate beat, which must be served in
+       the first cycle after the hold, and gate beats in each of the ten
+       cycles around the choice of an idle scrub. A disable right after a gate
        beat, after which the pass still ends, a control request and a seed
        write go through while disabled and the next beat waits for enable.
        Every cycle of a hold is checked for slots and grants. Late
