@@ -162,12 +162,19 @@ cycle without a slot: nothing enters the pipeline and ``resv.accept`` stays
 low. Every other kind is a slot and pulses ``resv.accept``.
 
 ``s_req_tready`` is ``rst_n`` ANDed with one register (``tready_q``), which is
-decided in the cycle before from the holds below. ``ctl.ready`` and the two
-grants are registers too. The time gate compares the timestamp of the
-accepted beat with ``T_done + 1 ms``, which is kept in a register loaded from
-``t_done`` every cycle, so a change of ``t_done`` reaches the compare one
-cycle later. The compare (``gate_beat``) feeds only the decisions for the
-next cycle.
+decided in the cycle before from the holds below. ``ctl.ready``, the two
+grants and the scrub slot also come from registers decided in the cycle
+before. The time gate compares the timestamp of the accepted beat with
+``T_done + 1 ms``, which is kept in a register loaded from ``t_done`` every
+cycle, so a change of ``t_done`` reaches the compare one cycle later.
+
+The compare (``gate_beat``) feeds only ``tready_q``, ``gate_wait`` and the
+gate flag of stage 1, which are placed beside the port. The grant, control
+and scrub registers are decided without it, because the compare is too slow
+to reach them in the whole design. A grant, control request or scrub chosen
+in the cycle of a gate beat is withdrawn in the next cycle, where
+``gate_wait`` is high and masks the register, so the hold of stolen slots
+still starts in the cycle after the gate beat.
 
 .. list-table::
    :header-rows: 1
@@ -201,7 +208,9 @@ next cycle.
      - ``SCRUB_FORCE_INTERVAL`` cycles without a scrub
      - registered
    * - Time gate
-     - A gate beat taken in this cycle, ``gate_wait`` or ``gate_busy`` high
+     - A gate beat taken in this cycle (``tready_q`` only, the other
+       decisions are masked by ``gate_wait``), ``gate_wait`` or ``gate_busy``
+       high
      - registered
 
 The decision credit counter starts at ``EGRESS_DEPTH`` (64), loses one for
@@ -222,7 +231,8 @@ in flight.
 No input of the unit but ``rst_n`` reaches an output of ``ldn_top`` in the
 same cycle. ``s_req_tvalid`` reaches ``resv.accept``, the slot's stage 1
 registers and the hold registers, and ``s_req_tdata`` reaches the gate
-compare and through it the hold registers, all inside the block.
+compare and through it ``tready_q``, ``gate_wait`` and the stage 1 gate flag,
+all inside the block.
 
 Stolen slots
 ~~~~~~~~~~~~
@@ -545,7 +555,10 @@ first vector carries its round-by-round trace for checking by hand.
        lookup. Stolen slots and control requests asked for during the hold
        and served after it, a gate beat right after a classification or
        policy grant, a beat on the limit while disabled that is not taken,
-       a full 4,096-cycle pass after enable. A disable right after a gate
+       a full 4,096-cycle pass after enable. A policy write and a control
+       request raised in the cycle of a gate beat, which must be served in
+       the first cycle after the hold, and gate beats in each of the ten
+       cycles around the choice of an idle scrub. A disable right after a gate
        beat, after which the pass still ends, a control request and a seed
        write go through while disabled and the next beat waits for enable.
        Every cycle of a hold is checked for slots and grants. Late
@@ -595,6 +608,6 @@ forms ``T_done + 1 ms``. Its report of the request timestamp
 (``request_path.txt``), with an ideal clock and wires by fan-out, gives the
 gate compare into ``tready_q`` 41 ps of slack, while the worst path of the
 unit in that report has -259 ps. The layout (``make pnr UNIT=ldn_ingress``)
-meets setup and hold at both corners, with 106.0 ps of setup slack at WC for
-every path, and the figures are given in the implementation notes (section
-Results).
+meets setup and hold at both corners. Its worst setup path at WC is the gate
+compare into ``tready_q``, with 95.4 ps of slack, and the figures are given
+in the implementation notes (section Results).
