@@ -62,7 +62,7 @@ package ldn_csr_pkg;
   localparam logic [WINDOW_ADDR_W-1:0] INGRESS_TEMPLATE_BASE = 12'h100;
   localparam int unsigned TEMPLATE_STRIDE = 'h20;
   localparam int unsigned TEMPLATE_WORDS = 6;
-  localparam int unsigned CLASSIFY_WORDS = 6;
+  localparam int unsigned CLASSIFY_WORDS = 8;
   localparam int unsigned POLICY_WORDS = 11;
   localparam int unsigned EVENT_WORDS = 8;
 
