@@ -7,6 +7,8 @@ package ldn_ref_pkg;
   localparam int NUM_TEMPLATES = 16;
   localparam int CLS_WAY_ENTRIES = 4096;
   localparam int STASH_SLOTS = 8;
+  localparam int TCAM_ENTRIES = 256;
+  localparam int CLS_KEY_W = 40;
   localparam int NUM_BANKS = 8;
   localparam int NUM_WAYS = 4;
   // Cycles from acceptance to the commit's records, statistics and counter responses
@@ -173,6 +175,11 @@ package ldn_ref_pkg;
     COVER_DEFAULT_ENTRY,
     COVER_STASH_HIT,
     COVER_WAY1_HIT,
+    COVER_TCAM_HIT,
+    COVER_TCAM_OVERLAP,
+    COVER_TCAM_HIDDEN,
+    COVER_TCAM_MISS,
+    COVER_TCAM_INVALID_SKIPPED,
     COVER_BOUNDARY,
     COVER_ROLL_ONE,
     COVER_ROLL_STALE,
@@ -589,6 +596,14 @@ package ldn_ref_pkg;
     endcase
   endfunction
 
+  // One pass over the wildcard table for a key
+  typedef struct {
+    int first;
+    int second;
+    int invalid;
+    bit any_valid;
+  } tcam_scan_t;
+
   // Undo records of the journal
   typedef struct {
     int   tier;
@@ -611,9 +626,10 @@ package ldn_ref_pkg;
   } policy_undo_t;
 
   typedef struct {
-    int         target;
-    int         index;
-    cls_entry_t value;
+    int                   target;
+    int                   index;
+    cls_entry_t           value;
+    logic [CLS_KEY_W-1:0] mask;
   } cls_undo_t;
 
   typedef struct {
@@ -641,6 +657,7 @@ package ldn_ref_pkg;
     logic [1:0]      irq_status;
     bit              drop_pending;
     longint unsigned hits[COVER_COUNT];
+    longint unsigned tcam_hits[TCAM_ENTRIES];
     real             max_error;
     longint unsigned estimates;
     longint unsigned below_real;
@@ -866,6 +883,12 @@ package ldn_ref_pkg;
     cls_entry_t cls_stash[STASH_SLOTS];
     cls_entry_t cls_default;
 
+    // Wildcard table, its care masks, and whether any entry was written since reset
+    cls_entry_t cls_tcam[TCAM_ENTRIES];
+    logic [CLS_KEY_W-1:0] cls_tcam_mask[TCAM_ENTRIES];
+    bit tcam_used;
+    tcam_scan_t last_scan;
+
     // Policies and their anchors
     policy_fields_t policies[NUM_POLICIES];
     logic [19:0] anchor_label[NUM_POLICIES];
@@ -910,6 +933,7 @@ package ldn_ref_pkg;
     ldn_bucket_ideal ideal;
 
     longint unsigned hits[COVER_COUNT];
+    longint unsigned tcam_hits[TCAM_ENTRIES];
 
     // Retry promises: failures not yet reported, and what was checked
     retry_fault_e retry_fault;
@@ -950,6 +974,7 @@ package ldn_ref_pkg;
       beyond_bound = 0;
       bucket_overflows = 0;
       foreach (hits[i]) hits[i] = 0;
+      foreach (tcam_hits[i]) tcam_hits[i] = 0;
       retry_fault = RETRY_FAULT_NONE;
       probing = 1'b0;
       retry_checked = 0;
@@ -971,6 +996,11 @@ package ldn_ref_pkg;
       foreach (cls_way1[i]) cls_way1[i] = '0;
       foreach (cls_stash[i]) cls_stash[i] = '0;
       cls_default = '0;
+      foreach (cls_tcam[i]) begin
+        cls_tcam[i] = '0;
+        cls_tcam_mask[i] = '0;
+      end
+      tcam_used = 1'b0;
       foreach (policies[i]) begin
         policies[i] = '0;
         policies[i].window = 42'(WINDOW_MIN);
@@ -1031,6 +1061,7 @@ package ldn_ref_pkg;
       mark.irq_status = irq_status;
       mark.drop_pending = drop_pending;
       mark.hits = hits;
+      mark.tcam_hits = tcam_hits;
       mark.max_error = max_error;
       mark.estimates = estimates;
       mark.below_real = below_real;
@@ -1087,7 +1118,11 @@ package ldn_ref_pkg;
           0: cls_way0[entry.index] = entry.value;
           1: cls_way1[entry.index] = entry.value;
           2: cls_stash[entry.index] = entry.value;
-          default: cls_default = entry.value;
+          3: cls_default = entry.value;
+          default: begin
+            cls_tcam[entry.index] = entry.value;
+            cls_tcam_mask[entry.index] = entry.mask;
+          end
         endcase
       end
       while (recency_undo.size() > mark.recency) begin
@@ -1107,6 +1142,7 @@ package ldn_ref_pkg;
       irq_status = mark.irq_status;
       drop_pending = mark.drop_pending;
       hits = mark.hits;
+      tcam_hits = mark.tcam_hits;
       max_error = mark.max_error;
       estimates = mark.estimates;
       below_real = mark.below_real;
@@ -1170,11 +1206,16 @@ package ldn_ref_pkg;
         cls_undo_t entry;
         entry.target = target;
         entry.index  = index;
+        entry.mask   = '0;
         case (target)
           0: entry.value = cls_way0[index];
           1: entry.value = cls_way1[index];
           2: entry.value = cls_stash[index];
-          default: entry.value = cls_default;
+          3: entry.value = cls_default;
+          default: begin
+            entry.value = cls_tcam[index];
+            entry.mask  = cls_tcam_mask[index];
+          end
         endcase
         cls_undo.push_back(entry);
       end
@@ -1186,6 +1227,7 @@ package ldn_ref_pkg;
       logic [63:0] h;
       logic [11:0] bucket0;
       logic [11:0] bucket1;
+      tcam_scan_t scan;
       h = cls_hash(cls_seed, tenant, route, method);
       bucket0 = h[11:0];
       bucket1 = h[43:32];
@@ -1203,8 +1245,66 @@ package ldn_ref_pkg;
           return cls_stash[slot].profile;
         end
       end
+      tcam_scan({method, route, tenant}, scan);
+      last_scan = scan;
+      if (scan.first >= 0) begin
+        source = 4;
+        return cls_tcam[scan.first].profile;
+      end
       source = 3;
       return cls_default.profile;
+    endfunction
+
+    function bit tcam_matches(input int index, input logic [CLS_KEY_W-1:0] key);
+      logic [CLS_KEY_W-1:0] value;
+      value = {cls_tcam[index].method, cls_tcam[index].route, cls_tcam[index].tenant};
+      return ((key ^ value) & cls_tcam_mask[index]) == '0;
+    endfunction
+
+    // Lowest valid match, a second valid match, the lowest invalid entry that would match, and
+    // whether any entry is valid
+    function void tcam_scan(input logic [CLS_KEY_W-1:0] key, output tcam_scan_t scan);
+      scan.first = -1;
+      scan.second = -1;
+      scan.invalid = -1;
+      scan.any_valid = 1'b0;
+      if (!tcam_used) return;
+      for (int index = 0; index < TCAM_ENTRIES; index++) begin
+        if (cls_tcam[index].valid) scan.any_valid = 1'b1;
+        if (!tcam_matches(index, key)) continue;
+        if (!cls_tcam[index].valid) begin
+          if (scan.invalid < 0) scan.invalid = index;
+        end else if (scan.first < 0) begin
+          scan.first = index;
+        end else if (scan.second < 0) begin
+          scan.second = index;
+        end
+      end
+    endfunction
+
+    // Count what the wildcard table did for one request, from the scan of its lookup. An exact
+    // match returns before the scan, so that case scans again.
+    function void count_tcam(input logic [CLS_KEY_W-1:0] key, input int source);
+      tcam_scan_t scan;
+      if (source < 3) tcam_scan(key, scan);
+      else scan = last_scan;
+      if (source == 4) begin
+        hits[COVER_TCAM_HIT]++;
+        tcam_hits[scan.first]++;
+        if (scan.second >= 0) hits[COVER_TCAM_OVERLAP]++;
+      end
+      if (source < 3 && scan.first >= 0) hits[COVER_TCAM_HIDDEN]++;
+      if (source == 3 && scan.any_valid) hits[COVER_TCAM_MISS]++;
+      if (source >= 3 && scan.invalid >= 0 && (scan.first < 0 || scan.invalid < scan.first)) begin
+        hits[COVER_TCAM_INVALID_SKIPPED]++;
+      end
+    endfunction
+
+    function int tcam_indices_answered();
+      int count;
+      count = 0;
+      foreach (tcam_hits[i]) if (tcam_hits[i] != 0) count++;
+      return count;
     endfunction
 
     function bit entry_matches(input cls_entry_t entry, input logic [19:0] tenant,
@@ -1239,33 +1339,47 @@ package ldn_ref_pkg;
       return trimmed;
     endfunction
 
-    // Returns 0 when the command answers SLVERR
-    function bit cls_write(input logic [1:0] target, input logic [11:0] index,
-                           input cls_entry_t entry);
+    // A command that answers SLVERR: a stash slot or wildcard index out of range, or targets 5 to 7
+    function bit cls_refused(input logic [2:0] target, input logic [11:0] index);
+      if (target == 3'd2) return index >= STASH_SLOTS;
+      if (target == 3'd4) return index >= TCAM_ENTRIES;
+      return target > 3'd4;
+    endfunction
+
+    // Returns 0 when the command answers SLVERR. The mask is written only to the wildcard table.
+    function bit cls_write(input logic [2:0] target, input logic [11:0] index,
+                           input cls_entry_t entry, input logic [CLS_KEY_W-1:0] mask = '0);
+      if (cls_refused(target, index)) return 1'b0;
       entry.profile = trim_profile(entry.profile);
-      if (target != 2 || index < STASH_SLOTS) keep_cls(int'(target), int'(index));
+      keep_cls(int'(target), int'(index));
       case (target)
-        2'd0: cls_way0[index] = entry;
-        2'd1: cls_way1[index] = entry;
-        2'd2: begin
-          if (index >= STASH_SLOTS) return 1'b0;
-          cls_stash[index] = entry;
+        3'd0: cls_way0[index] = entry;
+        3'd1: cls_way1[index] = entry;
+        3'd2: cls_stash[index] = entry;
+        3'd3: cls_default = entry;
+        default: begin
+          cls_tcam[index] = entry;
+          cls_tcam_mask[index] = mask;
+          tcam_used = 1'b1;
         end
-        default: cls_default = entry;
       endcase
       return 1'b1;
     endfunction
 
-    function bit cls_read(input logic [1:0] target, input logic [11:0] index,
-                          output cls_entry_t entry);
+    function bit cls_read(input logic [2:0] target, input logic [11:0] index,
+                          output cls_entry_t entry, output logic [CLS_KEY_W-1:0] mask);
+      mask = '0;
+      entry = '0;
+      if (cls_refused(target, index)) return 1'b0;
       case (target)
-        2'd0: entry = cls_way0[index];
-        2'd1: entry = cls_way1[index];
-        2'd2: begin
-          if (index >= STASH_SLOTS) return 1'b0;
-          entry = cls_stash[index];
+        3'd0: entry = cls_way0[index];
+        3'd1: entry = cls_way1[index];
+        3'd2: entry = cls_stash[index];
+        3'd3: entry = cls_default;
+        default: begin
+          entry = cls_tcam[index];
+          mask  = cls_tcam_mask[index];
         end
-        default: entry = cls_default;
       endcase
       return 1'b1;
     endfunction
@@ -1459,6 +1573,7 @@ package ldn_ref_pkg;
       if (source == 3) hits[COVER_DEFAULT_ENTRY]++;
       if (source == 2) hits[COVER_STASH_HIT]++;
       if (source == 1) hits[COVER_WAY1_HIT]++;
+      count_tcam({request.method, request.route, request.tenant}, source);
       cost = profile.cost_per_call ? 32'd1 : 32'(request.cost);
 
       // Look up every tier

@@ -51,7 +51,7 @@ module ldn_ref_retry_full_allow_tb;
     entry.profile.tier_enable = 3'b011;
     entry.profile.policy0 = 12'd1;
     entry.profile.policy1 = 12'd2;
-    void'(model.cls_write(2'd3, 12'd0, entry));
+    void'(model.cls_write(3'd3, 12'd0, entry));
 
     // Fill tier 0's row with other keys of its policy from window 0, which free when window 2 starts
     request = '0;

@@ -1,4 +1,4 @@
-// Bucket and retry arithmetic of the reference model
+// Reference model self-test
 
 module ldn_ref_selftest_tb;
   import ldn_ref_pkg::*;
@@ -587,7 +587,7 @@ module ldn_ref_selftest_tb;
     entry = '0;
     entry.profile.tier_enable = 3'b001;
     entry.profile.policy0 = 12'd1;
-    void'(model.cls_write(2'd3, 12'd0, entry));
+    void'(model.cls_write(3'd3, 12'd0, entry));
   endtask
 
   // Decide one call of the hot key and judge it with the model's own verdict
@@ -749,7 +749,7 @@ module ldn_ref_selftest_tb;
     entry.profile.policy0 = 12'd1;
     entry.profile.policy1 = 12'd2;
     entry.profile.policy2 = 12'd3;
-    void'(model.cls_write(2'd3, 12'd0, entry));
+    void'(model.cls_write(3'd3, 12'd0, entry));
   endtask
 
   // First way of the hot key's row in one tier, and its key tag
@@ -1245,10 +1245,212 @@ module ldn_ref_selftest_tb;
     retry_faults(model);
   endtask
 
+  // Wildcard entry with its profile's tier 0 pointed at a policy, which names the entry
+  function automatic cls_entry_t tcam_entry(input logic [CLS_KEY_W-1:0] value, input bit valid,
+                                            input int policy);
+    cls_entry_t entry;
+    entry = '0;
+    entry.valid = valid;
+    {entry.method, entry.route, entry.tenant} = value;
+    entry.profile.tier_enable = 3'b001;
+    entry.profile.policy0 = 12'(policy);
+    return entry;
+  endfunction
+
+  // Source and tier 0 policy of one key's lookup against hand-worked values
+  task automatic expect_lookup(ldn_ref_model model, input string name,
+                               input logic [CLS_KEY_W-1:0] key, input int source,
+                               input int policy);
+    profile_t profile;
+    int seen;
+    profile = model.classify(key[19:0], key[35:20], key[39:36], seen);
+    check(seen == source && int'(profile.policy0) == policy, $sformatf(
+          "%s: key %h answered by source %0d policy %0d, expected source %0d policy %0d", name, key,
+          seen, profile.policy0, source, policy));
+  endtask
+
+  function automatic decision_t key_decision(ldn_ref_model model, input logic [19:0] tenant,
+                                             input logic [63:0] t);
+    request_t request;
+    request = '0;
+    request.tenant = tenant;
+    request.route = 16'h0101;
+    request.method = 4'd1;
+    request.ts = t;
+    request.tag = 32'h77;
+    request.cost = 16'd1;
+    return decision_t'(model.decide(320'(request), 0));
+  endfunction
+
+  // Decision of a key after writing one version of an entry, taken back afterwards
+  function automatic decision_t trial_decision(ldn_ref_model model, input cls_entry_t entry,
+                                               input logic [CLS_KEY_W-1:0] mask,
+                                               input logic [19:0] tenant);
+    decision_t decision;
+    model.journal_begin();
+    void'(model.cls_write(3'd4, 12'd7, entry, mask));
+    decision = key_decision(model, tenant, 64'd5_000_000);
+    model.journal_undo();
+    return decision;
+  endfunction
+
+  // Lookup order, masks, commands and journal of the wildcard table
+  task automatic tcam_cases();
+    ldn_ref_model model;
+    cls_entry_t entry;
+    cls_entry_t old_entry;
+    cls_entry_t new_entry;
+    cls_entry_t mixed;
+    logic [CLS_KEY_W-1:0] mask;
+    logic [CLS_KEY_W-1:0] tenant_mask;
+    logic [11:0] bucket0;
+    logic [11:0] bucket1;
+    decision_t old_a;
+    decision_t new_a;
+    decision_t mixed_a;
+    decision_t old_b;
+    decision_t new_b;
+    decision_t mixed_b;
+    bit all_zero;
+    model = new(1, 8192, 1'b0, 1'b0);
+    tenant_mask = 40'h00_0000_0000 | 40'hF_FFFF;
+
+    // Empty table
+    entry = '0;
+    entry.profile.policy0 = 12'd99;
+    void'(model.cls_write(3'd3, 12'd0, entry));
+    expect_lookup(model, "empty table", 40'h1_0101_00005, 3, 99);
+
+    // Overlapping entries: index 3 is exact on every field, index 10 cares about the tenant only
+    void'(model.cls_write(3'd4, 12'd10, tcam_entry(40'h0_0000_00005, 1'b1, 10), tenant_mask));
+    void'(model.cls_write(3'd4, 12'd3, tcam_entry(40'h1_0101_00005, 1'b1, 3), '1));
+    expect_lookup(model, "both match, index 3 wins", 40'h1_0101_00005, 4, 3);
+    expect_lookup(model, "route differs, index 10", 40'h1_0202_00005, 4, 10);
+    expect_lookup(model, "method differs, index 10", 40'h2_0101_00005, 4, 10);
+    expect_lookup(model, "tenant differs, default", 40'h1_0101_00006, 3, 99);
+
+    // Invalid catch-all below both
+    void'(model.cls_write(3'd4, 12'd1, tcam_entry(40'h0, 1'b0, 1), '0));
+    expect_lookup(model, "invalid catch-all at 1 ignored", 40'h1_0101_00005, 4, 3);
+    expect_lookup(model, "invalid catch-all, no valid match", 40'h1_0101_00006, 3, 99);
+
+    // Valid catch-all at 200 hides the default but not the lower indices
+    void'(model.cls_write(3'd4, 12'd200, tcam_entry(40'hF_FFFF_FFFFF, 1'b1, 200), '0));
+    expect_lookup(model, "catch-all answers a stranger", 40'h1_0101_00006, 4, 200);
+    expect_lookup(model, "catch-all below index 10", 40'h1_0202_00005, 4, 10);
+
+    // One care bit, method bit 3, with the value's other bits set where the mask is zero
+    void'(model.cls_write(3'd4, 12'd50, tcam_entry(40'hF_1234_54321, 1'b1, 50), 40'h8_0000_00000));
+    expect_lookup(model, "method 9 has bit 3", 40'h9_0707_00042, 4, 50);
+    expect_lookup(model, "method 8 has bit 3", 40'h8_0000_00000, 4, 50);
+    expect_lookup(model, "method 7 lacks bit 3", 40'h7_1234_54321, 4, 200);
+    expect_lookup(model, "index 3 still first", 40'h9_0101_00005, 4, 10);
+
+    // Exact match hides every wildcard entry
+    model.cls_buckets(20'h00005, 16'h0101, 4'd1, bucket0, bucket1);
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.tenant = 20'h00005;
+    entry.route = 16'h0101;
+    entry.method = 4'd1;
+    entry.profile.policy0 = 12'd77;
+    void'(model.cls_write(3'd0, 12'(bucket0), entry));
+    expect_lookup(model, "exact way 0 hides index 3", 40'h1_0101_00005, 0, 77);
+
+    // Refused commands change nothing
+    check(!model.cls_write(3'd4, 12'd256, tcam_entry(40'h1_0101_00005, 1'b1, 5), '1),
+          "write of index 256 accepted");
+    check(!model.cls_write(3'd4, 12'hFFF, tcam_entry(40'h1_0101_00005, 1'b1, 5), '1),
+          "write of index 4095 accepted");
+    for (int target = 5; target < 8; target++) begin
+      check(!model.cls_write(3'(target), 12'd0, tcam_entry(40'h0, 1'b1, 5), '0), $sformatf(
+            "write of target %0d accepted", target));
+      check(!model.cls_read(3'(target), 12'd0, entry, mask), $sformatf(
+            "read of target %0d accepted", target));
+    end
+    check(!model.cls_read(3'd4, 12'd256, entry, mask), "read of index 256 accepted");
+    check(!model.cls_read(3'd2, 12'd8, entry, mask), "read of stash slot 8 accepted");
+    expect_lookup(model, "refused writes left index 10", 40'h1_0202_00005, 4, 10);
+    check(!model.cls_tcam[0].valid && model.cls_tcam_mask[0] == '0,
+          "refused write of target 5 to 7 reached index 0");
+
+    // Read back, with the value bits under zero mask bits as written
+    check(model.cls_read(3'd4, 12'd50, entry, mask), "read of index 50 refused");
+    check({entry.method, entry.route, entry.tenant} == 40'hF_1234_54321 && mask == 40'h8_0000_00000
+          && entry.valid && entry.profile.policy0 == 12'd50, $sformatf(
+          "index 50 read value %h mask %h valid %0d policy %0d", {entry.method, entry.route,
+                                                                  entry.tenant}, mask, entry.valid,
+          entry.profile.policy0));
+
+    // A rewrite taken back restores value, mask and profile
+    model.journal_begin();
+    void'(model.cls_write(3'd4, 12'd10, tcam_entry(40'h0_0000_00009, 1'b1, 11), '1));
+    expect_lookup(model, "rewritten index 10", 40'h0_0000_00009, 4, 11);
+    model.journal_undo();
+    expect_lookup(model, "index 10 taken back", 40'h1_0202_00005, 4, 10);
+    check(model.cls_tcam_mask[10] == tenant_mask, "mask of index 10 not taken back");
+
+    // Cover points of the requests
+    model.journal_begin();
+    void'(key_decision(model, 20'h00005, 64'd1_000));
+    void'(key_decision(model, 20'h00006, 64'd1_000));
+    void'(model.cls_write(3'd4, 12'd200, tcam_entry(40'h0, 1'b0, 200), '0));
+    void'(key_decision(model, 20'h00006, 64'd1_000));
+    void'(model.cls_write(3'd0, 12'(bucket0), '0));
+    void'(key_decision(model, 20'h00005, 64'd1_000));
+    check(model.hits[COVER_TCAM_HIDDEN] == 1 && model.hits[COVER_TCAM_HIT] == 2
+          && model.hits[COVER_TCAM_OVERLAP] == 1 && model.hits[COVER_TCAM_MISS] == 1
+          && model.hits[COVER_TCAM_INVALID_SKIPPED] == 3 && model.tcam_hits[200] == 1
+          && model.tcam_hits[3] == 1 && model.tcam_indices_answered() == 2, $sformatf(
+          "wildcard cover points: hit %0d overlap %0d hidden %0d miss %0d invalid %0d, %0d indices",
+          model.hits[COVER_TCAM_HIT], model.hits[COVER_TCAM_OVERLAP],
+          model.hits[COVER_TCAM_HIDDEN], model.hits[COVER_TCAM_MISS],
+          model.hits[COVER_TCAM_INVALID_SKIPPED], model.tcam_indices_answered()));
+    model.journal_undo();
+    check(model.hits[COVER_TCAM_HIT] == 0 && model.tcam_indices_answered() == 0,
+          "wildcard cover counts not taken back with the journal");
+
+    // Tenant 5 to tenant 9 at index 7: a mix of the two gives a third decision for either key
+    model.reset();
+    void'(model.policy_write(1, sliding_policy(MS, 0)));
+    void'(model.policy_write(2, sliding_policy(MS, 1000)));
+    old_entry = tcam_entry(40'h0_0000_00005, 1'b1, 1);
+    new_entry = tcam_entry(40'h0_0000_00009, 1'b1, 2);
+    old_a = trial_decision(model, old_entry, tenant_mask, 20'h00005);
+    new_a = trial_decision(model, new_entry, tenant_mask, 20'h00005);
+    old_b = trial_decision(model, old_entry, tenant_mask, 20'h00009);
+    new_b = trial_decision(model, new_entry, tenant_mask, 20'h00009);
+    mixed = old_entry;
+    mixed.profile = new_entry.profile;
+    mixed_a = trial_decision(model, mixed, tenant_mask, 20'h00005);
+    mixed = new_entry;
+    mixed.profile = old_entry.profile;
+    mixed_b = trial_decision(model, mixed, tenant_mask, 20'h00009);
+    check(old_a.verdict == VERDICT_DENY && old_a.tier == 2'd0 && new_a.tier == 2'd3
+          && old_b.tier == 2'd3 && new_b.verdict == VERDICT_ALLOW && new_b.tier == 2'd0
+          && new_b.remaining == 24'd999, $sformatf(
+          "tenant 5 to 9: old %0d/%0d new %0d/%0d for 5, old %0d/%0d new %0d/%0d for 9",
+          old_a.verdict, old_a.tier, new_a.verdict, new_a.tier, old_b.verdict, old_b.tier,
+          new_b.verdict, new_b.tier));
+    check(mixed_a != old_a && mixed_a != new_a && mixed_b != old_b && mixed_b != new_b,
+          "a mix of old and new entry gives a decision that whole entries also give");
+
+    // Reset leaves every entry zero
+    model.reset();
+    all_zero = 1'b1;
+    for (int index = 0; index < TCAM_ENTRIES; index++) begin
+      if (model.cls_tcam[index] != '0 || model.cls_tcam_mask[index] != '0) all_zero = 1'b0;
+    end
+    check(all_zero, "an entry survived reset");
+    expect_lookup(model, "after reset", 40'h1_0101_00005, 3, 0);
+    $display("wildcard table hand-worked cases done");
+  endtask
+
   initial begin
     ldn_ref_model model;
     model = new(1, 8192, 1'b0, 1'b0);
-    $display("ldn_ref_selftest: bucket and retry arithmetic of the reference model");
+    $display("ldn_ref_selftest: wildcard table, bucket and retry arithmetic of the reference model");
+    tcam_cases();
     hand_cases(model);
     ideal_cases();
     sweep_drains();

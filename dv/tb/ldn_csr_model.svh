@@ -21,6 +21,8 @@ class ldn_csr_model;
   logic [19:0] cls_route_method;
   logic [31:0] cls_prof0;
   logic [31:0] cls_prof1;
+  logic [19:0] cls_mask_tenant;
+  logic [19:0] cls_mask_route_method;
 
   // Policy staging
   logic [23:0] pol_limit;
@@ -64,6 +66,8 @@ class ldn_csr_model;
     cls_route_method = '0;
     cls_prof0 = '0;
     cls_prof1 = '0;
+    cls_mask_tenant = '0;
+    cls_mask_route_method = '0;
     pol_limit = '0;
     pol_soft = '0;
     pol_window_lo = '0;
@@ -123,6 +127,10 @@ class ldn_csr_model;
     cls_prof1[18:16] = entry.profile.tier_enable;
     cls_prof1[PROF1_COST_PER_CALL_BIT] = entry.profile.cost_per_call;
     cls_prof1[PROF1_VALID_BIT] = entry.valid;
+  endfunction
+
+  function logic [CLS_KEY_W-1:0] staged_mask();
+    return {cls_mask_route_method, cls_mask_tenant};
   endfunction
 
   function policy_fields_t staged_policy();
@@ -290,19 +298,25 @@ class ldn_csr_model;
           REG_CLS_ROUTE_METHOD: cls_route_method = data[19:0];
           REG_CLS_PROF0: cls_prof0 = data;
           REG_CLS_PROF1: cls_prof1 = data & 32'h0117_FFFF;
+          REG_CLS_MASK_TENANT: cls_mask_tenant = data[19:0];
+          REG_CLS_MASK_ROUTE_METHOD: cls_mask_route_method = data[19:0];
           REG_CLS_CMD: begin
             cls_entry_t entry;
+            logic [CLS_KEY_W-1:0] mask;
             if (data[CMD_READ_BIT]) begin
-              if (!model.cls_read(data[1:0], data[15:4], entry)) return write_refused();
-              if (data[1:0] == CLS_TARGET_DEFAULT) begin
+              if (!model.cls_read(data[2:0], data[15:4], entry, mask)) return write_refused();
+              if (data[2:0] == CLS_TARGET_DEFAULT) begin
                 entry.valid  = cls_prof1[PROF1_VALID_BIT];
                 entry.tenant = cls_tenant;
                 entry.route  = cls_route_method[15:0];
                 entry.method = cls_route_method[19:16];
               end
               stage_entry(entry);
+              if (data[2:0] == CLS_TARGET_TCAM) {cls_mask_route_method, cls_mask_tenant} = mask;
             end else begin
-              if (!model.cls_write(data[1:0], data[15:4], staged_entry())) return write_refused();
+              if (!model.cls_write(data[2:0], data[15:4], staged_entry(), staged_mask())) begin
+                return write_refused();
+              end
             end
           end
           REG_CLS_BUCKETS: result = okay('0, '0);
@@ -426,8 +440,10 @@ class ldn_csr_model;
             config_value[CONFIG_EVENTS_BIT] = model.events_present;
             config_value[CONFIG_STATS_BIT] = model.stats_present;
             config_value[CONFIG_RETRY_BIT] = 1'b1;
+            config_value[CONFIG_TCAM_BIT] = 1'b1;
             config_value[20:16] = 5'(floor_log2(64'(model.ctr_entries)));
-            return okay(config_value, 32'h001F_0703);
+            config_value[27:24] = 4'(floor_log2(64'(TCAM_ENTRIES)));
+            return okay(config_value, 32'h0F1F_0F03);
           end
           REG_CTRL: return okay(32'(ctrl_enable), 32'h1);
           REG_STATUS: return okay(32'(init_seen), 32'(init_seen));
@@ -464,6 +480,8 @@ class ldn_csr_model;
               model.num_tiers > 2 ? 32'h0117_FFFF :
                                      model.num_tiers > 1 ? 32'h0113_0000 : 32'h0111_0000
           );
+          REG_CLS_MASK_TENANT: return okay(32'(cls_mask_tenant), 32'hF_FFFF);
+          REG_CLS_MASK_ROUTE_METHOD: return okay(32'(cls_mask_route_method), 32'hF_FFFF);
           REG_CLS_CMD: return okay('0, '1);
           REG_CLS_BUCKETS: begin
             model.cls_buckets(cls_tenant, cls_route_method[15:0], cls_route_method[19:16], bucket0,

@@ -256,7 +256,48 @@ class ldn_env;
     write(REG_CLS_ROUTE_METHOD, {12'd0, method, route});
     write(REG_CLS_PROF0, {profile.template1, profile.policy1, profile.template0, profile.policy0});
     write(REG_CLS_PROF1, prof1);
-    write(REG_CLS_CMD, {16'd0, 12'(index), 2'd0, 2'(target)}, expect_resp);
+    write(REG_CLS_CMD, cls_command(target, index, 1'b0), expect_resp);
+  endtask
+
+  function logic [31:0] cls_command(input int target, input int index, input bit read);
+    return {read, 15'd0, 12'(index), 1'b0, 3'(target)};
+  endfunction
+
+  // Stage a wildcard entry, value and care mask laid out as {method, route, tenant}, and write it
+  task write_tcam_entry(input int index, input logic [CLS_KEY_W-1:0] value,
+                        input logic [CLS_KEY_W-1:0] mask, input profile_t profile, input bit valid,
+                        input logic [1:0] expect_resp = RESP_OKAY);
+    stage_tcam_entry(value, mask, profile, valid);
+    write(REG_CLS_CMD, cls_command(CLS_TARGET_TCAM, index, 1'b0), expect_resp);
+  endtask
+
+  task stage_tcam_entry(input logic [CLS_KEY_W-1:0] value, input logic [CLS_KEY_W-1:0] mask,
+                        input profile_t profile, input bit valid);
+    logic [31:0] prof1;
+    prof1 = '0;
+    prof1[11:0] = profile.policy2;
+    prof1[15:12] = profile.template2;
+    prof1[18:16] = profile.tier_enable;
+    prof1[PROF1_COST_PER_CALL_BIT] = profile.cost_per_call;
+    prof1[PROF1_VALID_BIT] = valid;
+    write(REG_CLS_TENANT, 32'(value[19:0]));
+    write(REG_CLS_ROUTE_METHOD, 32'(value[39:20]));
+    write(REG_CLS_MASK_TENANT, 32'(mask[19:0]));
+    write(REG_CLS_MASK_ROUTE_METHOD, 32'(mask[39:20]));
+    write(REG_CLS_PROF0, {profile.template1, profile.policy1, profile.template0, profile.policy0});
+    write(REG_CLS_PROF1, prof1);
+  endtask
+
+  // Load a wildcard entry into the staging registers and read them back, each checked by the model
+  task read_tcam_entry(input int index, input logic [1:0] expect_resp = RESP_OKAY);
+    logic [31:0] value;
+    write(REG_CLS_CMD, cls_command(CLS_TARGET_TCAM, index, 1'b1), expect_resp);
+    read(REG_CLS_TENANT, value);
+    read(REG_CLS_ROUTE_METHOD, value);
+    read(REG_CLS_MASK_TENANT, value);
+    read(REG_CLS_MASK_ROUTE_METHOD, value);
+    read(REG_CLS_PROF0, value);
+    read(REG_CLS_PROF1, value);
   endtask
 
   task set_default_profile(input profile_t profile);
@@ -718,6 +759,10 @@ class ldn_env;
         $display("[%0d] %s: cover %s %0d", sb.cycle, test_name, model.cover_name(point),
                  model.hits[point]);
       end
+    end
+    if (model.hits[COVER_TCAM_HIT] != 0) begin
+      $display("[%0d] %s: cover TCAM_INDEX %0d of %0d indices answered", sb.cycle, test_name,
+               model.tcam_indices_answered(), TCAM_ENTRIES);
     end
     if (mem.bursts_accepted != 0) begin
       $display(

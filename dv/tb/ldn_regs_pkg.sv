@@ -22,13 +22,15 @@ package ldn_regs_pkg;
   localparam logic [15:0] REG_IRQ_ENABLE = WIN_GLOBAL + 16'h01C;
 
   localparam logic [31:0] ID_VALUE = 32'h4C44_4E52;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0003;
 
   localparam int CONFIG_TIERS_LSB = 0;
   localparam int CONFIG_EVENTS_BIT = 8;
   localparam int CONFIG_STATS_BIT = 9;
   localparam int CONFIG_RETRY_BIT = 10;
+  localparam int CONFIG_TCAM_BIT = 11;
   localparam int CONFIG_LOG2_ENTRIES_LSB = 16;
+  localparam int CONFIG_LOG2_TCAM_LSB = 24;
 
   localparam int CTRL_ENABLE_BIT = 0;
   localparam int STATUS_INIT_DONE_BIT = 0;
@@ -56,11 +58,14 @@ package ldn_regs_pkg;
   localparam logic [15:0] REG_CLS_PROF1 = WIN_CLASSIFY + 16'h00C;
   localparam logic [15:0] REG_CLS_CMD = WIN_CLASSIFY + 16'h010;
   localparam logic [15:0] REG_CLS_BUCKETS = WIN_CLASSIFY + 16'h014;
+  localparam logic [15:0] REG_CLS_MASK_TENANT = WIN_CLASSIFY + 16'h018;
+  localparam logic [15:0] REG_CLS_MASK_ROUTE_METHOD = WIN_CLASSIFY + 16'h01C;
 
-  localparam logic [1:0] CLS_TARGET_WAY0 = 2'd0;
-  localparam logic [1:0] CLS_TARGET_WAY1 = 2'd1;
-  localparam logic [1:0] CLS_TARGET_STASH = 2'd2;
-  localparam logic [1:0] CLS_TARGET_DEFAULT = 2'd3;
+  localparam logic [2:0] CLS_TARGET_WAY0 = 3'd0;
+  localparam logic [2:0] CLS_TARGET_WAY1 = 3'd1;
+  localparam logic [2:0] CLS_TARGET_STASH = 3'd2;
+  localparam logic [2:0] CLS_TARGET_DEFAULT = 3'd3;
+  localparam logic [2:0] CLS_TARGET_TCAM = 3'd4;
   localparam int CLS_CMD_INDEX_LSB = 4;
   localparam int CMD_READ_BIT = 31;
   localparam int PROF1_TIER_EN_LSB = 16;

@@ -308,7 +308,7 @@ class ldn_scoreboard;
   // A table write that will answer SLVERR changes nothing and needs no placing
   function bit table_write_lands(input logic [15:0] addr, input logic [31:0] data);
     policy_fields_t fields;
-    if (addr == REG_CLS_CMD) return data[1:0] != CLS_TARGET_STASH || data[15:4] < STASH_SLOTS;
+    if (addr == REG_CLS_CMD) return !model.cls_refused(data[2:0], data[15:4]);
     fields = csr.staged_policy();
     return policy_fields_valid(fields);
   endfunction
