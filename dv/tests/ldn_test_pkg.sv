@@ -20,6 +20,7 @@ package ldn_test_pkg;
   `include "ldn_test_retry_corners.svh"
   `include "ldn_test_gate.svh"
   `include "ldn_test_scrub_gate.svh"
+  `include "ldn_test_tcam.svh"
   `include "ldn_test_traffic.svh"
 
 endpackage

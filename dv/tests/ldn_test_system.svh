@@ -419,7 +419,7 @@ class ldn_test_system extends ldn_test_directed;
         16'h1118,
         16'h111C,
         16'h1300,
-        16'h2018,
+        16'h2020,
         16'h2FFC,
         16'h302C,
         16'h401C,
@@ -456,8 +456,8 @@ class ldn_test_system extends ldn_test_directed;
     access (REG_STAT_CMD, 1'b0);
 
     env.note("out-of-range values answer SLVERR");
-    env.write(REG_CLS_CMD, {16'd0, 12'd8, 2'd0, CLS_TARGET_STASH}, RESP_SLVERR);
-    env.write(REG_CLS_CMD, 32'h8000_0000 | {16'd0, 12'd9, 2'd0, CLS_TARGET_STASH}, RESP_SLVERR);
+    env.write(REG_CLS_CMD, {16'd0, 12'd8, 1'b0, CLS_TARGET_STASH}, RESP_SLVERR);
+    env.write(REG_CLS_CMD, 32'h8000_0000 | {16'd0, 12'd9, 1'b0, CLS_TARGET_STASH}, RESP_SLVERR);
     env.program_policy(9, 5, 5, 64'd999_999, ACTION_ALLOW, 1'b0, RESP_SLVERR);
     env.program_policy(9, 5, 5, 64'd3_600_000_000_001, ACTION_ALLOW, 1'b0, RESP_SLVERR);
     env.program_policy(9, 5, 5, 64'd0, ACTION_ALLOW, 1'b0, RESP_SLVERR);
@@ -505,7 +505,7 @@ class ldn_test_system extends ldn_test_directed;
       access (REG_POL_LIMIT, 1'b0);
       access (REG_CLS_TENANT, 1'b1, 32'h1_2345);
       access (16'h9000, 1'b1, 32'h0);
-      access (REG_CLS_CMD, 1'b1, {16'd0, 12'd15, 2'd0, CLS_TARGET_STASH});
+      access (REG_CLS_CMD, 1'b1, {16'd0, 12'd15, 1'b0, CLS_TARGET_STASH});
       access (REG_POL_SOFT, 1'b1, 32'h44);
       access (REG_IRQ_ENABLE, 1'b1, 32'h1);
       access (REG_KEY_TENANT, 1'b1, 32'h5);
@@ -558,20 +558,20 @@ class ldn_test_system extends ldn_test_directed;
     env.write_cls_entry(CLS_TARGET_WAY0, int'(first_bucket), TENANT_B, ROUTE_A, METHOD_GET,
                         env.make_profile(3'b001, 5, TEMPLATE_DIGEST), 1'b0);
     env.set_default_profile(env.make_profile(3'b001, 6, TEMPLATE_DIGEST));
-    env.write(REG_CLS_CMD, {16'd0, 12'd8, 2'd0, CLS_TARGET_STASH}, RESP_SLVERR);
+    env.write(REG_CLS_CMD, {16'd0, 12'd8, 1'b0, CLS_TARGET_STASH}, RESP_SLVERR);
 
     env.note("read back every entry and its buckets");
-    env.write(REG_CLS_CMD, 32'h8000_0000 | {16'd0, 12'd7, 2'd0, CLS_TARGET_STASH});
+    env.write(REG_CLS_CMD, 32'h8000_0000 | {16'd0, 12'd7, 1'b0, CLS_TARGET_STASH});
     access (REG_CLS_TENANT, 1'b0);
     access (REG_CLS_ROUTE_METHOD, 1'b0);
     access (REG_CLS_PROF0, 1'b0);
     access (REG_CLS_PROF1, 1'b0);
     access (REG_CLS_BUCKETS, 1'b0);
-    env.write(REG_CLS_CMD, 32'h8000_0000 | {16'd0, 12'd0, 2'd0, CLS_TARGET_DEFAULT});
+    env.write(REG_CLS_CMD, 32'h8000_0000 | {16'd0, 12'd0, 1'b0, CLS_TARGET_DEFAULT});
     access (REG_CLS_PROF0, 1'b0);
     access (REG_CLS_PROF1, 1'b0);
     model.cls_buckets(tenants[1], ROUTE_A, METHOD_GET, bucket0, bucket1);
-    env.write(REG_CLS_CMD, 32'h8000_0000 | {16'd0, bucket1, 2'd0, CLS_TARGET_WAY1});
+    env.write(REG_CLS_CMD, 32'h8000_0000 | {16'd0, bucket1, 1'b0, CLS_TARGET_WAY1});
     access (REG_CLS_TENANT, 1'b0);
     access (REG_CLS_PROF0, 1'b0);
     access (REG_CLS_PROF1, 1'b0);

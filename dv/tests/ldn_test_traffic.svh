@@ -1,6 +1,6 @@
 // Random traffic and measured targets
 
-class ldn_tests extends ldn_test_scrub_gate;
+class ldn_tests extends ldn_test_tcam;
 
   localparam int THROUGHPUT_REQUESTS = 100000;
   localparam int WARM_UP_REQUESTS = 2000;
@@ -609,6 +609,13 @@ class ldn_tests extends ldn_test_scrub_gate;
       "retry_bucket_edges": test_retry_bucket_edges();
       "retry_full_edges": test_retry_full_edges();
       "retry_tier_enables": test_retry_tier_enables();
+      "tcam_lookup": test_tcam_lookup();
+      "tcam_every_index": test_tcam_every_index();
+      "tcam_traffic": test_tcam_traffic();
+      "tcam_write_order": test_tcam_write_order();
+      "tcam_write_traffic": test_tcam_write_traffic();
+      "tcam_registers": test_tcam_registers();
+      "tcam_reset": test_tcam_reset();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
