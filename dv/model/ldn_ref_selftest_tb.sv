@@ -1259,14 +1259,19 @@ module ldn_ref_selftest_tb;
 
   // Source and tier 0 policy of one key's lookup against hand-worked values
   task automatic expect_lookup(ldn_ref_model model, input string name,
-                               input logic [CLS_KEY_W-1:0] key, input int source,
-                               input int policy);
+                               input logic [CLS_KEY_W-1:0] key, input int source, input int policy);
     profile_t profile;
     int seen;
     profile = model.classify(key[19:0], key[35:20], key[39:36], seen);
     check(seen == source && int'(profile.policy0) == policy, $sformatf(
-          "%s: key %h answered by source %0d policy %0d, expected source %0d policy %0d", name, key,
-          seen, profile.policy0, source, policy));
+          "%s: key %h answered by source %0d policy %0d, expected source %0d policy %0d",
+          name,
+          key,
+          seen,
+          profile.policy0,
+          source,
+          policy
+          ));
   endtask
 
   function automatic decision_t key_decision(ldn_ref_model model, input logic [19:0] tenant,
@@ -1313,7 +1318,7 @@ module ldn_ref_selftest_tb;
     decision_t mixed_b;
     bit all_zero;
     model = new(1, 8192, 1'b0, 1'b0);
-    tenant_mask = 40'h00_0000_0000 | 40'hF_FFFF;
+    tenant_mask = 40'h0_0000_FFFFF;
 
     // Empty table
     entry = '0;
@@ -1376,11 +1381,18 @@ module ldn_ref_selftest_tb;
 
     // Read back, with the value bits under zero mask bits as written
     check(model.cls_read(3'd4, 12'd50, entry, mask), "read of index 50 refused");
-    check({entry.method, entry.route, entry.tenant} == 40'hF_1234_54321 && mask == 40'h8_0000_00000
-          && entry.valid && entry.profile.policy0 == 12'd50, $sformatf(
-          "index 50 read value %h mask %h valid %0d policy %0d", {entry.method, entry.route,
-                                                                  entry.tenant}, mask, entry.valid,
-          entry.profile.policy0));
+    check(
+        {entry.method, entry.route, entry.tenant} == 40'hF_1234_54321 && mask == 40'h8_0000_00000
+          && entry.valid && entry.profile.policy0 == 12'd50,
+        $sformatf(
+        "index 50 read value %h mask %h valid %0d policy %0d",
+        {
+          entry.method, entry.route, entry.tenant
+        },
+        mask,
+        entry.valid,
+        entry.profile.policy0
+        ));
 
     // A rewrite taken back restores value, mask and profile
     model.journal_begin();
@@ -1398,14 +1410,20 @@ module ldn_ref_selftest_tb;
     void'(key_decision(model, 20'h00006, 64'd1_000));
     void'(model.cls_write(3'd0, 12'(bucket0), '0));
     void'(key_decision(model, 20'h00005, 64'd1_000));
-    check(model.hits[COVER_TCAM_HIDDEN] == 1 && model.hits[COVER_TCAM_HIT] == 2
+    check(
+        model.hits[COVER_TCAM_HIDDEN] == 1 && model.hits[COVER_TCAM_HIT] == 2
           && model.hits[COVER_TCAM_OVERLAP] == 1 && model.hits[COVER_TCAM_MISS] == 1
           && model.hits[COVER_TCAM_INVALID_SKIPPED] == 3 && model.tcam_hits[200] == 1
-          && model.tcam_hits[3] == 1 && model.tcam_indices_answered() == 2, $sformatf(
-          "wildcard cover points: hit %0d overlap %0d hidden %0d miss %0d invalid %0d, %0d indices",
-          model.hits[COVER_TCAM_HIT], model.hits[COVER_TCAM_OVERLAP],
-          model.hits[COVER_TCAM_HIDDEN], model.hits[COVER_TCAM_MISS],
-          model.hits[COVER_TCAM_INVALID_SKIPPED], model.tcam_indices_answered()));
+          && model.tcam_hits[3] == 1 && model.tcam_indices_answered() == 2,
+        $sformatf(
+        "wildcard cover points: hit %0d overlap %0d hidden %0d miss %0d invalid %0d, %0d indices",
+        model.hits[COVER_TCAM_HIT],
+        model.hits[COVER_TCAM_OVERLAP],
+        model.hits[COVER_TCAM_HIDDEN],
+        model.hits[COVER_TCAM_MISS],
+        model.hits[COVER_TCAM_INVALID_SKIPPED],
+        model.tcam_indices_answered()
+        ));
     model.journal_undo();
     check(model.hits[COVER_TCAM_HIT] == 0 && model.tcam_indices_answered() == 0,
           "wildcard cover counts not taken back with the journal");
@@ -1426,12 +1444,21 @@ module ldn_ref_selftest_tb;
     mixed = new_entry;
     mixed.profile = old_entry.profile;
     mixed_b = trial_decision(model, mixed, tenant_mask, 20'h00009);
-    check(old_a.verdict == VERDICT_DENY && old_a.tier == 2'd0 && new_a.tier == 2'd3
+    check(
+        old_a.verdict == VERDICT_DENY && old_a.tier == 2'd0 && new_a.tier == 2'd3
           && old_b.tier == 2'd3 && new_b.verdict == VERDICT_ALLOW && new_b.tier == 2'd0
-          && new_b.remaining == 24'd999, $sformatf(
-          "tenant 5 to 9: old %0d/%0d new %0d/%0d for 5, old %0d/%0d new %0d/%0d for 9",
-          old_a.verdict, old_a.tier, new_a.verdict, new_a.tier, old_b.verdict, old_b.tier,
-          new_b.verdict, new_b.tier));
+          && new_b.remaining == 24'd999,
+        $sformatf(
+        "tenant 5 to 9: old %0d/%0d new %0d/%0d for 5, old %0d/%0d new %0d/%0d for 9",
+        old_a.verdict,
+        old_a.tier,
+        new_a.verdict,
+        new_a.tier,
+        old_b.verdict,
+        old_b.tier,
+        new_b.verdict,
+        new_b.tier
+        ));
     check(mixed_a != old_a && mixed_a != new_a && mixed_b != old_b && mixed_b != new_b,
           "a mix of old and new entry gives a decision that whole entries also give");
 
@@ -1449,7 +1476,8 @@ module ldn_ref_selftest_tb;
   initial begin
     ldn_ref_model model;
     model = new(1, 8192, 1'b0, 1'b0);
-    $display("ldn_ref_selftest: wildcard table, bucket and retry arithmetic of the reference model");
+    $display(
+        "ldn_ref_selftest: wildcard table, bucket and retry arithmetic of the reference model");
     tcam_cases();
     hand_cases(model);
     ideal_cases();

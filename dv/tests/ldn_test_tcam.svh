@@ -40,8 +40,8 @@ class ldn_test_tcam extends ldn_test_scrub_gate;
   endfunction
 
   // Where the model looks the key up, against what the test set out to reach
-  function void expect_source(input string what, input logic [CLS_KEY_W-1:0] key,
-                              input int source, input int policy);
+  function void expect_source(input string what, input logic [CLS_KEY_W-1:0] key, input int source,
+                              input int policy);
     profile_t profile;
     int seen;
     profile = model.classify(key[19:0], key[35:20], key[39:36], seen);
@@ -135,7 +135,8 @@ class ldn_test_tcam extends ldn_test_scrub_gate;
     end
     send_key(env.random_digest(), {$urandom, 8'($urandom)});
     env.drain();
-    if (model.stats_present) for (int policy = 1; policy <= 9; policy++) env.stats_request(policy, 1'b0);
+    if (model.stats_present)
+      for (int policy = 1; policy <= 9; policy++) env.stats_request(policy, 1'b0);
     env.check_events();
     expect_hits(COVER_TCAM_HIT, "wildcard answer");
     expect_hits(COVER_TCAM_OVERLAP, "overlapping wildcard entries");
@@ -174,8 +175,8 @@ class ldn_test_tcam extends ldn_test_scrub_gate;
     for (int index = 0; index < TCAM_ENTRIES; index++) begin
       if (model.tcam_hits[index] != 2) missing++;
     end
-    env.figure($sformatf("%0d of %0d indices answered", model.tcam_indices_answered(),
-                         TCAM_ENTRIES));
+    env.figure($sformatf("%0d of %0d indices answered", model.tcam_indices_answered(), TCAM_ENTRIES
+               ));
     env.sb.check(missing == 0, $sformatf("%0d indices did not answer exactly twice", missing));
     env.check_events();
   endtask
@@ -192,12 +193,16 @@ class ldn_test_tcam extends ldn_test_scrub_gate;
     void'($value$plusargs("requests=%d", total));
     env.bring_up();
     program_policies(4, 100_000);
-    env.set_default_profile(env.make_profile(tiers_mask(3'b011), 4, TEMPLATE_DIGEST, 3,
-                                             TEMPLATE_TENANT));
+    env.set_default_profile(env.make_profile(
+                            tiers_mask(3'b011), 4, TEMPLATE_DIGEST, 3, TEMPLATE_TENANT));
 
     env.note("eight exact keys, sixteen wildcard entries, strangers to the default");
     foreach (exact_tenants[i]) begin
-      do exact_tenants[i] = 20'($urandom); while (!env.cls_room(exact_tenants[i], ROUTE_A, METHOD_GET));
+      do
+      exact_tenants[i] = 20'($urandom);
+      while (!env.cls_room(
+          exact_tenants[i], ROUTE_A, METHOD_GET
+      ));
       env.place_profile(exact_tenants[i], ROUTE_A, METHOD_GET, env.make_profile(
                         tiers_mask(3'b101), 1, TEMPLATE_DIGEST, 0, 0, 2, TEMPLATE_ROUTE));
       keys.push_back(cls_key(exact_tenants[i], ROUTE_A, METHOD_GET));
@@ -205,9 +210,18 @@ class ldn_test_tcam extends ldn_test_scrub_gate;
     for (int index = 0; index < 16; index++) begin
       logic [CLS_KEY_W-1:0] value;
       value = cls_key(20'hA_0000 | 20'(index << 4), ROUTE_B, 4'(index));
-      env.write_tcam_entry(index * 16, value, index % 4 == 0 ? MASK_TENANT :
-                           40'hF_FFFF_FFFF0, env.make_profile(tiers_mask(3'b111), 1 + index % 3,
-                           TEMPLATE_DIGEST, 2, TEMPLATE_TENANT_ROUTE, 3, TEMPLATE_ALL), 1'b1);
+      env.write_tcam_entry(index * 16, value, index % 4 == 0 ? MASK_TENANT : 40'hF_FFFF_FFFF0,
+                           env.make_profile(
+                           tiers_mask(
+                               3'b111
+                           ),
+                           1 + index % 3,
+                           TEMPLATE_DIGEST,
+                           2,
+                           TEMPLATE_TENANT_ROUTE,
+                           3,
+                           TEMPLATE_ALL
+                           ), 1'b1);
       keys.push_back(value);
       keys.push_back(value | 40'h0_0000_0000F);
     end
@@ -218,13 +232,15 @@ class ldn_test_tcam extends ldn_test_scrub_gate;
     env.note($sformatf("%0d requests, a third each to exact, wildcard and default", total));
     for (int i = 0; i < total; i++) begin
       logic [CLS_KEY_W-1:0] key;
-      case ($urandom_range(2))
+      case ($urandom_range(
+          2
+      ))
         0: key = keys[$urandom_range(7)];
-        1: key = keys[$urandom_range(keys.size() - 1, 8)];
+        1: key = keys[$urandom_range(keys.size()-1, 8)];
         default: key = cls_key(20'($urandom_range(20'h9_FFFF)), 16'($urandom), 4'($urandom));
       endcase
-      env.send(digests[$urandom_range(digests.size() - 1)], key[19:0], key[35:20], key[39:36],
-               16'd1, tcam_ts);
+      env.send(digests[$urandom_range(digests.size()-1)], key[19:0], key[35:20], key[39:36], 16'd1,
+               tcam_ts);
       tcam_ts = tcam_ts + 64'($urandom_range(1));
     end
     while (env.sb.total_accepts < 500) env.wait_cycles(1);
@@ -278,18 +294,24 @@ class ldn_test_tcam extends ldn_test_scrub_gate;
         end
         last = request.tenant;
       end else if (issued && !held && env.vif.s_req_tvalid) begin
-        held   = 1'b1;
+        held = 1'b1;
         earlier = last;
       end
     end
   endtask
 
-  function string slot_order(input logic [19:0] earlier, input logic [19:0] later, input bit to_new);
-    return $sformatf("tenant %0d before the slot and %0d later, entry moving from tenant %0d to %0d",
-                     earlier, later, to_new ? TENANT_OLD : TENANT_NEW, to_new ? TENANT_NEW : TENANT_OLD);
+  function string slot_order(input logic [19:0] earlier, input logic [19:0] later,
+                             input bit to_new);
+    return $sformatf(
+        "tenant %0d before the slot and %0d after, entry moving from tenant %0d to %0d",
+        earlier,
+        later,
+        to_new ? TENANT_OLD : TENANT_NEW,
+        to_new ? TENANT_NEW : TENANT_OLD
+    );
   endfunction
 
-  // G3: index 7 moves between tenant 5 (policy 1, deny) and tenant 9 (policy 2, allow) while
+  // Index 7 moves between tenant 5 (policy 1, deny) and tenant 9 (policy 2, allow) while
   // both keys stream back to back, with the command placed a cycle later each round
   task test_tcam_write_order();
     logic [127:0] digest_old;
@@ -319,8 +341,8 @@ class ldn_test_tcam extends ldn_test_scrub_gate;
       to_new = round % 2 == 0;
       phase  = (round / 2) % 8;
       paired = round >= 16;
-      env.stage_tcam_entry(to_new ? key_new : key_old, MASK_TENANT,
-                           tier0_profile(to_new ? 2 : 1), 1'b1);
+      env.stage_tcam_entry(to_new ? key_new : key_old, MASK_TENANT, tier0_profile(to_new ? 2 : 1),
+                           1'b1);
 
       // Alternate the keys one by one, or two by two in the last rounds
       for (int i = 0; i < 120; i++) begin
@@ -343,13 +365,16 @@ class ldn_test_tcam extends ldn_test_scrub_gate;
     env.axil.max_delay = 2;
 
     foreach (slot_orders[order]) env.figure($sformatf("%0d rounds: %s", slot_orders[order], order));
-    env.figure($sformatf("%0d table writes, %0d placed ahead of requests accepted before their response",
-                         env.sb.table_writes, env.sb.table_writes_moved));
+    env.figure($sformatf(
+               "%0d table writes, %0d placed ahead of requests accepted before their response",
+               env.sb.table_writes,
+               env.sb.table_writes_moved
+               ));
     env.sb.check(
-        slot_orders.exists(slot_order(TENANT_OLD, TENANT_NEW, 1'b1))
-                 && slot_orders.exists(slot_order(TENANT_NEW, TENANT_OLD, 1'b1))
-                 && slot_orders.exists(slot_order(TENANT_OLD, TENANT_NEW, 1'b0))
-                 && slot_orders.exists(slot_order(TENANT_NEW, TENANT_OLD, 1'b0)),
+        slot_orders.exists(slot_order(TENANT_OLD, TENANT_NEW, 1'b1)) && slot_orders.exists(
+        slot_order(TENANT_NEW, TENANT_OLD, 1'b1)) && slot_orders.exists(
+        slot_order(TENANT_OLD, TENANT_NEW, 1'b0)) && slot_orders.exists(
+        slot_order(TENANT_NEW, TENANT_OLD, 1'b0)),
         "the stolen slot did not fall between the two keys in both orders for both writes");
     env.read_tcam_entry(7);
     expect_hits(COVER_TCAM_HIT, "wildcard answer");
@@ -384,7 +409,8 @@ class ldn_test_tcam extends ldn_test_scrub_gate;
     for (int i = 0; i < 32; i++) digests.push_back(env.random_digest());
 
     env.note("sixteen random entries, then a stream with rewrites under it");
-    for (int index = 0; index < 16; index++) random_tcam_write(index, tenants, routes, methods, masks);
+    for (int index = 0; index < 16; index++)
+      random_tcam_write(index, tenants, routes, methods, masks);
     env.write_tcam_entry(100, '0, MASK_NONE, tier0_profile(4), 1'b1);
     env.enable(1'b1);
     anchor_time();
@@ -399,29 +425,51 @@ class ldn_test_tcam extends ldn_test_scrub_gate;
       writes++;
     end
     env.drain();
-    env.figure($sformatf("%0d entries rewritten under %0d requests, %0d placed ahead of requests accepted before their response",
-                         writes, total, env.sb.table_writes_moved));
+    env.figure($sformatf(
+               "%0d entries rewritten under %0d requests, %0d placed ahead of requests accepted before their response",
+               writes,
+               total,
+               env.sb.table_writes_moved
+               ));
     env.sb.check(writes >= 20, $sformatf("only %0d rewrites under the stream", writes));
     expect_exact_latency();
     for (int index = 0; index < 16; index++) env.read_tcam_entry(index);
-    if (model.stats_present) for (int policy = 1; policy <= 4; policy++) env.stats_request(policy, 1'b0);
+    if (model.stats_present)
+      for (int policy = 1; policy <= 4; policy++) env.stats_request(policy, 1'b0);
     env.check_events();
     expect_hits(COVER_TCAM_HIT, "wildcard answer");
     expect_hits(COVER_TCAM_HIDDEN, "exact entry over a matching wildcard entry");
     expect_hits(COVER_TCAM_OVERLAP, "overlapping wildcard entries");
   endtask
 
-  task random_tcam_write(input int index, input logic [19:0] tenants[8], input logic [15:0] routes[2],
-                         input logic [3:0] methods[2], input logic [CLS_KEY_W-1:0] masks[6]);
+  task random_tcam_write(input int index, input logic [19:0] tenants[8],
+                         input logic [15:0] routes[2], input logic [3:0] methods[2],
+                         input logic [CLS_KEY_W-1:0] masks[6]);
     logic [CLS_KEY_W-1:0] mask;
     logic [CLS_KEY_W-1:0] value;
     profile_t profile;
-    mask  = masks[$urandom_range(5)];
-    value = cls_key(tenants[$urandom_range(7)], routes[$urandom_range(1)], methods[$urandom_range(1)]);
+    mask = masks[$urandom_range(5)];
+    value =
+        cls_key(tenants[$urandom_range(7)], routes[$urandom_range(1)], methods[$urandom_range(1)]);
     value = value | ({$urandom, 8'($urandom)} & ~mask);
-    profile = env.make_profile(tiers_mask(3'($urandom_range(7))), $urandom_range(3, 1), TEMPLATE_DIGEST,
-                               $urandom_range(4, 1), TEMPLATE_TENANT, $urandom_range(4, 1),
-                               TEMPLATE_ROUTE, 1'($urandom));
+    profile = env.make_profile(
+        tiers_mask(
+            3'($urandom_range(7))
+        ),
+        $urandom_range(
+            3, 1
+        ),
+        TEMPLATE_DIGEST,
+        $urandom_range(
+            4, 1
+        ),
+        TEMPLATE_TENANT,
+        $urandom_range(
+            4, 1
+        ),
+        TEMPLATE_ROUTE,
+        1'($urandom)
+    );
     env.write_tcam_entry(index, value, mask, profile, $urandom_range(4) != 0);
   endtask
 
@@ -458,8 +506,8 @@ class ldn_test_tcam extends ldn_test_scrub_gate;
                          3'b111, 12'hABC, 4'h5, 12'h123, 4'hA, 12'hFED, 4'h3, 1'b1), 1'b1);
     env.write_tcam_entry(0, 40'h5_A5A5_A5A5A, 40'hA_5A5A_5A5A5, env.make_profile(
                          3'b010, 12'h543, 4'hA, 12'hEDC, 4'h5, 12'h012, 4'hC, 1'b0), 1'b0);
-    env.write_tcam_entry(128, '1, '1, env.make_profile(3'b111, 12'hFFF, 4'hF, 12'hFFF, 4'hF, 12'hFFF,
-                         4'hF, 1'b1), 1'b1);
+    env.write_tcam_entry(128, '1, '1, env.make_profile(
+                         3'b111, 12'hFFF, 4'hF, 12'hFFF, 4'hF, 12'hFFF, 4'hF, 1'b1), 1'b1);
     env.read_tcam_entry(255);
     env.read_tcam_entry(0);
     env.read_tcam_entry(128);
@@ -471,7 +519,8 @@ class ldn_test_tcam extends ldn_test_scrub_gate;
     env.note("other targets leave the mask registers alone");
     env.write(REG_CLS_MASK_TENANT, 32'h1_2345);
     env.write(REG_CLS_MASK_ROUTE_METHOD, 32'h6_789A);
-    env.write_cls_entry(CLS_TARGET_STASH, 3, TENANT_B, ROUTE_B, METHOD_POST, tier0_profile(2), 1'b1);
+    env.write_cls_entry(CLS_TARGET_STASH, 3, TENANT_B, ROUTE_B, METHOD_POST, tier0_profile(2),
+                        1'b1);
     env.write(REG_CLS_CMD, env.cls_command(CLS_TARGET_STASH, 3, 1'b1));
     env.write(REG_CLS_CMD, env.cls_command(CLS_TARGET_DEFAULT, 0, 1'b1));
     env.write(REG_CLS_CMD, env.cls_command(CLS_TARGET_WAY0, 99, 1'b1));
@@ -543,16 +592,16 @@ class ldn_test_tcam extends ldn_test_scrub_gate;
     env.enable(1'b1);
     anchor_time();
     env.dec.ready_percent = 50;
-    env.req.gap_percent = 10;
+    env.req.gap_percent   = 10;
     for (int i = 0; i < 3000; i++) begin
-      send_key(digests[$urandom_range(7)], keys[$urandom_range(keys.size() - 1)]);
+      send_key(digests[$urandom_range(7)], keys[$urandom_range(keys.size()-1)]);
     end
     env.wait_cycles(1500);
 
     env.note("reset in mid-traffic");
     env.reset(10);
     env.dec.ready_percent = 100;
-    env.req.gap_percent = 0;
+    env.req.gap_percent   = 0;
     env.req.flush();
     env.wait_init();
     env.sb.check(env.sb.resets >= 2, "reset was not seen");
@@ -568,7 +617,7 @@ class ldn_test_tcam extends ldn_test_scrub_gate;
     env.program_policy(2, 7, 7, MS, ACTION_DENY);
     env.enable(1'b1);
     anchor_time();
-    foreach (keys[i]) send_key(digests[i % 8], keys[i]);
+    foreach (keys[i]) send_key(digests[i%8], keys[i]);
     env.drain();
     env.sb.check(answered != 0 && model.hits[COVER_TCAM_HIT] == answered, $sformatf(
                  "model answered %0d requests from the wildcard table after reset, %0d before",
