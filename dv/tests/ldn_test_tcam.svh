@@ -56,11 +56,12 @@ class ldn_test_tcam extends ldn_test_scrub_gate;
                  ));
   endfunction
 
-  // Take the time gate's hold with one beat, so that later streams run free
+  // Take the time gate's hold with one beat and wait it out, so that later streams run free
   task anchor_time();
     tcam_ts = START_TS;
     send_key(env.random_digest(), cls_key(TENANT_D, ROUTE_B, METHOD_POST));
     env.drain();
+    env.wait_cycles(GATE_HOLD);
     tcam_ts = START_TS + 64'd1_000;
   endtask
 
