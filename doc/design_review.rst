@@ -451,9 +451,8 @@ Registered time gate, retry overflow and wildcard classification
 
 The time gate decided after the handshake, the overflow case of the retry
 field and the TCAM of wildcard classification were reviewed together, from
-the requirements and the whole plan. Rows G1, G2, G4 and G5 are built and
-tested. G3 belongs to the TCAM, which is not built yet, so its fix is planned
-and no test covers it.
+the requirements and the whole plan. Every row is built and tested. G3
+belongs to the TCAM, which was added after the other four.
 
 .. list-table::
    :header-rows: 1
@@ -485,9 +484,11 @@ and no test covers it.
        the TREADY and grant registers in one cycle.
      - not a fault
      - TREADY is a register. The compare runs from the accepted beat into
-       the next cycle's hold and grant registers, an input-to-register path
-       inside the port's input budget, and no input but ``rst_n`` reaches an
-       output.
+       ``tready_q``, ``gate_wait`` and the stage-1 gate flag only, which sit
+       by the port. Grants and scrubs are chosen without it, and a choice
+       made in a gate beat's cycle is withdrawn by ``gate_wait`` in the next
+       cycle, so the whole-design layout no longer pulls the compare to the
+       grant registers. No input but ``rst_n`` reaches an output.
      - ``make elab`` (no input-to-output path in any build),
        ``make synth-unit UNIT=ldn_ingress`` (the compare into ``tready_q``
        with 41 ps to spare in the netlist), ``make pnr UNIT=ldn_ingress``,
@@ -498,9 +499,15 @@ and no test covers it.
        matches the old entry and selects the new profile.
      - medium
      - Each part lands when the write's slot passes the stage that reads
-       it: value, mask and valid at the match stage, the profile at the
-       select stage.
-     - Not built yet.
+       it: value, mask and valid at the match stage (stage 2, two cycles
+       after the grant), the profile at the select stage (stage 3).
+     - ``ldn_classify`` (every pair of old and new key looked up in the slots
+       just ahead of and just behind a rewrite, both ways round, and a
+       rewrite that narrows the mask), ``a_tcam_key_slot`` and
+       ``a_tcam_profile_slot`` in the classification checker, and top-level
+       ``tcam_write_order`` (requests of the old and the new key around
+       each write, whole old or whole new entry accepted and a mix
+       rejected) and ``tcam_write_traffic`` (writes under full traffic).
    * - G4
      - ts 2^64 - 2^50 accepted, then a late beat at ts 0 denied on a 1 ms
        tier. The wait rounds up to exp 55, frac 0, worth 2^64, which a
