@@ -99,6 +99,20 @@ Results
      - 25 cycles
      - pass
      - 405 s
+   * - ``ldn_cls_prio`` encoder
+     - The TCAM's priority encoder at 256 entries hits exactly when a match
+       bit is set, returns the lowest set bit, and returns 0 without a hit
+     - smtbmc bitwuzla, k-induction
+     - unbounded (combinational)
+     - pass
+     - 2 s
+   * - ``ldn_cls_prio`` lookup
+     - At 256 entries, each match bit is the masked compare of the key with a
+       valid entry, and the encoder after it returns the lowest match
+     - smtbmc bitwuzla, k-induction
+     - unbounded (combinational)
+     - pass
+     - 9 s
    * - ``ldn_csr_decoder`` reads
      - The decoder's ordering contract holds for reads
      - abc pdr
@@ -554,3 +568,9 @@ What is not proved
 - The event proof uses one tier and is bounded at 24 cycles. The merge of
   several tiers' queues into request order, long bursts and the ring limits
   are checked in simulation only.
+- The TCAM proofs cover the match and the encoder alone, which are
+  combinational, at the shipped 256 entries. The entry registers, the write
+  landing of each part and the profile select are checked by the assertions
+  of ``ldn_classify_checker`` and the classification unit testbench in
+  simulation. Each proof failed on a copy of its harness with a wrong
+  property or a wrongly wired index bit.

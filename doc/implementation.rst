@@ -176,8 +176,54 @@ an entry of the tier 1 write-back pool (``wb_entry``) through the write-back
 select to a counter bank macro across the die, mostly in buffers along the
 wire. In all, 465 ends miss setup at WC and 42 miss hold at BC. Such a path
 needs a register stage beside the macros or a floorplan that keeps a tier's
-banks near its pool. The routed netlist was not checked for equivalence. The
-whole-design layout is therefore listed as missed after this run.
+banks near its pool. The routed netlist was not checked for equivalence.
+
+Two changes followed. Grants, control requests and scrubs are now chosen
+without the gate compare, and a choice made in a gate beat's cycle is
+withdrawn in the next cycle by ``gate_wait``, so the compare drives only
+``tready_q``, ``gate_wait`` and the stage-1 gate flag. A formal comparison of
+the old and new slot logic on every output showed the change invisible at the
+ports. The whole design also repairs hold to a margin of 15 ps, like
+``ldn_policy``. A register stage between each write-back pool and its bank
+macros was built and passed the bank's proof and unit tests, but the layout
+of ``ldn_ctr_bank`` then failed its global route on congestion beside the
+macro pins in both forms tried, so it was not kept.
+
+The second run of ``make pnr-full`` on this logic, with the TCAM of the
+classification unit added (836,710 cells before layout, 187,777 registers,
+239 macros, estimate slack 3 ps at the default effort), took 35 minutes on
+four threads. Every net is routed with no router violation, and timing missed
+at WC:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Worst setup (ps)
+     - Worst hold (ps)
+   * - WC
+     - -405.0 (total -8,046, 121 ends)
+     - 19.6
+   * - BC
+     - 45.7
+     - -0.8 (1 end)
+
+The failing ends fell from 465 to 121 and the total from -31,666 ps to
+-8,046 ps, and hold at BC misses on one end by 0.8 ps instead of 42 ends.
+The worst setup path is now the gate compare into ``tready_q`` itself: the
+timestamp pins sit on the left edge (x = 0, y = 577 um on a die of 1,139 um),
+while the placer put ``tready_q`` and ``gate_wait`` at about (677, 742) um,
+near the loads of ``tready_q`` inside the ingress, so about 25 buffers and
+inverters carry the compare across the die. The worst register path, -103.0
+ps, is the window start add of ``ldn_policy_lookup`` (``anchor_c8`` to
+``low_q``), which meets by a wide margin when the unit is laid out alone. The
+write-back pool path is no longer the worst register path. The one hold miss
+is ``static_wdata_c6`` to a static macro data pin of ``ldn_policy``. The
+routed netlist was not checked for equivalence. After these two runs the
+whole-design layout is listed as missed, with its best figures, -331.4 ps of
+setup at WC (first run) and -0.8 ps of hold at BC (second run). Holding the
+TREADY register and the gate flags beside the pins would take a placement
+constraint or a register duplicated for the port alone, and was not tried.
 
 Sign-off units
 ~~~~~~~~~~~~~~
@@ -343,35 +389,39 @@ Full design
      - ``make synth`` (65,536 entries)
      - ``make gate``, synthesis (8,192 entries)
    * - Cells
-     - 707,428
-     - 704,055
+     - 846,482
+     - 836,710
    * - Registers
-     - 154,481
-     - 153,634
+     - 188,569
+     - 187,777
    * - Macros
      - 527
      - 239
    * - Area, all cells (um²)
-     - 1,832,335
-     - 808,111
+     - 1,852,563
+     - 827,817
    * - Area, macros (um²)
      - 1,727,569
      - 703,869
    * - Setup slack, layout estimate
-     - 5 ps
-     - 18 ps
+     - 11 ps
+     - 3 ps
    * - Latest path of the estimate
-     - ``ldn_commit_tier`` of tier 1, ``post_q`` to ``room_q``
-     - ``ldn_interp`` of tier 2, ``frac_early_q`` to the cost products
-       (``cost_prod_q``)
+     - ``ldn_stats``, ``partial_carry`` to ``final_totals``
+     - ``ldn_stats``, ``partial_carry`` to ``low_carry``
    * - Setup slack, netlist
-     - -354 ps
-     - -246 ps
+     - -307 ps
+     - -276 ps
 
-These figures are of the present revision, with the registered time gate,
-the end-of-range rule of the retry field and the timing fixes of the counter
-bank and the statistics sum, and both builds are synthesized at the default
-effort. With the registered time gate merged, the build at 8,192 entries
+With the TCAM of the classification unit (about 34,000 registers and 140,000
+cells more), both builds meet the clock in the layout estimate at the default
+effort, measured by ``make synth`` and by the synthesis step of ``make
+pnr-full``.
+
+On the revision before the TCAM, with the registered time gate, the
+end-of-range rule of the retry field and the timing fixes of the counter
+bank and the statistics sum, both builds met the clock at the default effort,
+by 5 ps (65,536 entries) and 18 ps (8,192 entries). With the registered time gate merged, the build at 8,192 entries
 first missed by 0.3 ps in the sweeper (``gate_now`` to ``now_diff_b`` of
 ``ldn_policy_advance``), a three-operand subtract of the high halves of
 ``now - S`` after the borrow of the low halves. The high halves are now
@@ -664,7 +714,10 @@ revision with ``make pnr UNIT=<unit>`` and ``PNR_THREADS=2``,
 ``ldn_ctr_path`` with its synthesis at the full effort. ``ldn_retry`` is not
 in the list of ``make pnr``, because ``ldn_ctr_path`` lays it out with the
 rest of the counter path. The row of ``ldn_ingress`` is the layout of the
-registered time gate with ``PNR_THREADS=1``, and the row of ``ldn_policy`` its
+gate compare that drives only the registers by the port (see *Whole-design
+layout*) with ``PNR_THREADS=2``, whose estimate slack and layout time were not
+kept. The row of ``ldn_classify`` is the layout with the TCAM, with
+``PNR_THREADS=2``. The row of ``ldn_policy`` is its
 layout with ``PNR_THREADS=2``, after the sweeper's high-half subtract moved a
 stage earlier (see *Full design*). The first run of ``ldn_policy`` at the flow's
 hold margin of zero met setup at both corners and missed hold at BC by 3.0
@@ -691,25 +744,25 @@ routed netlist is proved equivalent to its RTL.
      - Equivalence
      - Layout time
    * - ``ldn_ingress``
-     - 40,004
+     - 39,691
      - 0
-     - 8
-     - 106.0
-     - 40.7
-     - 448.2
-     - 12.4
-     - 27 s
-     - 111 s
+     - not kept
+     - 95.4
+     - 39.0
+     - 409.0
+     - 12.3
+     - 14 s
+     - not kept
    * - ``ldn_classify``
-     - 7,506
+     - 142,276
      - 12
-     - 140
-     - 492.4
-     - 58.6
-     - 837.1
-     - 21.5
-     - 8 s
-     - 125 s
+     - 13
+     - 447.1
+     - 55.4
+     - 815.8
+     - 19.6
+     - 109 s
+     - 324 s
    * - ``ldn_policy``
      - 45,342
      - 77

@@ -1153,6 +1153,78 @@ fails.
        for every 1,000 or 1,001 beats, and the throughput is reported.
      -
 
+Wildcard classification tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The TCAM tests live in ``dv/tests/ldn_test_tcam.svh`` and run in the default
+and one-tier builds. The reference model classifies in the order of the
+specification (exact entry, lowest valid TCAM entry, default entry) and
+counts TCAM_HIT, TCAM_OVERLAP (more than one entry matched), TCAM_HIDDEN (an
+exact entry hid a matching TCAM entry), TCAM_MISS (valid entries, none
+matched) and TCAM_INVALID_SKIPPED (an invalid entry would have matched), and
+the hits of every index.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 60 22
+
+   * - Test
+     - What it checks
+     - Cover points
+   * - ``tcam_lookup``
+     - Overlapping entries where the index decides, an exact entry that
+       hides a TCAM match, a TCAM match that hides the default entry, an
+       invalid entry that would match, a catch-all mask and a mask with one
+       care bit.
+     - TCAM_HIT, TCAM_OVERLAP, TCAM_HIDDEN, TCAM_MISS,
+       TCAM_INVALID_SKIPPED
+   * - ``tcam_every_index``
+     - Each of the 256 entries answers at least once, each with its own
+       policy limit, so that a wrong index shows in the decision.
+     - Every index of TCAM_HIT
+   * - ``tcam_traffic``
+     - One request a cycle spread over exact, wildcard and default profiles:
+       no TREADY hold in the measured stream and at least 0.999 decisions
+       per cycle, with the latency of every decision checked.
+     - TCAM_HIT, DEFAULT_ENTRY
+   * - ``tcam_write_order``
+     - Entry 7 rewritten between tenant 5 and tenant 9 while requests of
+       both keys stream back to back, the command a cycle later each round,
+       so that the stolen slot falls just before and just after a request of
+       the old and of the new key in both orders. A request between the W
+       handshake and the response must see the whole old or the whole new
+       entry.
+     - TCAM_HIT
+   * - ``tcam_write_traffic``
+     - Random rewrites of sixteen entries under one beat a cycle, every
+       decision against the model.
+     - TCAM_HIT
+   * - ``tcam_registers``
+     - SLVERR for indices 256 and above and for targets 5 to 7 with nothing
+       written, read-back of every field, the mask registers left alone by
+       other targets, ``CONFIG`` and ``VERSION``, and a command issued during
+       the initialization pass that completes after it.
+     -
+   * - ``tcam_reset``
+     - Reset in the middle of traffic with entries written, then every entry
+       reads zero and misses (also from random register state).
+     - TCAM_MISS
+
+The classification unit testbench (``ldn_classify``) checks the same order
+against its own expectation, the slots just ahead of and just behind each
+TCAM rewrite for every pair of old and new key, SLVERR without a slot, and
+a reset with a write in flight. ``ldn_cls_match`` drives the match and the
+encoder at 256, 8 and 2 entries against a loop over the entries, with edge
+cases (no valid entry, only entry 0, only the last entry, one care bit,
+every index as the lowest hit, adjacent pairs) and random vectors, about
+29,700 checks a seed. The checker ``ldn_classify_checker`` asserts that the
+encoder's hit is the OR of the match bits and its index the lowest match,
+that value, mask and valid are written only in the command's slot at stage 2
+and the profile only at stage 3, and that the answer moves only at stage 5.
+Its cover points ``c_tcam_overlap``, ``c_tcam_beside_key_write`` and
+``c_tcam_entry`` count overlapping matches, a key write beside a hit and a
+lookup answered by the TCAM.
+
 Seed sweep of the random tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2796,6 +2868,39 @@ wait) with it, so both rows left the table. M003 was pointed at its moved
 line. A run of ``dv/mutants/run.sh M047 M048 M049 M050 M003`` killed the four
 new rows and proved M003 equivalent again (52 s).
 
+TCAM rows
+~~~~~~~~~
+
+Rows M051 to M053 were drawn on the lines of the classification unit that
+the TCAM added or changed, with the revision before it as the base of
+``draw.sh``, and committed before they were run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 18 22
+
+   * - Row
+     - Fault
+     - Test
+     - Result
+   * - M051
+     - A TCAM command with index 256 is taken instead of refused
+     - ``ldn_classify``
+     - Killed
+   * - M052
+     - The entry loop makes one block more, for an entry 256 that does not
+       exist
+     - ``ldn_classify``
+     - Survives, proved equivalent (``dv/mutants/equiv/M052.eqy``): the extra
+       block writes only past the end of each entry array, which changes
+       nothing. The proof runs at 4 entries, where the loop bound acts the
+       same way, because at 256 it had not decided after 15 minutes.
+   * - M053
+     - The initialization pass writes the staged profile and a command
+       writes zero
+     - ``ldn_classify``
+     - Killed
+
 History of the table
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -2824,7 +2929,7 @@ with three exceptions:
 Before the exact drain, M003 was waived and M013 and M027 survived as known
 issues. The waiver of M003 was replaced by its proof, and M013 and M027 left
 the known issues when their proofs passed. With M040 the table held 40 rows,
-with the retry rows 46, and with the time gate rows, less the two dropped, it
-holds 48. Two of them (M005 and M034) are waived. ``make mutants`` runs every row
+with the retry rows 46, with the time gate rows, less the two dropped, 48,
+and with the TCAM rows it holds 51. Two of them (M005 and M034) are waived. ``make mutants`` runs every row
 and ends with a line that counts the rows run, killed, proved equivalent,
 waived and failed.

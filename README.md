@@ -7,10 +7,11 @@ hashed SRAM, and returns an allow, mark or deny decision a fixed number of
 cycles later, in request order. Quota exhaustion is written to a ring in host
 memory.
 
-This revision is release 1.0 with two features added after it: token-bucket
+This revision is release 1.0 with three features added after it: token-bucket
 and GCRA policy types, with one later change to them (the exact bucket
-drain), and the retry-after field of the decision. A later change made the
-request handshake a register, with the time gate decided after it. The
+drain), the retry-after field of the decision, and wildcard classification
+in a TCAM of 256 entries. A change between the last two made the request
+handshake a register, with the time gate decided after it. The
 features of the release are listed under *Features* and the checks it passed
 under *Release 1.0*. The additions and the changes, each with the checks it
 passed, are described under *Added after release 1.0*. The measured results are those of
@@ -347,6 +348,46 @@ build and option set, 190 of 199), and `make regress` runs them all. The 48
 mutant rows gave 41 killed, 5 proved equivalent and 2 waived. The Murphi
 models and `make accuracy` were not run again for this change.
 
+### Wildcard classification
+
+The classification unit now holds a TCAM of 256 entries beside the exact-match
+table. An entry is a 40-bit value and care mask over `{tenant, route,
+method}`, a valid bit and a profile. A lookup takes an exact entry of way 0,
+way 1 or the stash first, then the valid TCAM entry of lowest index whose
+masked compare matches, then the default entry. The match of all 256
+entries and the priority encoder run at stage 2 and the profile select at
+stage 3, beside the cuckoo lookup, so the latency (40 cycles) and the rate
+(one decision per cycle) are unchanged. Software stages value, mask
+(`CLS_MASK_TENANT`, `CLS_MASK_ROUTE_METHOD`), profile and valid bit and
+writes the entry with one `CLS_CMD` command of target 4 in a stolen slot,
+also under traffic. Value, mask and valid land as the slot passes the match
+stage and the profile as it passes the select stage, so a request sees the
+whole old entry or the whole new one (design review G3). An index of 256 or
+more, or a target of 5 to 7, answers SLVERR. Reset clears the valid bits and
+the initialization pass zeroes every entry. `CONFIG` shows the TCAM in bit 11
+and log2 of its size in bits 27:24, and `VERSION` reads `0x00010003`.
+`doc/interface.rst` (section *Classification*) gives the rules and
+`doc/front_end.rst` the stages.
+
+| Check | Make target | Result |
+|---|---|---|
+| Top-level TCAM tests: lookup order, overlapping entries, exact over TCAM over default, invalid entries, catch-all and one-bit masks, every index, traffic over the three kinds of profile, writes around requests of the old and new key (G3), writes under full traffic, refused commands, read-back, a write during initialization, reset in traffic | `make test` (CI) | 7 tests in 15 rows (default and one-tier builds), every row passes in both simulators |
+| Classification unit bench with the TCAM, and a bench of the match and encoder at 256, 8 and 2 entries against a loop over the entries | `make test` (CI) | `ldn_classify` and `ldn_cls_match` pass in both simulators |
+| Proofs of the encoder (lowest matching index, 0 without a hit) and of the match at 256 entries | `make formal` (CI) | both pass, unbounded, and fail on wrong copies of their harnesses |
+| Mutant rows drawn on the new lines (M051 to M053) | `make mutants` (CI) | two killed, M052 proved equivalent |
+| Full design at 65,536 entries | `make synth` | meets 575 MHz in the layout estimate, 11 ps to spare (846,482 cells, 188,569 registers) |
+| Full design at 8,192 entries, synthesis step of the whole-design layout | `make gate` | meets 575 MHz in the layout estimate at the default effort, 3 ps to spare |
+| Sign-off layout and equivalence of the classification unit | `make pnr UNIT=ldn_classify` | passes: 142,276 cells, worst setup 447.1 ps (WC), worst hold 19.6 ps (BC), routed netlist proved equivalent |
+| Layout of the whole design, 8,192 entries, with the TCAM and the gate compare limited to the registers by the port | `make pnr-full` | missed: every net routed with no router violation, worst setup -405.0 ps at WC (121 ends, total -8,046 ps, against 465 ends and -31,666 ps before) and 45.7 ps at BC, worst hold 19.6 ps at WC and -0.8 ps at BC (one end); worst from the timestamp pins through the gate compare into `tready_q`, which is placed 677 um from the pins; the routed netlist is not checked for equivalence |
+
+With the TCAM, the grants, control requests and scrubs of the ingress are
+chosen without the gate compare and withdrawn by a registered flag in the
+cycle after a gate beat, which a formal comparison showed invisible at the
+ports, and the whole design repairs hold to 15 ps. `make pnr UNIT=ldn_ingress`
+passes with it (worst setup 95.4 ps, WC).
+
+@@CI@@
+
 ## Measured results
 
 Each figure below was measured by the make target named beside it, on the
@@ -366,12 +407,12 @@ given for comparison.
 | Time gate hold after a gate beat | one sweeper pass | 4,120 cycles from the cycle after the gate beat, on every gate beat | `make test` (`time_gate` and the gate tests) |
 | Decisions per cycle, timestamps 1 us apart (faster than real time) | none, reported | 0.1953, one hold of 4,120 cycles every 1,000 or 1,001 beats | `make test` (`gate_replay`) |
 | Record throughput in a denial storm, host accepting every beat | one W beat per cycle | 1.0000 in the default and one-tier builds | `make test` (`burst_storm`) |
-| Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate, 5 ps to spare | `make synth` |
-| Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate at the default synthesis effort, 18 ps to spare | `make gate` (the synthesis step of `make pnr-full`) |
-| Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 73.5 ps (WC, `ldn_policy`), worst hold 8.7 ps (BC, `ldn_policy`); the units that the registered handshake and the timing fixes changed (`ldn_ingress`, `ldn_policy`, `ldn_ctr_bank`, `ldn_stats`, `ldn_ctr_path` with the retry unit) were laid out again, and `ldn_retry` alone passes as well | `make pnr` |
+| Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate, 11 ps to spare | `make synth` |
+| Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate at the default synthesis effort, 3 ps to spare | `make pnr-full` (its synthesis step, which `make gate` shares) |
+| Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 73.5 ps (WC, `ldn_policy`), worst hold 8.7 ps (BC, `ldn_policy`); the units that the registered handshake, the timing fixes and the TCAM changed (`ldn_ingress`, `ldn_classify`, `ldn_policy`, `ldn_ctr_bank`, `ldn_stats`, `ldn_ctr_path` with the retry unit) were laid out again, and `ldn_retry` alone passes as well | `make pnr` |
 | Routed netlists equal to the RTL | every sign-off unit | all nine proved equivalent | `make pnr` |
 | Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` |
-| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | missed on this revision after one run: every net routed with no router violation, worst setup -331.4 ps (WC) and 125.9 ps (BC), worst hold 23.9 ps (WC) and -10.9 ps (BC), worst from the timestamp pins through the gate compare into the stolen-slot grant registers; the revision with the retry field missed by -769.2 ps (WC) with the compare in front of `s_req_tready`. Met on the revision before the exact drain: every net routed with no router violation, worst setup 28.4 ps (WC), worst hold 6.6 ps (BC); the routed netlist is not checked for equivalence. Release 1.0 missed hold at BC by 2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` |
+| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | missed on this revision after two runs of the registered handshake, the second with the TCAM: every net routed with no router violation; best figures -331.4 ps of setup at WC (first run, 465 ends) and -0.8 ps of hold at BC (second run, one end); the second run gave -405.0 ps (WC, 121 ends) and 45.7 ps (BC) of setup and 19.6 ps (WC) of hold, worst from the timestamp pins through the gate compare into `tready_q`. The revision with the retry field missed by -769.2 ps (WC) with the compare in front of `s_req_tready`. Met on the revision before the exact drain: every net routed with no router violation, worst setup 28.4 ps (WC), worst hold 6.6 ps (BC); the routed netlist is not checked for equivalence. Release 1.0 missed hold at BC by 2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` |
 | Line and branch coverage of `rtl/` | 90% | 99.8% of lines (3,552 of 3,560), 100.0% of branches (904 of 904) | `make coverage` |
 | Cover points of the test plan | every point hit or waived with its reason | 124 of 125 hit, the other one waived with its reason | `make coverage` |
 
@@ -379,7 +420,7 @@ The design signs off unit by unit, as the requirements allow past 40,000
 cells, because only the units' routed netlists are proved equal to the RTL.
 The whole-design layout met timing at both corners on the revision before the
 exact drain, but its routed netlist was not checked for equivalence, and it
-misses on this revision. Synthesis and layout figures are in
+misses on this revision after two runs. Synthesis and layout figures are in
 `doc/implementation.rst`, coverage and cover points in `doc/verification.rst`
 and the formal proofs in `doc/formal.rst`. The known
 issues are listed in `dv/known_issues.txt`.
