@@ -1185,7 +1185,8 @@ the hits of every index.
    * - ``tcam_traffic``
      - One request a cycle spread over exact, wildcard and default profiles:
        no TREADY hold in the measured stream and at least 0.999 decisions
-       per cycle, with the latency of every decision checked.
+       per cycle, with the latency of every decision checked. With
+       ``+hot_key`` every request is one key on a wildcard profile.
      - TCAM_HIT, DEFAULT_ENTRY
    * - ``tcam_write_order``
      - Entry 7 rewritten between tenant 5 and tenant 9 while requests of

@@ -190,6 +190,7 @@ class ldn_test_tcam extends ldn_test_scrub_gate;
     int total;
     longint holds;
     real rate;
+    bit hot;
     total = 6000;
     void'($value$plusargs("requests=%d", total));
     env.bring_up();
@@ -230,9 +231,15 @@ class ldn_test_tcam extends ldn_test_scrub_gate;
     env.enable(1'b1);
     anchor_time();
 
-    env.note($sformatf("%0d requests, a third each to exact, wildcard and default", total));
+    hot = $test$plusargs("hot_key");
+    if (hot) begin
+      env.note($sformatf("%0d requests of one hot key on a wildcard profile", total));
+    end else begin
+      env.note($sformatf("%0d requests, a third each to exact, wildcard and default", total));
+    end
     for (int i = 0; i < total; i++) begin
       logic [CLS_KEY_W-1:0] key;
+      logic [127:0] digest;
       case ($urandom_range(
           2
       ))
@@ -240,8 +247,14 @@ class ldn_test_tcam extends ldn_test_scrub_gate;
         1: key = keys[$urandom_range(keys.size()-1, 8)];
         default: key = cls_key(20'($urandom_range(20'h9_FFFF)), 16'($urandom), 4'($urandom));
       endcase
-      env.send(digests[$urandom_range(digests.size()-1)], key[19:0], key[35:20], key[39:36], 16'd1,
-               tcam_ts);
+      digest = digests[$urandom_range(digests.size()-1)];
+
+      // Send one wildcard key and digest every cycle for the hot key
+      if (hot) begin
+        key    = keys[8];
+        digest = digests[0];
+      end
+      env.send(digest, key[19:0], key[35:20], key[39:36], 16'd1, tcam_ts);
       tcam_ts = tcam_ts + 64'($urandom_range(1));
     end
     while (env.sb.total_accepts < 500) env.wait_cycles(1);
@@ -251,7 +264,8 @@ class ldn_test_tcam extends ldn_test_scrub_gate;
     rate  = real'(env.sb.measure_accepts) / real'(env.sb.measure_cycles);
     holds = env.sb.measure_holds;
     env.figure($sformatf(
-               "exact, wildcard and default: %0d requests in %0d cycles, %.4f decisions per cycle, %0d holds",
+               "%s: %0d requests in %0d cycles, %.4f decisions per cycle, %0d holds",
+               hot ? "hot wildcard key" : "exact, wildcard and default",
                env.sb.measure_accepts,
                env.sb.measure_cycles,
                rate,
@@ -262,14 +276,21 @@ class ldn_test_tcam extends ldn_test_scrub_gate;
     env.sb.check(rate >= 0.999, $sformatf("%.4f decisions per cycle, target 1.0", rate));
     expect_exact_latency();
     expect_hits(COVER_TCAM_HIT, "wildcard answer");
-    expect_hits(COVER_TCAM_MISS, "default with valid wildcard entries");
-    env.sb.check(model.hits[COVER_TCAM_HIT] > 1000 && model.hits[COVER_DEFAULT_ENTRY] > 1000,
-                 $sformatf(
-                 "%0d wildcard and %0d default answers of %0d",
-                 model.hits[COVER_TCAM_HIT],
-                 model.hits[COVER_DEFAULT_ENTRY],
-                 total
-                 ));
+
+    // Check the mix of answers, or that the hot key always took its wildcard entry
+    if (hot) begin
+      env.sb.check(model.hits[COVER_TCAM_HIT] >= total, $sformatf(
+                   "%0d wildcard answers of %0d", model.hits[COVER_TCAM_HIT], total));
+    end else begin
+      expect_hits(COVER_TCAM_MISS, "default with valid wildcard entries");
+      env.sb.check(model.hits[COVER_TCAM_HIT] > 1000 && model.hits[COVER_DEFAULT_ENTRY] > 1000,
+                   $sformatf(
+                   "%0d wildcard and %0d default answers of %0d",
+                   model.hits[COVER_TCAM_HIT],
+                   model.hits[COVER_DEFAULT_ENTRY],
+                   total
+                   ));
+    end
     env.check_events();
   endtask
 
