@@ -372,7 +372,7 @@ and log2 of its size in bits 27:24, and `VERSION` reads `0x00010003`.
 | Check | Make target | Result |
 |---|---|---|
 | Top-level TCAM tests: lookup order, overlapping entries, exact over TCAM over default, invalid entries, catch-all and one-bit masks, every index, traffic over the three kinds of profile, writes around requests of the old and new key (G3), writes under full traffic, refused commands, read-back, a write during initialization, reset in traffic | `make test` (CI) | 7 tests in 16 rows (default and one-tier builds), every row passes in both simulators |
-| Decisions per cycle with wildcard profiles: a third each of exact, wildcard and default keys, and one hot key on a wildcard entry | `make test` (`tcam_traffic`, seeds 404 and 415) | 0.9998 in both (5,501 requests in 5,502 cycles, the one cycle being the end of the measured stream), no hold, latency 40 on every decision |
+| Decisions per cycle with wildcard profiles: a third each of exact, wildcard and default keys, and one hot key on a wildcard entry | `make test` (`tcam_traffic`, seeds 404 and 415) | 0.9998 in both (5,501 requests in 5,502 cycles of the measured stream), no TREADY hold, latency 40 on every decision |
 | Classification unit bench with the TCAM, and a bench of the match and encoder at 256, 8 and 2 entries against a loop over the entries | `make test` (CI) | `ldn_classify` and `ldn_cls_match` pass in both simulators |
 | Proofs of the encoder (lowest matching index, 0 without a hit) and of the match at 256 entries | `make formal` (CI) | both pass, unbounded, and fail on wrong copies of their harnesses |
 | Mutant rows drawn on the new lines (M051 to M053) | `make mutants` (CI) | two killed, M052 proved equivalent |
