@@ -209,12 +209,12 @@ module ldn_csr_tb #(
       4'h0: begin
         case (offset)
           'h000: return 32'h4C44_4E52;
-          'h004: return 32'h0001_0002;
+          'h004: return 32'h0001_0003;
           'h008:
           return 32'(NUM_TIERS) | (32'(HAS_EVENT) << 8) | (32'(HAS_STATS) << 9) | (32'(1) << 10) |
-              (32'($clog2(
+              (32'(1) << 11) | (32'($clog2(
               CTR_ENTRIES
-          )) << 16);
+          )) << 16) | (32'(8) << 24);
           'h010: return 32'(enable_model);
           'h014: return {30'b0, gate_busy, init_done};
           'h018: return 32'(irq_status_model);

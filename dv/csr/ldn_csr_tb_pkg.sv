@@ -84,7 +84,7 @@ package ldn_csr_tb_pkg;
       1:
       return offset < 'h040 || (offset >= 'h080 && offset < 'h090) ||
           (offset >= 'h100 && offset < 'h300 && offset % 'h20 < 'h18);
-      2: return offset <= 'h014;
+      2: return offset <= 'h01C;
       3: return offset <= 'h028;
       4: return offset <= 'h018 || (offset >= 'h100 && offset < 'h160 && offset % 'h20 <= 'h14);
       5: return has_event && offset <= 'h01C;

@@ -284,10 +284,10 @@ class ldn_test_bucket_regs extends ldn_test_bucket_system;
 
     env.note("identity and version ignore writes");
     env.read(REG_VERSION, value);
-    env.sb.check(value == 32'h0001_0002, $sformatf("VERSION reads %h", value));
+    env.sb.check(value == 32'h0001_0003, $sformatf("VERSION reads %h", value));
     env.write(REG_VERSION, ALL_ONES);
     env.read(REG_VERSION + 16'd2, value);
-    env.sb.check(value == 32'h0001_0002, $sformatf("VERSION reads %h after a write", value));
+    env.sb.check(value == 32'h0001_0003, $sformatf("VERSION reads %h after a write", value));
     env.read(REG_CONFIG, value);
     env.sb.check(value[CONFIG_RETRY_BIT], $sformatf("CONFIG %h does not show the retry field", value));
     env.read(REG_ID, value);
