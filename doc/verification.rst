@@ -1437,7 +1437,9 @@ test prints the model's counts that are not zero, and a directed test fails
 when the model never saw its scenario (the last column of the test table).
 
 The hit counts below are the totals of the ``make coverage`` run of ``.ci/run`` over every
-unit test and every top-level run, all instances and builds together.
+unit test and every top-level run, all instances and builds together. The
+three TCAM points were added with the TCAM, and their counts are those of the
+``.ci/run`` of that revision.
 
 .. list-table::
    :header-rows: 1
@@ -1509,8 +1511,21 @@ unit test and every top-level run, all instances and builds together.
      - 229
    * - ``c_default_entry``
      - ``dv/checkers/ldn_classify_checker.sv``
-     - ``DEFAULT_ENTRY``: no entry matches.
+     - ``DEFAULT_ENTRY``: no exact or TCAM entry matches.
      - 293,799
+   * - ``c_tcam_entry``
+     - ``dv/checkers/ldn_classify_checker.sv``
+     - ``TCAM_HIT``: a TCAM entry answers, no exact entry matches.
+     - 27,271
+   * - ``c_tcam_overlap``
+     - ``dv/checkers/ldn_classify_checker.sv``
+     - ``TCAM_OVERLAP``: more than one TCAM entry matches.
+     - 30,158
+   * - ``c_tcam_beside_key_write``
+     - ``dv/checkers/ldn_classify_checker.sv``
+     - A TCAM value, mask and valid write lands in the cycle after a lookup
+       hit the TCAM.
+     - 343
    * - ``c_allocate``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``ALLOCATE``: a way is written for a key that did not hold it.

@@ -371,13 +371,13 @@ and log2 of its size in bits 27:24, and `VERSION` reads `0x00010003`.
 
 | Check | Make target | Result |
 |---|---|---|
-| Top-level TCAM tests: lookup order, overlapping entries, exact over TCAM over default, invalid entries, catch-all and one-bit masks, every index, traffic over the three kinds of profile, writes around requests of the old and new key (G3), writes under full traffic, refused commands, read-back, a write during initialization, reset in traffic | `make test` (CI) | 7 tests in 16 rows (default and one-tier builds), every row passes in both simulators |
+| Top-level TCAM tests: lookup order, overlapping entries, exact over TCAM over default, invalid entries, catch-all and one-bit masks, every index, traffic over the three kinds of profile, writes around requests of the old and new key (G3), writes under full traffic, refused commands, read-back, a write during initialization, reset in traffic | `make test` (CI) | 7 tests in 16 rows (default and one-tier builds), every row passes in both simulators (15 of them in `make regress`, the `+hot_key` row run alone) |
 | Decisions per cycle with wildcard profiles: a third each of exact, wildcard and default keys, and one hot key on a wildcard entry | `make test` (`tcam_traffic`, seeds 404 and 415) | 0.9998 in both (5,501 requests in 5,502 cycles of the measured stream), no TREADY hold, latency 40 on every decision |
 | Classification unit bench with the TCAM, and a bench of the match and encoder at 256, 8 and 2 entries against a loop over the entries | `make test` (CI) | `ldn_classify` and `ldn_cls_match` pass in both simulators |
 | Proofs of the encoder (lowest matching index, 0 without a hit) and of the match at 256 entries | `make formal` (CI) | both pass, unbounded, and fail on wrong copies of their harnesses |
 | Mutant rows drawn on the new lines (M051 to M053) | `make mutants` (CI) | two killed, M052 proved equivalent |
 | Full design at 65,536 entries | `make synth` | meets 575 MHz in the layout estimate, 11 ps to spare (846,482 cells, 188,569 registers) |
-| Full design at 8,192 entries, synthesis step of the whole-design layout | `make gate` | meets 575 MHz in the layout estimate at the default effort, 3 ps to spare |
+| Full design at 8,192 entries, synthesis step of the whole-design layout | `make pnr-full`, `make gate` | meets 575 MHz in the layout estimate at the default effort, 3 ps to spare; the netlist passes `smoke` from zero and from X |
 | Sign-off layout and equivalence of the classification unit | `make pnr UNIT=ldn_classify` | passes: 142,276 cells, worst setup 447.1 ps (WC), worst hold 19.6 ps (BC), routed netlist proved equivalent |
 | Layout of the whole design, 8,192 entries, with the TCAM and the gate compare limited to the registers by the port | `make pnr-full` | missed: every net routed with no router violation, worst setup -405.0 ps at WC (121 ends, total -8,046 ps, against 465 ends and -31,666 ps before) and 45.7 ps at BC, worst hold 19.6 ps at WC and -0.8 ps at BC (one end); worst from the timestamp pins through the gate compare into `tready_q`, which is placed 677 um from the pins; the routed netlist is not checked for equivalence |
 
@@ -387,7 +387,23 @@ cycle after a gate beat, which a formal comparison showed invisible at the
 ports, and the whole design repairs hold to 15 ps. `make pnr UNIT=ldn_ingress`
 passes with it (worst setup 95.4 ps, WC).
 
-@@CI@@
+`.ci/run` on a fresh clone of this revision's logic, with an empty home
+folder and held to two cores (`taskset -c 6,7`), passed in 74 minutes 2
+seconds (lint 34 s, test 3,059 s, elab 43 s, coverage 146 s, formal 798 s,
+mutants 361 s), within the 75 minutes aimed at but with one minute to spare:
+617 checks passed and none failed. Coverage is 99.8% of lines (3,597 of
+3,605) and 100.0% of branches (918 of 918), with 127 of 128 cover points hit
+and the other one waived, and the 51 mutant rows gave 43 killed, 6 proved
+equivalent and 2 waived. `make regress` ran on the revision before the last
+fixes of the test benches, with every one of the 214 top-level rows of that
+revision in both simulators, and closed with 607 passed and 16 failed in 35
+minutes on five cores. Every failure came from two register benches
+(`ldn_csr`, `ldn_csr_reduced`) and one top-level test (`bucket_reg_fields`)
+that still expected `VERSION` 1.2 and the old `CONFIG`, and from the coverage
+report and mutant row (M017) that run those benches. They were corrected, the
+failed rows pass again in both simulators, and so does the row
+`tcam_traffic` with `+hot_key` added after that run. The Murphi models and
+`make accuracy` were not run again for this change.
 
 ## Measured results
 
