@@ -408,7 +408,7 @@ way.
        C register header and the testbench register package against the
        register tables of the interface specification, and the check of the
        rows marked ``sim``.
-     - 12 s
+     - 34 s
      - 10 s
    * - ``make test``
      - Every unit test of ``dv/tests.mk`` on its seeds in both simulators,
@@ -416,7 +416,7 @@ way.
        marked ``sim`` in the simulator, with assertions and coverage on.
        Under ``make regress`` every row runs in the simulator as well. Every
        checker is bound in every run.
-     - 2,721 s
+     - 3,059 s
      - 1,677 s
    * - ``make elab``
      - Synthesis lint of the four shipped builds, and a check that no input
@@ -424,31 +424,34 @@ way.
        The check flattens each build, cuts it at registers and memory
        writes, and lists every input-output pair it finds
        (``dv/scripts/check_io_paths.py``).
-     - 47 s
+     - 43 s
      - 27 s
    * - ``make coverage``
      - Inventories of the four builds, then the merged report of the
        databases of ``make test``.
-     - 158 s
+     - 146 s
      - 105 s
    * - ``make formal``
      - Every task of every ``.sby`` file in ``dv/formal/``.
-     - 916 s
+     - 798 s
      - 777 s
    * - ``make mutants``
      - Every row of ``dv/mutants/mutants.tsv``.
-     - 396 s
+     - 361 s
      - 252 s
    * - Whole run
      - ``.ci/run``, or ``make regress`` after the installs.
-     - 70 min 50 s
+     - 74 min 2 s
      - 47 min 28 s
 
 The CI times are of one run of ``.ci/run`` on a fresh clone of the revision
-with the registered time gate, with an empty home folder, held to two cores
-(``taskset -c 6,7``) while a whole-design layout, ``make regress`` and a
-coverage run used the other six cores of the machine. It closed with 574
-passed and 1 failed. The failure was the coverage report, which found the
+with the TCAM, with an empty home folder, held to two cores (``taskset -c
+6,7``) while ``make regress`` used five of the other cores for its first
+minute. It closed with 617 passed and 0 failed, one minute inside the 75
+minutes. The TCAM's tests, unit benches and proofs added about five
+minutes. The regression times are those of the revision with the registered
+time gate. On that revision one run of ``.ci/run`` took 70 minutes 50 seconds
+and closed with 574 passed and 1 failed. The failure was the coverage report, which found the
 cover point ``c_beat_disabled`` of the ingress checker never hit. A beat
 taken in the cycle after a disable belonged to the held beat, which the
 registered handshake removed, and the assertion ``a_disable_hold`` now
