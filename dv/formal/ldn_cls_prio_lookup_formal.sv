@@ -10,13 +10,9 @@ module ldn_cls_prio_lookup_formal #(
     input logic [ENTRIES-1:0]            valid
 );
 
-  localparam int unsigned INDEX_W = $clog2(ENTRIES);
-
   logic [  KEY_W-1:0] value [ENTRIES];
   logic [  KEY_W-1:0] mask  [ENTRIES];
   logic [ENTRIES-1:0] match;
-  logic               hit;
-  logic [INDEX_W-1:0] index;
 
   // Unpack the entries, since a top port can't be an unpacked array
   always_comb begin
@@ -37,28 +33,13 @@ module ldn_cls_prio_lookup_formal #(
       .match(match)
   );
 
-  ldn_cls_prio #(
-      .ENTRIES(ENTRIES)
-  ) u_prio (
-      .match(match),
-      .hit  (hit),
-      .index(index)
-  );
+  // Check the encoder on the match bits with its own harness
+  ldn_cls_prio_formal #(.ENTRIES(ENTRIES)) u_encoder (.match(match));
 
-  // Check every entry against the match rule, then the lookup result
+  // Check every entry against the match rule
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       assert (match[entry] == (valid[entry] && ((key ^ values[entry]) & masks[entry]) == '0));
-    end
-
-    assert (hit == |match);
-    if (hit) begin
-      assert (match[index]);
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (entry < index) assert (!match[entry]);
-      end
-    end else begin
-      assert (index == '0);
     end
   end
 
