@@ -43,7 +43,6 @@ module ldn_classify
   logic        [       KEY_W-1:0] cmd_mask;
   logic                           read_valid;
   cls_entry_t                     read_entry;
-  logic        [       KEY_W-1:0] read_mask;
 
   // Lookup pipeline, stages 1 to 5
   logic                           s1_valid;
@@ -119,7 +118,7 @@ module ldn_classify
       .read_entry_valid(read_entry.valid),
       .read_profile    (read_entry.profile),
       .read_key        (read_entry.key),
-      .read_mask       (read_mask)
+      .read_mask       (read_mask_hold)
   );
 
   // Clear both ways and the TCAM after reset
@@ -350,6 +349,5 @@ module ldn_classify
 
   assign read_valid = read_pending;
   assign read_entry = !read_from_way ? read_hold : read_way ? way_entry[1] : way_entry[0];
-  assign read_mask  = read_mask_hold;
 
 endmodule
