@@ -1,5 +1,14 @@
 // Request and decision stream drivers
 
+// TDATA while TVALID is low, random unless a test supplies its own source
+class ldn_idle_source;
+  virtual function logic [319:0] next();
+    logic [319:0] value;
+    for (int i = 0; i < 10; i++) value = {value[287:0], $urandom};
+    return value;
+  endfunction
+endclass
+
 class ldn_req_driver;
   virtual ldn_tb_if vif;
   logic [319:0] beats[$];
@@ -7,6 +16,7 @@ class ldn_req_driver;
   bit paused;
   bit presenting;
   longint unsigned sent;
+  ldn_idle_source idle_source;
 
   function new(virtual ldn_tb_if vif);
     this.vif = vif;
@@ -14,6 +24,7 @@ class ldn_req_driver;
     paused = 1'b0;
     presenting = 1'b0;
     sent = 0;
+    idle_source = new();
   endfunction
 
   function void push(input logic [319:0] beat);
@@ -52,7 +63,7 @@ class ldn_req_driver;
         presenting = 1'b1;
       end
       vif.s_req_tvalid = presenting;
-      vif.s_req_tdata  = presenting ? beats[0] : junk();
+      vif.s_req_tdata  = presenting ? beats[0] : idle_source.next();
     end
   endtask
 endclass

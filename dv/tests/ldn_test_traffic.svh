@@ -1,6 +1,6 @@
 // Random traffic and measured targets
 
-class ldn_tests extends ldn_test_tcam;
+class ldn_tests extends ldn_test_idle_tdata;
 
   localparam int THROUGHPUT_REQUESTS = 100000;
   localparam int WARM_UP_REQUESTS = 2000;
@@ -616,6 +616,7 @@ class ldn_tests extends ldn_test_tcam;
       "tcam_write_traffic": test_tcam_write_traffic();
       "tcam_registers": test_tcam_registers();
       "tcam_reset": test_tcam_reset();
+      "tready_idle_tdata": test_tready_idle_tdata();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
