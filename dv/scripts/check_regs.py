@@ -32,6 +32,7 @@ CODES = [(None, r"(\d) sliding window,", "LDN_POL_FLAGS_TYPE_SLIDING", "POLICY_S
          ("CLS_CMD", r"(\d) way 1", "LDN_CLS_CMD_TARGET_WAY1", "CLS_TARGET_WAY1"),
          ("CLS_CMD", r"(\d) stash", "LDN_CLS_CMD_TARGET_STASH", "CLS_TARGET_STASH"),
          ("CLS_CMD", r"(\d) default", "LDN_CLS_CMD_TARGET_DEFAULT", "CLS_TARGET_DEFAULT"),
+         ("CLS_CMD", r"(\d) TCAM", "LDN_CLS_CMD_TARGET_TCAM", "CLS_TARGET_TCAM"),
          ("ID", r"``(0x[0-9A-F]+)``", "LDN_ID_VALUE", "ID_VALUE"),
          ("VERSION", r"``(0x[0-9A-F]+)``", "LDN_VERSION_VALUE", "VERSION_VALUE")]
 
@@ -102,11 +103,142 @@ def read_header():
     for match in re.finditer(r"#define (\w+)(\(([^)]*)\))? (.+)", HEADER.read_text()):
         name, _, args, body = match.groups()
         body = c_number(body.split("/*")[0].strip())
-        if args is None:
-            plain[name] = eval(body)
-        else:
+        if args is not None:
             calls[name] = ([arg.strip() for arg in args.split(",")], body)
+            continue
+        try:
+            plain[name] = eval(body, {})
+        except Exception:
+            fail(f"header {name}: cannot parse the value '{body}'")
     return plain, calls
+
+
+# Every row of every table of the specification, as lists of cells
+def read_spec_rows():
+    rows = []
+    for table in re.split(r"\n\.\. list-table::", SPEC.read_text())[1:]:
+        table = re.split(r"\n(?=\S)", table, maxsplit=1)[0]
+        for row in re.split(r"\n   \* - ", table)[1:]:
+            rows.append([" ".join(cell.split()) for cell in re.split(r"\n     - ", row)])
+    return rows
+
+
+# Coded values of one field as the specification lists them ("0 way 0, 1 way 1, ...")
+def enumeration(text):
+    return [(int(value), words) for value, words in re.findall(
+        r"(?:^|[(,]\s*|:\s+)(\d+) ([A-Za-z][A-Za-z0-9 ]*?)\s*(?=[,.;()]|$)", text)]
+
+
+# Field descriptions of a register row, keyed by mask: name and text after the bit range
+def row_fields(fields):
+    result = {}
+    parts = re.split(r"\[(\d+)(?::(\d+))?\]", fields)
+    for index in range(1, len(parts), 3):
+        high, low = int(parts[index]), int(parts[index + 1] or parts[index])
+        text = parts[index + 2].strip()
+        name = re.match(r"(?:``)?([a-z_]*)", text)[1]
+        result[(1 << (high + 1)) - (1 << low)] = (name, text)
+    return result
+
+
+def normalized(words):
+    return re.sub(r"[^A-Z0-9]", "", words.upper())
+
+
+# An item is left out of the header when reserved or an alias of another item
+def optional_item(words):
+    return "reserved" in words or words.startswith("acts as")
+
+
+def check_commands(plain, register_rows, rows):
+    """Coded field values of the header against the specification, the command targets first."""
+    checked = 0
+    covered = {}
+    placed = set()
+    for key, value in sorted(plain.items()):
+        if re.search(r"_(SHIFT|MASK)$", key):
+            continue
+        parts = key.split("_")
+        field = next(("_".join(parts[:cut]) for cut in range(len(parts) - 1, 1, -1)
+                      if "_".join(parts[:cut]) + "_MASK" in plain), None)
+        if field is None:
+            continue
+        register = max((name for name in register_rows if field.startswith(name + "_")), key=len,
+                       default=None)
+        if register is None:
+            fail(f"{key}: field {field} belongs to no register of the specification")
+            continue
+        placed.add(key)
+        suffix = key[len(field) + 1:]
+        mask = plain[field + "_MASK"]
+        shift = plain.get(field + "_SHIFT", 0)
+        checked += 1
+        if (value << shift) & ~mask:
+            fail(f"{key} = {value} does not fit its field {field}_MASK {mask:#x}")
+
+        # Take the values from the register row, or from the table that describes the field
+        name, text = row_fields(register_rows[register]).get(mask, (None, ""))
+        items = enumeration(text)
+        if not items and name:
+            found = {tuple(enumeration(cells[-1])) for cells in rows
+                     if cells[0] == f"``{name}``" and enumeration(cells[-1])}
+            if len(found) == 1:
+                items = list(found.pop())
+            elif found:
+                fail(f"{key}: the specification gives {len(found)} different value lists for {name}")
+                continue
+        if not items:
+            fail(f"{key}: cannot find the values of field {field} ({name or 'unnamed'}) "
+                 f"in the specification")
+            continue
+        matches = [(number, words) for number, words in items
+                   if suffix in (normalized(words), normalized(words.split()[0]))]
+        if len(matches) != 1:
+            fail(f"{key}: {len(matches)} values of the specification named {suffix} in "
+                 f"{[words for _, words in items]}")
+            continue
+        covered.setdefault(field, (items, set()))[1].add(matches[0])
+        if matches[0][0] != value:
+            fail(f"{key} is {value}, the specification gives {matches[0][0]} ({matches[0][1]})")
+
+    # Every other value named after a command register must be one of its fields' values
+    for key in sorted(plain):
+        command = [name for name in register_rows if name.endswith("_CMD") and key.startswith(name + "_")]
+        if command and key not in placed and not re.search(r"_(SHIFT|MASK)$", key):
+            checked += 1
+            fail(f"{key}: a value of {command[0]} that belongs to no field of the header")
+
+    # Every value that the specification lists for a field that the header codes
+    for field, (items, seen) in covered.items():
+        for item in items:
+            checked += 1
+            if item not in seen and not optional_item(item[1]):
+                fail(f"{field}: the specification's value {item[0]} ({item[1]}) has no header name")
+
+    # Every coded field of a command register, and the meaning of one-bit commands
+    for register, fields in register_rows.items():
+        if not register.endswith("_CMD"):
+            continue
+        for mask, (name, text) in row_fields(fields).items():
+            items = enumeration(text)
+            if not items:
+                continue
+            header = [key[:-5] for key, value in plain.items()
+                      if key.startswith(register + "_") and key.endswith("_MASK") and value == mask]
+            checked += 1
+            if len(header) != 1:
+                fail(f"{register}: no single header field for mask {mask:#x} ({text[:40]})")
+                continue
+            if mask & (mask - 1):
+                if header[0] not in covered:
+                    fail(f"{header[0]}: the specification codes {items}, the header names none")
+                continue
+            word = header[0][len(register) + 1:].lower()
+            meaning = {number: words.split() for number, words in items}
+            checked += 1
+            if sorted(meaning) != [0, 1] or word not in meaning[1] or word in meaning[0]:
+                fail(f"{header[0]}: bit set means {word}, the specification gives {items}")
+    return checked
 
 
 def verilog_number(match):
@@ -179,6 +311,7 @@ def spec_ranges(name, fields):
 
 def main():
     tables, bases = read_spec()
+    spec_rows = read_spec_rows()
     plain, calls = read_header()
     values = read_package()
     register_file = read_register_file()
@@ -197,6 +330,7 @@ def main():
     # Compare addresses and fields of every register
     spec_fields = {}
     spec_addresses = set()
+    register_rows = {}
     for title, rows in tables.items():
         prefix = WINDOWS[title][0]
         window_base = bases[title]
@@ -216,6 +350,8 @@ def main():
                          f"specification {address:#06x}")
                 if index and any(index):
                     continue
+                if name and not index:
+                    register_rows[name] = fields
                 ranges = spec_ranges(label, fields if "Same bits" not in fields else
                                      spec_fields.get("IRQ_STATUS", ""))
                 spec_fields[label] = fields
@@ -273,6 +409,11 @@ def main():
             checked += 1
             if value != wanted:
                 fail(f"{label or 'code'} {where} is {value}, specification {wanted}")
+
+    # Compare the coded values of the header, command targets among them
+    commands = check_commands(plain, register_rows, spec_rows)
+    checked += commands
+    print(f"{commands} comparisons of coded field values")
 
     # Compare the configuration bits of the register file with the specification
     config_lows = {low for _, low in spec_ranges("CONFIG", spec_fields.get("CONFIG", ""))}
