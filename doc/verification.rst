@@ -317,6 +317,17 @@ that repeats another row of its test on a new seed is left unmarked.
 has no marked row (``lint sim-rows``). ``make regress`` runs every row in
 both simulators.
 
+``make lint`` also compares the C register header and the testbench register
+package with the register tables of the interface specification (``lint
+regs``, ``dv/scripts/check_regs.py``). Besides every address and field, it
+checks each coded value that the header names against the values that the
+specification lists for that field, for example the ``CLS_CMD`` targets (4 is
+the TCAM), the policy types and the overflow actions. Every listed value must
+have a name in the header, except a reserved value or an alias. For a one-bit
+command field the header's name must be what a set bit means (``CTR_CMD``
+clear, ``POL_CMD`` read). A value that differs, that does not fit its field,
+or that the script cannot read from either file fails the check.
+
 You run the list under Verilator with::
 
    python3 dv/tests/run_tests.py --jobs 2
@@ -406,8 +417,8 @@ way.
    * - ``make lint``
      - Verilator and slang lint of the four shipped builds, a check of the
        C register header and the testbench register package against the
-       register tables of the interface specification, and the check of the
-       rows marked ``sim``.
+       register tables of the interface specification, coded values
+       included, and the check of the rows marked ``sim``.
      - 34 s
      - 10 s
    * - ``make test``
@@ -698,6 +709,23 @@ fails.
        times within every cycle and samples TREADY after each change. TREADY
        must not change within a cycle.
      -
+   * - ``tready_idle_tdata``
+     - Two rounds from reset that differ only in what ``s_req_tdata`` shows
+       while TVALID is low. In the first it holds one beat, and in the second
+       it shows a new beat in every cycle with random keys, costs and tags and
+       timestamps at, just past and far past ``now + 1 ms``, which would be
+       gate beats if taken. Each round sends 48 beats (the first a gate beat),
+       stays idle for two passes, issues a counter read, a statistics read, a
+       policy read and write, a classification write and a TCAM write, and
+       then sends 64 beats that stay below the gate limit. In the idle stretch
+       TREADY must be high except in the one stolen slot of each control
+       request and from the slot to the response of each table command. After
+       it ``NOW`` and ``TDONE`` must equal the model's ``now``, ``STATUS`` must
+       show no pass, no beat may have been taken, and the first beat must be
+       taken in the cycle in which it is presented and the rest back to back.
+       The TREADY traces of the two rounds must then be equal in every cycle
+       from the rise of ``rst_n``.
+     - LATE
    * - ``burst_lengths``
      - Bursts of exactly one to eight records, and a lone record that
        leaves at once as a two-beat burst.
