@@ -2850,7 +2850,9 @@ Time gate rows
 
 Rows M047 to M050 were drawn on the lines that the registered time gate
 added or changed, with the revision before it as the base of ``draw.sh``. Two
-come from ``ldn_ingress_slot`` and two from ``ldn_policy_lookup``.
+come from ``ldn_ingress_slot`` and two from ``ldn_policy_lookup``. When the
+compare moved to its own registers beside the port, M047 and M048 were moved
+to the lines that now form ``gate_wait``.
 
 .. list-table::
    :header-rows: 1
@@ -2861,8 +2863,9 @@ come from ``ldn_ingress_slot`` and two from ``ldn_policy_lookup``.
      - Test
      - Result
    * - M047
-     - The hold of the ingress needs both the gate beat and ``gate_wait``,
-       so beats and stolen slots go in during the first cycles of the hold
+     - ``gate_wait`` needs both its carried value and the gate flag, so it
+       never rises and beats and stolen slots go in during the first cycles
+       of the hold
      - ``ldn_ingress``
      - Killed
    * - M048

@@ -196,7 +196,7 @@ bind ldn_ingress ldn_ingress_checker u_checker (
     .s_req_tready (s_req_tready),
     .s_req_tdata  (s_req_tdata),
     .beat_slot    (beat_slot),
-    .tready_q     (u_slot.tready_q),
+    .tready_q     (u_slot.tready_port_q),
     .ctl_slot     (ctl_slot),
     .scrub_slot   (scrub_slot),
     .slot_valid   (slot_valid),

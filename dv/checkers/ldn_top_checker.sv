@@ -226,7 +226,7 @@ bind ldn_top ldn_top_checker u_port_checker (
     .m_axi_bvalid  (m_axi_bvalid),
     .m_axi_bready  (m_axi_bready),
     .irq           (irq),
-    .ingress_tready(u_ingress.u_slot.tready_q),
+    .ingress_tready(u_ingress.u_slot.tready_port_q),
     .t_done        (time_base.t_done),
     .gate_busy     (time_base.gate_busy),
     .dec_push      (dec_push)

@@ -52,7 +52,6 @@ module ldn_ingress
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                              slot_valid;
   logic                                              beat_slot;
-  logic                                              gate_beat;
   logic                                              ctl_slot;
   logic                                              scrub_slot;
   logic                                              slot_pending;
@@ -131,7 +130,7 @@ module ldn_ingress
       .gate_busy   (time_base.gate_busy),
       .slot_valid  (slot_valid),
       .beat_slot   (beat_slot),
-      .gate_beat   (gate_beat),
+      .gate_flag   (s1_gate),
       .ctl_slot    (ctl_slot),
       .scrub_slot  (scrub_slot),
       .slot_pending(slot_pending)
@@ -147,14 +146,12 @@ module ldn_ingress
     end
   end
 
-  // Register the slot and its kind
+  // Register the slot and its kind. The gate flag of stage 1 is the slot unit's own register.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
-      s1_gate  <= 1'b0;
     end else begin
       s1_valid <= slot_valid;
-      s1_gate  <= gate_beat;
     end
   end
 

@@ -29,10 +29,10 @@ module ldn_ingress_slot
     input logic [TS_W-1:0] t_done,
     input logic            gate_busy,
 
-    // The slot taken in this cycle
+    // The slot taken in this cycle, and the gate flag of the last one
     output logic slot_valid,
     output logic beat_slot,
-    output logic gate_beat,
+    output logic gate_flag,
     output logic ctl_slot,
     output logic scrub_slot,
 
@@ -46,7 +46,11 @@ module ldn_ingress_slot
   localparam logic [SCRUB_COUNT_W-1:0] SCRUB_FORCE = SCRUB_COUNT_W'(SCRUB_FORCE_INTERVAL);
 
   // Decisions registered for this cycle
-  logic                     tready_q;
+  logic                     tready_base_q;
+  logic                     tready_port_q;
+  logic                     gate_beat_q;
+  logic                     tready;
+  logic                     withdrawn;
   logic                     cls_gnt_q;
   logic                     pol_gnt_q;
   logic                     ctl_ready_q;
@@ -66,6 +70,7 @@ module ldn_ingress_slot
   logic                     force_scrub_d;
   logic                     idle_scrub_d;
   logic                     tready_d;
+  logic                     tready_port_d;
   logic                     stolen_d;
 
   // Decision credits
@@ -80,23 +85,35 @@ module ldn_ingress_slot
 
   // Time gate
   logic [         TS_W-1:0] gate_limit;
+  logic                     gate_beat;
   logic                     gate_wait;
+  logic                     gate_wait_q;
+  logic                     gate_busy_q;
   logic                     gate_hold;
 
-  // Form this cycle's handshake and slot. A grant or scrub decided in a gate beat's cycle is
-  // withdrawn here by gate_wait, because the gate compare is too slow to reach their registers.
-  assign s_req_tready = rst_n && tready_q;
-  assign beat_slot    = s_req_tvalid && s_req_tready;
-  assign ctl_ready    = rst_n && ctl_ready_q && !gate_wait;
+  // Withdraw the grants, control request and scrub decided in a gate beat's cycle, because the
+  // gate compare reaches only the registers beside the port. Later in the hold none is decided.
+  assign withdrawn    = gate_beat_q;
+
+  // Form this cycle's handshake and slot. The port has its own copy of TREADY, so that the
+  // compare and the port stay together, away from the loads of the internal copy.
+  assign s_req_tready = rst_n && tready_port_q;
+  assign tready       = tready_base_q && !gate_beat_q;
+  assign beat_slot    = s_req_tvalid && rst_n && tready;
+  assign ctl_ready    = rst_n && ctl_ready_q && !withdrawn;
   assign ctl_slot     = ctl_ready && ctl_valid;
-  assign cls_gnt      = rst_n && cls_gnt_q && !gate_wait;
-  assign pol_gnt      = rst_n && pol_gnt_q && !gate_wait;
-  assign scrub_slot   = rst_n && !gate_wait && (force_scrub_q || (idle_scrub_q && !beat_slot));
+  assign cls_gnt      = rst_n && cls_gnt_q && !withdrawn;
+  assign pol_gnt      = rst_n && pol_gnt_q && !withdrawn;
+  assign scrub_slot   = rst_n && !withdrawn && (force_scrub_q || (idle_scrub_q && !beat_slot));
   assign slot_valid   = beat_slot || ctl_slot || scrub_slot;
 
-  // Hold beats from a gate beat until its pass ends
-  assign gate_beat    = beat_slot && (s_req_ts >= gate_limit);
-  assign gate_hold    = gate_beat || gate_wait || gate_busy;
+  // Compare the beat taken at the port with the gate limit
+  assign gate_beat    = s_req_tvalid && s_req_tready && (s_req_ts >= gate_limit);
+  assign gate_flag    = gate_beat_q;
+
+  // Hold beats from the cycle after a gate beat until its pass ends
+  assign gate_wait    = gate_wait_q || (gate_beat_q && !gate_busy_q);
+  assign gate_hold    = gate_wait || gate_busy;
 
   // Credits for the next cycle, counting this cycle's beat and pop
   assign credits_next = credits - CREDIT_W'(beat_slot) + CREDIT_W'(dec_pop);
@@ -138,13 +155,14 @@ module ldn_ingress_slot
 
   assign tready_d = rst_n && init_done && enable && credit_ok && !resv_hold && !gate_hold &&
       !cls_req && !pol_req && !ctl_pending && !force_due && !stolen_d;
+  assign tready_port_d = tready_d && !gate_beat;
 
   assign idle_scrub_d = rst_n && init_done && !resv_hold && !gate_wait && !gate_busy &&
       !stolen_d && !force_due && (since_scrub_next >= SCRUB_IDLE);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tready_q      <= 1'b0;
+      tready_base_q <= 1'b0;
       cls_gnt_q     <= 1'b0;
       pol_gnt_q     <= 1'b0;
       ctl_ready_q   <= 1'b0;
@@ -154,7 +172,7 @@ module ldn_ingress_slot
       pol_granted   <= 1'b0;
       since_scrub   <= '0;
     end else begin
-      tready_q      <= tready_d;
+      tready_base_q <= tready_d;
       cls_gnt_q     <= cls_gnt_d;
       pol_gnt_q     <= pol_gnt_d;
       ctl_ready_q   <= ctl_ready_d;
@@ -166,17 +184,30 @@ module ldn_ingress_slot
     end
   end
 
-  // Bridge the cycles until the policy unit shows the gate pass as busy
+  // Register the gate compare beside the port, into the gate flag and the port copy of TREADY
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      gate_limit <= GATE_MARGIN;
-      gate_wait  <= 1'b0;
+      gate_beat_q   <= 1'b0;
+      tready_port_q <= 1'b0;
     end else begin
-      gate_limit <= t_done + GATE_MARGIN;
-      gate_wait  <= (gate_wait || gate_beat) && !gate_busy;
+      gate_beat_q   <= gate_beat;
+      tready_port_q <= tready_port_d;
     end
   end
 
-  assign slot_pending = tready_q || (ctl_ready_q && !gate_wait);
+  // Bridge the cycles until the policy unit shows the gate pass as busy
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gate_limit  <= GATE_MARGIN;
+      gate_wait_q <= 1'b0;
+      gate_busy_q <= 1'b0;
+    end else begin
+      gate_limit  <= t_done + GATE_MARGIN;
+      gate_wait_q <= gate_wait && !gate_busy;
+      gate_busy_q <= gate_busy;
+    end
+  end
+
+  assign slot_pending = tready || (ctl_ready_q && !withdrawn);
 
 endmodule
