@@ -13,7 +13,8 @@ module ldn_ingress_checker
 
     // Slots and their requesters
     input logic beat_slot,
-    input logic tready_q,
+    input logic tready_port_q,
+    input logic tready_base_q,
     input logic ctl_slot,
     input logic scrub_slot,
     input logic slot_valid,
@@ -38,6 +39,9 @@ module ldn_ingress_checker
     input logic            gate_busy,
     input logic [TS_W-1:0] t_done,
     input logic [TS_W-1:0] gate_limit,
+    input logic            gate_beat_q,
+    input logic            gate_wait,
+    input logic            gate_flag,
 
     // Later stages
     input logic cls_req_valid,
@@ -63,7 +67,15 @@ module ldn_ingress_checker
 
   // TREADY comes from its register alone
   a_tready_registered :
-  assert property (@(posedge clk) disable iff (checks_off) s_req_tready == (rst_n && tready_q));
+  assert property (@(posedge clk) disable iff (checks_off) s_req_tready == (rst_n && tready_port_q));
+
+  // The port copy of TREADY equals the internal TREADY, which alone forms the beat slot
+  a_tready_copy :
+  assert property (@(posedge clk) disable iff (checks_off)
+      tready_port_q == (tready_base_q && !gate_beat_q));
+  a_beat_is_handshake :
+  assert property (@(posedge clk) disable iff (checks_off)
+      beat_slot == (s_req_tvalid && s_req_tready));
 
   // At most one slot or grant a cycle
   a_one_slot :
@@ -141,6 +153,18 @@ module ldn_ingress_checker
     end
   end
 
+  // Gate registers equal the compare of the cycle before, and the hold its rule
+  a_gate_beat_copy :
+  assert property (@(posedge clk) disable iff (checks_off) gate_beat_q == $past(
+      rst_n && gate_seen
+  ));
+  a_gate_flag_copy :
+  assert property (@(posedge clk) disable iff (checks_off) gate_flag == $past(rst_n && gate_seen));
+  a_gate_wait_rule :
+  assert property (@(posedge clk) disable iff (checks_off) gate_wait == $past(
+      rst_n && (gate_wait || gate_seen) && !gate_busy
+  ));
+
   // No beat and no stolen slot from a gate beat until its pass ends
   a_gate_hold :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -196,7 +220,8 @@ bind ldn_ingress ldn_ingress_checker u_checker (
     .s_req_tready (s_req_tready),
     .s_req_tdata  (s_req_tdata),
     .beat_slot    (beat_slot),
-    .tready_q     (u_slot.tready_port_q),
+    .tready_port_q(u_slot.tready_port_q),
+    .tready_base_q(u_slot.tready_base_q),
     .ctl_slot     (ctl_slot),
     .scrub_slot   (scrub_slot),
     .slot_valid   (slot_valid),
@@ -217,6 +242,9 @@ bind ldn_ingress ldn_ingress_checker u_checker (
     .gate_busy    (time_base.gate_busy),
     .t_done       (time_base.t_done),
     .gate_limit   (u_slot.gate_limit),
+    .gate_beat_q  (u_slot.gate_beat_q),
+    .gate_wait    (u_slot.gate_wait),
+    .gate_flag    (s1_gate),
     .cls_req_valid(cls.req_valid),
     .lookup_valid (pol.lookup_valid),
     .fe_valid     (fe.valid)
