@@ -36,10 +36,11 @@ ifneq ($(filter $(DESIGN_NAME),ldn_policy ldn_top),)
 export HOLD_SLACK_MARGIN ?= 15
 endif
 
-# Handshake pins of the whole design on one edge, next to each other, and less
-# of M6 in global route
+# Handshake pins of the whole design on one edge, next to each other, the time
+# gate registers fixed beside the timestamp pins, and less of M6 in global route
 ifeq ($(DESIGN_NAME),ldn_top)
 export IO_CONSTRAINTS = $(dir $(DESIGN_CONFIG))ldn_top_io.tcl
+export PRE_GLOBAL_PLACE_TCL = $(dir $(DESIGN_CONFIG))ldn_top_gate_place.tcl
 export FASTROUTE_TCL = $(dir $(DESIGN_CONFIG))ldn_top_route.tcl
 endif
 
