@@ -483,16 +483,16 @@ belongs to the TCAM, which was added after the other four.
      - The gate compare must run from TDATA through a 64-bit compare into
        the TREADY and grant registers in one cycle.
      - not a fault
-     - TREADY is a register. The compare runs from the accepted beat into
-       ``tready_q``, ``gate_wait`` and the stage-1 gate flag only, which sit
-       by the port. Grants and scrubs are chosen without it, and a choice
-       made in a gate beat's cycle is withdrawn by ``gate_wait`` in the next
-       cycle, so the whole-design layout no longer pulls the compare to the
-       grant registers. No input but ``rst_n`` reaches an output.
+     - TREADY is a register. The compare runs from the beat taken at the
+       port into two registers only, the gate flag and the port's own copy
+       of TREADY, which the whole-design layout fixes beside the timestamp
+       pins. The internal TREADY, the grants and the scrubs are decided
+       without it, and a choice made in a gate beat's cycle is withdrawn by
+       the gate flag in the next cycle. No input but ``rst_n`` reaches an
+       output.
      - ``make elab`` (no input-to-output path in any build),
-       ``make synth-unit UNIT=ldn_ingress`` (the compare into ``tready_q``
-       with 41 ps to spare in the netlist), ``make pnr UNIT=ldn_ingress``,
-       and top-level ``tready_registered``.
+       ``make pnr UNIT=ldn_ingress`` (the compare into ``tready_port_q``
+       with 66.4 ps to spare at WC), and top-level ``tready_registered``.
    * - G3
      - A TCAM entry rewritten from tenant 5 to tenant 9 in the slot after a
        tenant-5 request. Written whole at the match stage, the request

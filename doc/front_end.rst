@@ -161,20 +161,48 @@ accepted, as described below. A classification or policy grant takes the
 cycle without a slot: nothing enters the pipeline and ``resv.accept`` stays
 low. Every other kind is a slot and pulses ``resv.accept``.
 
-``s_req_tready`` is ``rst_n`` ANDed with one register (``tready_q``), which is
-decided in the cycle before from the holds below. ``ctl.ready``, the two
-grants and the scrub slot also come from registers decided in the cycle
-before. The time gate compares the timestamp of the accepted beat with
-``T_done + 1 ms``, which is kept in a register loaded from ``t_done`` every
-cycle, so a change of ``t_done`` reaches the compare one cycle later.
+``s_req_tready`` is ``rst_n`` ANDed with one register (``tready_port_q``),
+which is decided in the cycle before from the holds below and drives nothing
+but the port. Inside the unit the same value is formed as
+``tready_base_q && !gate_beat_q``, and this internal TREADY gives the beat
+slot and every other use. ``ctl.ready``, the two grants and the scrub slot
+also come from registers decided in the cycle before. The time gate compares
+the timestamp of the beat taken at the port with ``T_done + 1 ms``, which is
+kept in a register loaded from ``t_done`` every cycle, so a change of
+``t_done`` reaches the compare one cycle later.
 
-The compare (``gate_beat``) feeds only ``tready_q``, ``gate_wait`` and the
-gate flag of stage 1, which are placed beside the port. The grant, control
-and scrub registers are decided without it, because the compare is too slow
-to reach them in the whole design. A grant, control request or scrub chosen
-in the cycle of a gate beat is withdrawn in the next cycle, where
-``gate_wait`` is high and masks the register, so the hold of stolen slots
-still starts in the cycle after the gate beat.
+The compare (``gate_beat``) feeds only ``gate_beat_q`` and ``tready_port_q``.
+These two registers are fixed beside the timestamp pins in the whole-design
+layout, so the compare stays short, and every other register is decided
+without it. The grants, control request and scrub chosen in the cycle of a
+gate beat are withdrawn in the next cycle, where ``gate_beat_q`` is high, so
+the hold of stolen slots still starts in the cycle after the gate beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Next value
+     - Used for
+   * - ``tready_port_q``
+     - The TREADY decision, low after a gate beat
+     - ``s_req_tready`` only
+   * - ``tready_base_q``
+     - The TREADY decision without the gate compare
+     - Internal TREADY
+   * - ``gate_beat_q``
+     - ``gate_beat``
+     - Internal TREADY, withdrawal of stolen slots, ``gate_wait``, the gate
+       flag of stage 1
+   * - ``gate_wait_q``
+     - ``gate_wait`` while ``gate_busy`` is low
+     - ``gate_wait``
+   * - ``gate_busy_q``
+     - ``gate_busy``
+     - ``gate_wait``
+
+``gate_wait`` is ``gate_wait_q``, or ``gate_beat_q`` while ``gate_busy_q`` is
+low (see `Time gate`_).
 
 .. list-table::
    :header-rows: 1
@@ -208,9 +236,9 @@ still starts in the cycle after the gate beat.
      - ``SCRUB_FORCE_INTERVAL`` cycles without a scrub
      - registered
    * - Time gate
-     - A gate beat taken in this cycle (``tready_q`` only, the other
-       decisions are masked by ``gate_wait``), ``gate_wait`` or ``gate_busy``
-       high
+     - A gate beat taken in this cycle (``tready_port_q`` and ``gate_beat_q``
+       only, the other decisions are withdrawn in the next cycle),
+       ``gate_wait`` or ``gate_busy`` high
      - registered
 
 The decision credit counter starts at ``EGRESS_DEPTH`` (64), loses one for
@@ -231,8 +259,8 @@ in flight.
 No input of the unit but ``rst_n`` reaches an output of ``ldn_top`` in the
 same cycle. ``s_req_tvalid`` reaches ``resv.accept``, the slot's stage 1
 registers and the hold registers, and ``s_req_tdata`` reaches the gate
-compare and through it ``tready_q``, ``gate_wait`` and the stage 1 gate flag,
-all inside the block.
+compare and through it ``gate_beat_q`` and ``tready_port_q``, all inside the
+block.
 
 Stolen slots
 ~~~~~~~~~~~~
@@ -254,7 +282,7 @@ Time gate
 ~~~~~~~~~
 
 A gate beat is a beat taken at or above the limit. It enters the pipeline like
-any other beat, with its gate flag in the stage 1 register. In stage 1 the
+any other beat, with its gate flag (``gate_beat_q``) at stage 1. In stage 1 the
 ingress loads ``gate_ts`` with the beat's ``ts_eff`` and ``gate_now`` with
 ``now`` as it was before the beat, and it pulses ``gate_req`` in the next
 cycle, two cycles after the handshake. Both values stay until the next gate
@@ -374,8 +402,8 @@ answers with ``rsp_error`` and changes nothing. A write while disabled is not
 taken (``req_ready`` low) while ``seed_hold`` is high, which covers every slot
 that could still read the old value:
 
-- ``tready_q`` or ``ctl_ready_q``, so a beat or control request can be taken
-  in this cycle;
+- the internal TREADY or ``ctl_ready_q``, so a beat or control request can
+  be taken in this cycle;
 - a slot at stages 1 to 5.
 
 The classification hash reads its seed at stage 1, the template mask is
@@ -581,8 +609,12 @@ The bound checkers assert in every run:
        most one slot or grant a cycle. ``s_req_tready`` low in grant and
        control cycles and after a cycle with a steal request. No slot after a
        reservation hold or before ``init_done``. ``s_req_tready`` equal to its
-       register. No beat after a cycle with ``enable`` low. No seed or
-       template write in the six cycles from a beat or control slot. Credits
+       register, the port copy of TREADY equal to the internal TREADY, and
+       the beat slot equal to the handshake. ``gate_beat_q`` and the gate
+       flag of stage 1 equal to the gate compare of the cycle before, and
+       ``gate_wait`` following its rule. No beat after a cycle with
+       ``enable`` low. No seed or template write in the six cycles from a
+       beat or control slot. Credits
        within 0 to 64 and never taken at 0. The gate limit follows ``t_done``
        by one cycle, ``gate_req`` is a pulse two cycles after every gate beat
        and never otherwise, ``gate_busy`` follows it, and no beat, slot or
@@ -603,11 +635,12 @@ The bound checkers assert in every run:
 Both tests pass in the simulator and under Verilator, and lint is clean under
 Verilator ``-Wall`` and slang for one and three tiers. Synthesis of
 ``ldn_ingress`` alone at the slow corner (``make synth-unit UNIT=ldn_ingress``)
-meets 1,739 ps by the layout estimate with 8 ps to spare, on the add that
+meets 1,739 ps by the layout estimate with 5 ps to spare, on the add that
 forms ``T_done + 1 ms``. Its report of the request timestamp
 (``request_path.txt``), with an ideal clock and wires by fan-out, gives the
-gate compare into ``tready_q`` 41 ps of slack, while the worst path of the
-unit in that report has -259 ps. The layout (``make pnr UNIT=ldn_ingress``)
-meets setup and hold at both corners. Its worst setup path at WC is the gate
-compare into ``tready_q``, with 95.4 ps of slack, and the figures are given
-in the implementation notes (section Results).
+gate compare -178 ps into ``tready_port_q`` and -140 ps into ``gate_beat_q``,
+while the worst path of the unit in that report has -266 ps. The layout
+(``make pnr UNIT=ldn_ingress``) meets setup and hold at both corners. Its
+worst setup path at WC is the gate compare into ``tready_port_q``, with
+66.4 ps of slack, and the figures are given in the implementation notes
+(section Results).
