@@ -37,6 +37,7 @@ common/ldn_reset.sv
 // Units
 ingress/ldn_ingress.sv
 ingress/ldn_ingress_regs.sv
+ingress/ldn_gate_compare.sv
 ingress/ldn_ingress_slot.sv
 ingress/ldn_tier_key.sv
 classify/ldn_classify.sv

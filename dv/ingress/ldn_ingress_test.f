@@ -17,6 +17,7 @@
 ../../rtl/classify/ldn_cls_prio.sv
 ../../rtl/classify/ldn_classify.sv
 ../../rtl/ingress/ldn_ingress_regs.sv
+../../rtl/ingress/ldn_gate_compare.sv
 ../../rtl/ingress/ldn_ingress_slot.sv
 ../../rtl/ingress/ldn_tier_key.sv
 ../../rtl/ingress/ldn_ingress.sv

@@ -86,6 +86,7 @@ module ldn_ingress_slot
   // Time gate
   logic [         TS_W-1:0] gate_limit;
   logic                     gate_beat;
+  logic                     past_limit;
   logic                     gate_wait;
   logic                     gate_wait_q;
   logic                     gate_busy_q;
@@ -108,7 +109,7 @@ module ldn_ingress_slot
   assign slot_valid   = beat_slot || ctl_slot || scrub_slot;
 
   // Compare the beat taken at the port with the gate limit
-  assign gate_beat    = s_req_tvalid && s_req_tready && (s_req_ts >= gate_limit);
+  assign gate_beat    = s_req_tvalid && s_req_tready && past_limit;
   assign gate_flag    = gate_beat_q;
 
   // Hold beats from the cycle after a gate beat until its pass ends
@@ -209,5 +210,13 @@ module ldn_ingress_slot
   end
 
   assign slot_pending = tready || (ctl_ready_q && !withdrawn);
+
+  ldn_gate_compare #(
+      .WIDTH(TS_W)
+  ) u_gate_compare (
+      .value   (s_req_ts),
+      .limit   (gate_limit),
+      .at_limit(past_limit)
+  );
 
 endmodule

@@ -1,0 +1,2 @@
+../../rtl/ingress/ldn_gate_compare.sv
+ldn_gate_compare_formal.sv
