@@ -40,46 +40,36 @@ module ldn_policy_lookup
   localparam int unsigned EXPIRY_SUM_W = EXPIRY_SHIFT + EXPIRY_W;
   localparam logic [EXPIRY_SUM_W-1:0] EXPIRY_ROUND = EXPIRY_SUM_W'((64'd1 << EXPIRY_SHIFT) - 1);
 
+  // Gate flag from the lookup stage to the window choice at stage 10
+  localparam int unsigned GATE_DEPTH = 5;
+
   // Slot fields common to every tier
-  logic                read_slot;
-  logic [    TS_W-1:0] ts_c6;
-  logic [    TS_W-1:0] ts_c7;
-  logic                gate_c6;
-  logic                gate_c7;
-  logic                gate_c8;
-  logic                gate_c9;
-  logic                gate_c10;
-  logic [EXPIRY_W-1:0] now_coarse_c8;
-  logic [EXPIRY_W-1:0] now_coarse_c9;
-  logic [EXPIRY_W-1:0] now_coarse_c10;
-  logic [EXPIRY_W-1:0] now_coarse_c11;
-  logic [EXPIRY_W-1:0] now_coarse_c12;
+  logic                  read_slot;
+  logic [      TS_W-1:0] ts_c6;
+  logic [      TS_W-1:0] ts_c7;
+  logic [GATE_DEPTH-1:0] gate_line;
+  logic                  gate_c10;
+  logic [  EXPIRY_W-1:0] now_coarse_c8;
+  logic [  EXPIRY_W-1:0] now_coarse_c9;
+  logic [  EXPIRY_W-1:0] now_coarse_c10;
+  logic [  EXPIRY_W-1:0] now_coarse_c11;
+  logic [  EXPIRY_W-1:0] now_coarse_c12;
 
   // Read the tables for requests and counter accesses only
   assign read_slot = lookup.lookup_valid
       && (lookup.lookup_op inside {OP_REQUEST, OP_CTR_READ, OP_CTR_CLEAR});
 
   // Carry of a carry-save add, shifted up with the low bit given
-  function automatic logic [FAR_W-1:0] far_carry_of(input logic [FAR_W-2:0] a,
-                                                    input logic [FAR_W-2:0] b,
-                                                    input logic [FAR_W-2:0] c, input logic low);
-    return {(a & b) | (a & c) | (b & c), low};
-  endfunction
-
   function automatic logic [TS_W-1:0] carry_of(input logic [TS_W-2:0] a, input logic [TS_W-2:0] b,
-                                               input logic [TS_W-2:0] c);
-    return {(a & b) | (a & c) | (b & c), 1'b0};
+                                               input logic [TS_W-2:0] c, input logic low);
+    return {(a & b) | (a & c) | (b & c), low};
   endfunction
 
   // Carry the slot time and the gate flag along
   always_ff @(posedge clk) begin
     ts_c6 <= lookup.lookup_ts;
     ts_c7 <= ts_c6;
-    gate_c6 <= lookup.lookup_gate;
-    gate_c7 <= gate_c6;
-    gate_c8 <= gate_c7;
-    gate_c9 <= gate_c8;
-    gate_c10 <= gate_c9;
+    gate_line <= {gate_line[GATE_DEPTH-2:0], lookup.lookup_gate};
     now_coarse_c8 <= ts_c7[EXPIRY_SHIFT+:EXPIRY_W];
     now_coarse_c9 <= now_coarse_c8;
     now_coarse_c10 <= now_coarse_c9;
@@ -87,6 +77,7 @@ module ldn_policy_lookup
     now_coarse_c12 <= now_coarse_c11;
   end
 
+  assign gate_c10 = gate_line[GATE_DEPTH-1];
   assign lookup.result_now_coarse = now_coarse_c12;
 
   for (genvar t = 0; t < NUM_TIERS; t++) begin : g_tier
@@ -371,16 +362,19 @@ module ldn_policy_lookup
       assign even_multiple[j] = (j >= 4) ? {window_far[FAR_W-3:0], 2'b00} :
           {window_far[FAR_W-2:0], 1'b0};
       assign far_first_sum[j] = ts_far ^ ~start_far ^ ~even_multiple[j];
-      assign far_first_carry[j] = far_carry_of(
-          ts_far[FAR_W-2:0], ~start_far[FAR_W-2:0], ~even_multiple[j][FAR_W-2:0], 1'b1
-      );
-      assign far_sum[j] = far_first_sum[j] ^ far_first_carry[j] ^ ~odd_multiple[j];
-      assign far_carry[j] = far_carry_of(
-          far_first_sum[j][FAR_W-2:0],
-          far_first_carry[j][FAR_W-2:0],
-          ~odd_multiple[j][FAR_W-2:0],
+      assign far_first_carry[j] = FAR_W'(carry_of(
+          (TS_W - 1)'(ts_far[FAR_W-2:0]),
+          (TS_W - 1)'(~start_far[FAR_W-2:0]),
+          (TS_W - 1)'(~even_multiple[j][FAR_W-2:0]),
           1'b1
-      );
+      ));
+      assign far_sum[j] = far_first_sum[j] ^ far_first_carry[j] ^ ~odd_multiple[j];
+      assign far_carry[j] = FAR_W'(carry_of(
+          (TS_W - 1)'(far_first_sum[j][FAR_W-2:0]),
+          (TS_W - 1)'(far_first_carry[j][FAR_W-2:0]),
+          (TS_W - 1)'(~odd_multiple[j][FAR_W-2:0]),
+          1'b1
+      ));
 
       ldn_policy_split_adder #(
           .WIDTH(FAR_W),
@@ -418,7 +412,10 @@ module ldn_policy_lookup
     for (genvar j = FAR_FIRST; j <= RESTART_WINDOWS; j++) begin : g_start
       assign start_sum[j] = anchor_c8.start ^ TS_W'(odd_multiple[j]) ^ TS_W'(even_multiple[j]);
       assign start_carry[j] = carry_of(
-          anchor_c8.start[TS_W-2:0], (TS_W - 1)'(odd_multiple[j]), (TS_W - 1)'(even_multiple[j])
+          anchor_c8.start[TS_W-2:0],
+          (TS_W - 1)'(odd_multiple[j]),
+          (TS_W - 1)'(even_multiple[j]),
+          1'b0
       );
 
       ldn_policy_split_adder #(
