@@ -32,9 +32,9 @@ The unit is built from these modules.
    * - ``ldn_policy_divider``
      - Restoring dividers for the reciprocal, the bucket rate and the drain
        rate.
-   * - ``ldn_policy_split_adder``
-     - Adder that registers the low half and its carry in one stage and adds
-       the high half in the next, used for the sums of stages 8 and 9.
+   * - ``ldn_split_adder``
+     - Carry-select adder, shared with the statistics unit, that adds the low
+       part of every sum of stages 8 and 9.
    * - ``ldn_policy_pkg``
      - Table row types, reset values, register offsets.
 

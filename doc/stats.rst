@@ -22,6 +22,9 @@ returns the sum over the tiers.
      - Merge pool, write-back selection, the two bank lanes, reads.
    * - ``ldn_stats_bank``
      - One bank's RAM and its read and write sequence.
+   * - ``ldn_split_adder``
+     - Carry-select adder, shared with the policy unit, for each half of
+       the sum over the tiers.
 
 Ports
 -----

@@ -33,6 +33,7 @@ common/ldn_sram_macro.sv
 common/ldn_fifo.sv
 common/ldn_credit.sv
 common/ldn_reset.sv
+common/ldn_split_adder.sv
 
 // Units
 ingress/ldn_ingress.sv
@@ -49,7 +50,6 @@ policy/ldn_policy_advance.sv
 policy/ldn_policy_divider.sv
 policy/ldn_policy_lookup.sv
 policy/ldn_policy_regs.sv
-policy/ldn_policy_split_adder.sv
 policy/ldn_policy_sweeper.sv
 ctr/ldn_ctr_bank.sv
 ctr/ldn_ctr_path.sv

@@ -8,6 +8,7 @@
 ../../rtl/sim/fakeram7_64x256.sv
 ../../rtl/common/ldn_sram_macro.sv
 ../../rtl/common/ldn_sram.sv
+../../rtl/common/ldn_split_adder.sv
 ../../rtl/stats/ldn_stats_bank.sv
 ../../rtl/stats/ldn_stats_tier.sv
 ../../rtl/stats/ldn_stats.sv

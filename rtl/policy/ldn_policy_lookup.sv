@@ -31,7 +31,6 @@ module ldn_policy_lookup
     output logic [NUM_TIERS-1:0][ANCHOR_COPIES-1:0] anchor_read
 );
 
-  localparam int unsigned HALF_W = TS_W / 2;
   localparam int unsigned FAR_W = WINDOW_W + 4;
   localparam int unsigned FAR_FIRST = 2;
   localparam int unsigned FAR_LAST = RESTART_WINDOWS + 1;
@@ -40,8 +39,30 @@ module ldn_policy_lookup
   localparam int unsigned EXPIRY_SUM_W = EXPIRY_SHIFT + EXPIRY_W;
   localparam logic [EXPIRY_SUM_W-1:0] EXPIRY_ROUND = EXPIRY_SUM_W'((64'd1 << EXPIRY_SHIFT) - 1);
 
+  // Bits of each sum added in stage 8
+  localparam int unsigned LOW_PART_W = TS_W / 2;
+  localparam int unsigned HIGH_PART_W = TS_W - LOW_PART_W;
+
   // Gate flag from the lookup stage to the window choice at stage 10
   localparam int unsigned GATE_DEPTH = 5;
+
+  // Indices of the compare sums, with t - S - jW for j from 2 to 5 at the end
+  localparam int unsigned COMPARE_DIFF = 0;
+  localparam int unsigned COMPARE_AHEAD = 1;
+  localparam int unsigned COMPARE_BEHIND = 2;
+  localparam int unsigned COMPARE_NOW = 3;
+  localparam int unsigned COMPARE_FAR = 4;
+  localparam int unsigned NUM_COMPARES = COMPARE_FAR + FAR_LAST - FAR_FIRST + 1;
+
+  // Window start sums are indexed by windows past the anchor's, and the anchor's own start needs
+  // no sum, so index 0 holds the start of the window before it
+  localparam int unsigned START_BEFORE = 0;
+
+  typedef struct packed {
+    logic [TS_W-1:0] a;
+    logic [TS_W-1:0] b;
+    logic            carry;
+  } addends_t;
 
   // Slot fields common to every tier
   logic                  read_slot;
@@ -65,6 +86,24 @@ module ldn_policy_lookup
     return {(a & b) | (a & c) | (b & c), low};
   endfunction
 
+  // Addends of the start of the window before the anchor's (step 0) or step windows after it
+  function automatic addends_t start_addends(
+      input logic [TS_W-1:0] start, input logic [WINDOW_W-1:0] window, input int unsigned step);
+    logic     [TS_W-1:0] odd;
+    logic     [TS_W-1:0] even;
+    addends_t            addends;
+    odd = (step % 2 == 1) ? TS_W'(window) : '0;
+    even = (step >= 4) ? TS_W'(window) << 2 : (step >= 2) ? TS_W'(window) << 1 : '0;
+    addends = '{a: start, b: odd | even, carry: 1'b0};
+    if (step == 0) begin
+      addends = '{a: start, b: ~TS_W'(window), carry: 1'b1};
+    end else if (step % 2 == 1 && step >= 2) begin
+      addends.a = start ^ odd ^ even;
+      addends.b = carry_of(start[TS_W-2:0], odd[TS_W-2:0], even[TS_W-2:0], 1'b0);
+    end
+    return addends;
+  endfunction
+
   // Carry the slot time and the gate flag along
   always_ff @(posedge clk) begin
     ts_c6 <= lookup.lookup_ts;
@@ -84,14 +123,14 @@ module ldn_policy_lookup
     logic                            tier_read;
     logic        [ POLICY_IDX_W-1:0] tier_policy;
     logic                            read_copy;
-    anchor_row_t                     copy_rdata       [            ANCHOR_COPIES];
+    anchor_row_t                     copy_rdata       [     ANCHOR_COPIES];
     policy_t                         static_rdata;
 
     // Stage 6, macro ports, kept apart per group because synthesis would otherwise join
     // the equal registers of the three tiers and lead one of them to every tier's macros
     (* keep *)logic        [ANCHOR_COPIES-1:0] copy_ce_c6;
     (* keep *)logic        [ANCHOR_COPIES-1:0] copy_we_c6;
-    (* keep *)logic        [ ANCHOR_ROW_W-1:0] copy_addr_c6     [            ANCHOR_COPIES];
+    (* keep *)logic        [ ANCHOR_ROW_W-1:0] copy_addr_c6     [     ANCHOR_COPIES];
     (* keep *)anchor_row_t                     anchor_wdata_c6;
     (* keep *)logic                            static_ce_c6;
     (* keep *)logic                            static_we_c6;
@@ -121,30 +160,24 @@ module ldn_policy_lookup
     policy_t                         pol_c8;
     anchor_t                         anchor_c8;
     logic        [         TS_W-1:0] window_c8;
-    logic        [         TS_W-1:0] diff_sum;
-    logic        [         TS_W-1:0] diff_carry;
     logic        [         TS_W-1:0] ahead_sum;
     logic        [         TS_W-1:0] ahead_carry;
-    logic        [     WINDOW_W-1:0] behind_sum;
-    logic        [     WINDOW_W-1:0] behind_carry;
+    logic        [         TS_W-1:0] behind_sum;
+    logic        [         TS_W-1:0] behind_carry;
+    addends_t                        compare_addends  [      NUM_COMPARES];
 
     // Stage 8, the gate beat's windows ahead, from t - S - jW, now - S - W and S + jW.
     // The gate beat's now is held from two cycles after its handshake until the next gate
     // beat, so it is taken straight from the ingress without a stage carry.
     (* keep *)logic        [         TS_W-1:0] now_c8;
-    logic        [        FAR_W-1:0] ts_far;
-    logic        [        FAR_W-1:0] start_far;
-    logic        [        FAR_W-1:0] window_far;
-    logic        [        FAR_W-1:0] odd_multiple     [       FAR_FIRST:FAR_LAST];
-    logic        [        FAR_W-1:0] even_multiple    [       FAR_FIRST:FAR_LAST];
-    logic        [        FAR_W-1:0] far_first_sum    [       FAR_FIRST:FAR_LAST];
-    logic        [        FAR_W-1:0] far_first_carry  [       FAR_FIRST:FAR_LAST];
-    logic        [        FAR_W-1:0] far_sum          [       FAR_FIRST:FAR_LAST];
-    logic        [        FAR_W-1:0] far_carry        [       FAR_FIRST:FAR_LAST];
+    logic        [         TS_W-1:0] odd_multiple     [FAR_FIRST:FAR_LAST];
+    logic        [         TS_W-1:0] even_multiple    [FAR_FIRST:FAR_LAST];
+    logic        [         TS_W-1:0] far_first_sum    [FAR_FIRST:FAR_LAST];
+    logic        [         TS_W-1:0] far_first_carry  [FAR_FIRST:FAR_LAST];
+    logic        [         TS_W-1:0] far_sum          [FAR_FIRST:FAR_LAST];
+    logic        [         TS_W-1:0] far_carry        [FAR_FIRST:FAR_LAST];
     logic        [         TS_W-1:0] now_sum;
     logic        [         TS_W-1:0] now_carry;
-    logic        [         TS_W-1:0] start_sum        [FAR_FIRST:RESTART_WINDOWS];
-    logic        [         TS_W-1:0] start_carry      [FAR_FIRST:RESTART_WINDOWS];
 
     // Stage 9, fields carried beside the adders
     policy_t                         pol_c9;
@@ -156,15 +189,14 @@ module ldn_policy_lookup
     policy_t                         pol_c10;
     logic        [      EPOCH_W-1:0] label_c10;
     logic        [         TS_W-1:0] start_c10;
+    logic        [         TS_W-1:0] compare_c10      [      NUM_COMPARES];
     logic        [         TS_W-1:0] diff_c10;
     logic        [         TS_W-1:0] ahead_c10;
     logic        [     WINDOW_W-1:0] behind_c10;
-    logic        [         TS_W-1:0] prev_start_c10;
-    logic        [         TS_W-1:0] next_start_c10;
+    logic        [         TS_W-1:0] window_start_c10 [ 0:RESTART_WINDOWS];
     logic        [         TS_W-1:0] ts_c10;
-    logic        [        FAR_W-1:0] far_diff_c10     [       FAR_FIRST:FAR_LAST];
+    logic        [        FAR_W-1:0] far_diff_c10     [FAR_FIRST:FAR_LAST];
     logic        [         TS_W-1:0] now_diff_c10;
-    logic        [         TS_W-1:0] far_start_c10    [FAR_FIRST:RESTART_WINDOWS];
     logic                            far_c10;
     logic        [       FAR_LAST:1] reached;
     logic                            next_of_now;
@@ -278,8 +310,6 @@ module ldn_policy_lookup
 
     // Form t - S, t - S - W and t - S + W in carry-save form
     assign window_c8 = TS_W'(pol_c8.cfg.window);
-    assign diff_sum = ts_diff_c8;
-    assign diff_carry = ~anchor_c8.start;
     assign ahead_sum = ts_c8 ^ ~anchor_c8.start ^ ~window_c8;
     assign ahead_carry = {
       (ts_c8[TS_W-2:0] & ~anchor_c8.start[TS_W-2:0])
@@ -287,105 +317,38 @@ module ldn_policy_lookup
           | (~anchor_c8.start[TS_W-2:0] & ~window_c8[TS_W-2:0]),
       1'b1
     };
-    assign behind_sum = ts_c8[WINDOW_W-1:0] ^ ~anchor_c8.start[WINDOW_W-1:0] ^ pol_c8.cfg.window;
+    assign behind_sum = ts_c8 ^ ~anchor_c8.start ^ window_c8;
     assign behind_carry = {
-      (ts_c8[WINDOW_W-2:0] & ~anchor_c8.start[WINDOW_W-2:0])
-          | (ts_c8[WINDOW_W-2:0] & pol_c8.cfg.window[WINDOW_W-2:0])
-          | (~anchor_c8.start[WINDOW_W-2:0] & pol_c8.cfg.window[WINDOW_W-2:0]),
+      (ts_c8[TS_W-2:0] & ~anchor_c8.start[TS_W-2:0])
+          | (ts_c8[TS_W-2:0] & window_c8[TS_W-2:0])
+          | (~anchor_c8.start[TS_W-2:0] & window_c8[TS_W-2:0]),
       1'b1
     };
 
-    // Add low halves in stage 9 and high halves in stage 10
-    ldn_policy_split_adder #(
-        .WIDTH(TS_W),
-        .LOW_W(HALF_W)
-    ) u_diff (
-        .clk     (clk),
-        .a       (diff_sum),
-        .b       (diff_carry),
-        .carry_in(1'b1),
-        .sum     (diff_c10)
-    );
-
-    ldn_policy_split_adder #(
-        .WIDTH(TS_W),
-        .LOW_W(HALF_W)
-    ) u_ahead (
-        .clk     (clk),
-        .a       (ahead_sum),
-        .b       (ahead_carry),
-        .carry_in(1'b1),
-        .sum     (ahead_c10)
-    );
-
-    ldn_policy_split_adder #(
-        .WIDTH(WINDOW_W),
-        .LOW_W(HALF_W)
-    ) u_behind (
-        .clk     (clk),
-        .a       (behind_sum),
-        .b       (behind_carry),
-        .carry_in(1'b0),
-        .sum     (behind_c10)
-    );
-
-    ldn_policy_split_adder #(
-        .WIDTH(TS_W),
-        .LOW_W(HALF_W)
-    ) u_prev_start (
-        .clk     (clk),
-        .a       (anchor_c8.start),
-        .b       (~window_c8),
-        .carry_in(1'b1),
-        .sum     (prev_start_c10)
-    );
-
-    ldn_policy_split_adder #(
-        .WIDTH(TS_W),
-        .LOW_W(HALF_W)
-    ) u_next_start (
-        .clk     (clk),
-        .a       (anchor_c8.start),
-        .b       (window_c8),
-        .carry_in(1'b0),
-        .sum     (next_start_c10)
-    );
+    assign compare_addends[COMPARE_DIFF] = '{a: ts_diff_c8, b: ~anchor_c8.start, carry: 1'b1};
+    assign compare_addends[COMPARE_AHEAD] = '{a: ahead_sum, b: ahead_carry, carry: 1'b1};
+    assign compare_addends[COMPARE_BEHIND] = '{a: behind_sum, b: behind_carry, carry: 1'b0};
 
     // Form t - S - jW for j from 2 to 5 in carry-save form, as t + ~S + ~X + ~Y + 3 with
-    // X + Y = jW, on the low bits that the window compare needs
-    assign ts_far = ts_c8[FAR_W-1:0];
-    assign start_far = anchor_c8.start[FAR_W-1:0];
-    assign window_far = FAR_W'(pol_c8.cfg.window);
-
+    // X + Y = jW. The window compare reads only the low FAR_W bits of the sum, and synthesis
+    // drops the logic of the bits above.
     for (genvar j = FAR_FIRST; j <= FAR_LAST; j++) begin : g_far
-      assign odd_multiple[j] = (j % 2 == 1) ? window_far : '0;
-      assign even_multiple[j] = (j >= 4) ? {window_far[FAR_W-3:0], 2'b00} :
-          {window_far[FAR_W-2:0], 1'b0};
-      assign far_first_sum[j] = ts_far ^ ~start_far ^ ~even_multiple[j];
-      assign far_first_carry[j] = FAR_W'(carry_of(
-          (TS_W - 1)'(ts_far[FAR_W-2:0]),
-          (TS_W - 1)'(~start_far[FAR_W-2:0]),
-          (TS_W - 1)'(~even_multiple[j][FAR_W-2:0]),
-          1'b1
-      ));
-      assign far_sum[j] = far_first_sum[j] ^ far_first_carry[j] ^ ~odd_multiple[j];
-      assign far_carry[j] = FAR_W'(carry_of(
-          (TS_W - 1)'(far_first_sum[j][FAR_W-2:0]),
-          (TS_W - 1)'(far_first_carry[j][FAR_W-2:0]),
-          (TS_W - 1)'(~odd_multiple[j][FAR_W-2:0]),
-          1'b1
-      ));
+      localparam int unsigned COMPARE = COMPARE_FAR + j - FAR_FIRST;
 
-      ldn_policy_split_adder #(
-          .WIDTH(FAR_W),
-          .LOW_W(HALF_W)
-      ) u_far (
-          .clk     (clk),
-          .a       (far_sum[j]),
-          .b       (far_carry[j]),
-          .carry_in(1'b1),
-          .sum     (far_diff_c10[j])
+      assign odd_multiple[j] = (j % 2 == 1) ? window_c8 : '0;
+      assign even_multiple[j] = (j >= 4) ? {window_c8[TS_W-3:0], 2'b00} :
+          {window_c8[TS_W-2:0], 1'b0};
+      assign far_first_sum[j] = ts_c8 ^ ~anchor_c8.start ^ ~even_multiple[j];
+      assign far_first_carry[j] = carry_of(
+          ts_c8[TS_W-2:0], ~anchor_c8.start[TS_W-2:0], ~even_multiple[j][TS_W-2:0], 1'b1
       );
+      assign far_sum[j] = far_first_sum[j] ^ far_first_carry[j] ^ ~odd_multiple[j];
+      assign far_carry[j] = carry_of(
+          far_first_sum[j][TS_W-2:0], far_first_carry[j][TS_W-2:0], ~odd_multiple[j][TS_W-2:0], 1'b1
+      );
+
+      assign compare_addends[COMPARE] = '{a: far_sum[j], b: far_carry[j], carry: 1'b1};
+      assign far_diff_c10[j] = compare_c10[COMPARE][FAR_W-1:0];
     end
 
     // Form now - S - W, whose sign says whether now is past the anchor's window
@@ -397,37 +360,76 @@ module ldn_policy_lookup
       1'b1
     };
 
-    ldn_policy_split_adder #(
-        .WIDTH(TS_W),
-        .LOW_W(HALF_W)
-    ) u_now (
-        .clk     (clk),
-        .a       (now_sum),
-        .b       (now_carry),
-        .carry_in(1'b1),
-        .sum     (now_diff_c10)
-    );
+    assign compare_addends[COMPARE_NOW] = '{a: now_sum, b: now_carry, carry: 1'b1};
 
-    // Form S + jW for j from 2 to 4
-    for (genvar j = FAR_FIRST; j <= RESTART_WINDOWS; j++) begin : g_start
-      assign start_sum[j] = anchor_c8.start ^ TS_W'(odd_multiple[j]) ^ TS_W'(even_multiple[j]);
-      assign start_carry[j] = carry_of(
-          anchor_c8.start[TS_W-2:0],
-          (TS_W - 1)'(odd_multiple[j]),
-          (TS_W - 1)'(even_multiple[j]),
-          1'b0
+    // Add the compare sums, the low half in stage 8 and the high half in stage 9
+    for (genvar k = 0; k < NUM_COMPARES; k++) begin : g_compare
+      logic [ LOW_PART_W-1:0] low;
+      logic                   low_carry;
+      logic [   LOW_PART_W:0] low_c9;
+      logic [HIGH_PART_W-1:0] a_high_c9;
+      logic [HIGH_PART_W-1:0] b_high_c9;
+
+      ldn_split_adder #(
+          .WIDTH(LOW_PART_W)
+      ) u_low (
+          .a        (compare_addends[k].a[LOW_PART_W-1:0]),
+          .b        (compare_addends[k].b[LOW_PART_W-1:0]),
+          .carry_in (compare_addends[k].carry),
+          .sum      (low),
+          .carry_out(low_carry)
       );
 
-      ldn_policy_split_adder #(
-          .WIDTH(TS_W),
-          .LOW_W(HALF_W)
-      ) u_start (
-          .clk     (clk),
-          .a       (start_sum[j]),
-          .b       (start_carry[j]),
-          .carry_in(1'b0),
-          .sum     (far_start_c10[j])
+      always_ff @(posedge clk) begin
+        low_c9 <= {low_carry, low};
+        a_high_c9 <= compare_addends[k].a[TS_W-1:LOW_PART_W];
+        b_high_c9 <= compare_addends[k].b[TS_W-1:LOW_PART_W];
+      end
+
+      always_ff @(posedge clk) begin
+        compare_c10[k] <= {
+          a_high_c9 + b_high_c9 + HIGH_PART_W'(low_c9[LOW_PART_W]), low_c9[LOW_PART_W-1:0]
+        };
+      end
+    end
+
+    assign diff_c10 = compare_c10[COMPARE_DIFF];
+    assign ahead_c10 = compare_c10[COMPARE_AHEAD];
+    assign behind_c10 = compare_c10[COMPARE_BEHIND][WINDOW_W-1:0];
+    assign now_diff_c10 = compare_c10[COMPARE_NOW];
+
+    // Form S - W and S + jW for j from 1 to 4 and add them in the same two parts
+    for (genvar j = 0; j <= RESTART_WINDOWS; j++) begin : g_start
+      addends_t                   addends;
+      logic     [ LOW_PART_W-1:0] low;
+      logic                       low_carry;
+      logic     [   LOW_PART_W:0] low_c9;
+      logic     [HIGH_PART_W-1:0] a_high_c9;
+      logic     [HIGH_PART_W-1:0] b_high_c9;
+
+      assign addends = start_addends(anchor_c8.start, pol_c8.cfg.window, j);
+
+      ldn_split_adder #(
+          .WIDTH(LOW_PART_W)
+      ) u_low (
+          .a        (addends.a[LOW_PART_W-1:0]),
+          .b        (addends.b[LOW_PART_W-1:0]),
+          .carry_in (addends.carry),
+          .sum      (low),
+          .carry_out(low_carry)
       );
+
+      always_ff @(posedge clk) begin
+        low_c9 <= {low_carry, low};
+        a_high_c9 <= addends.a[TS_W-1:LOW_PART_W];
+        b_high_c9 <= addends.b[TS_W-1:LOW_PART_W];
+      end
+
+      always_ff @(posedge clk) begin
+        window_start_c10[j] <= {
+          a_high_c9 + b_high_c9 + HIGH_PART_W'(low_c9[LOW_PART_W]), low_c9[LOW_PART_W-1:0]
+        };
+      end
     end
 
     // Carry the fields beside the adders
@@ -475,29 +477,29 @@ module ldn_policy_lookup
           end
           3'd1: begin
             elapsed_chosen   = ahead_c10[WINDOW_W-1:0];
-            win_start_chosen = next_start_c10;
+            win_start_chosen = window_start_c10[1];
           end
           3'd2: begin
             elapsed_chosen   = far_diff_c10[2][WINDOW_W-1:0];
-            win_start_chosen = far_start_c10[2];
+            win_start_chosen = window_start_c10[2];
           end
           3'd3: begin
             elapsed_chosen   = far_diff_c10[3][WINDOW_W-1:0];
-            win_start_chosen = far_start_c10[3];
+            win_start_chosen = window_start_c10[3];
           end
           default: begin
             elapsed_chosen   = far_diff_c10[4][WINDOW_W-1:0];
-            win_start_chosen = far_start_c10[4];
+            win_start_chosen = window_start_c10[4];
           end
         endcase
       end else if (diff_c10[TS_W-1]) begin
         label_chosen = label_c10 - 1'b1;
         elapsed_chosen = behind_c10;
-        win_start_chosen = prev_start_c10;
+        win_start_chosen = window_start_c10[START_BEFORE];
       end else if (!ahead_c10[TS_W-1]) begin
         label_chosen = label_c10 + 1'b1;
         elapsed_chosen = ahead_c10[WINDOW_W-1:0];
-        win_start_chosen = next_start_c10;
+        win_start_chosen = window_start_c10[1];
       end else begin
         label_chosen = label_c10;
         elapsed_chosen = diff_c10[WINDOW_W-1:0];

@@ -34,20 +34,6 @@ module ldn_stats
     $error("ldn_stats: the tier sum compresses at most three tiers");
   end
 
-  // Add two half words and a carry, with the upper quarter added for both
-  // carries and picked by the lower quarter. Synthesis can still build the
-  // half as one chain, but at 8,192 entries the whole design met the clock at
-  // the default effort in this form and missed by 2 ps with one add per half.
-  function automatic logic [HALF_W:0] add_half(input logic [HALF_W-1:0] a,
-                                               input logic [HALF_W-1:0] b, input logic carry);
-    logic [QUARTER_W:0] lower;
-    logic [QUARTER_W:0] upper [2];
-    lower = {1'b0, a[QUARTER_W-1:0]} + {1'b0, b[QUARTER_W-1:0]} + (QUARTER_W + 1)'(carry);
-    upper[0] = {1'b0, a[HALF_W-1:QUARTER_W]} + {1'b0, b[HALF_W-1:QUARTER_W]};
-    upper[1] = {1'b0, a[HALF_W-1:QUARTER_W]} + {1'b0, b[HALF_W-1:QUARTER_W]} + 1'b1;
-    return {upper[lower[QUARTER_W]], lower[QUARTER_W-1:0]};
-  endfunction
-
   // Input stage, decoded per tier
   logic                                            accept_q;
   logic                                            valid_q;
@@ -191,25 +177,44 @@ module ldn_stats
     end
   end
 
-  // Add the low halves, then the high halves with the carry between them
-  always_ff @(posedge clk) begin
-    if (sum_low) begin
-      for (int unsigned i = 0; i < NUM_COUNTS; i++) begin
-        {low_carry[i], low_half[i]} <=
-            add_half(partial_sum[i][HALF_W-1:0], {partial_carry[i][HALF_W-2:0], 1'b0}, 1'b0);
-      end
-    end
-  end
+  // Add the low halves, then the high halves with the carry between them. Each half adds its
+  // upper quarter for both carries and picks one by the lower quarter. Synthesis can still build
+  // a half as one chain, but at 8,192 entries the whole design met the clock at the default
+  // effort in this form and missed by 2 ps with one add per half.
+  for (genvar i = 0; i < NUM_COUNTS; i++) begin : g_count
+    logic [HALF_W-1:0] low_sum;
+    logic              low_sum_carry;
+    logic [HALF_W-1:0] high_sum;
+    logic              unused_high_carry;
 
-  always_ff @(posedge clk) begin
-    if (sum_high) begin
-      for (int unsigned i = 0; i < NUM_COUNTS; i++) begin
-        final_totals[i] <= {
-          HALF_W'(add_half(
-              partial_sum[i][STAT_W-1:HALF_W], partial_carry[i][STAT_W-2:HALF_W-1], low_carry[i]
-          )),
-          low_half[i]
-        };
+    ldn_split_adder #(
+        .WIDTH(HALF_W),
+        .LOW_W(QUARTER_W)
+    ) u_low (
+        .a        (partial_sum[i][HALF_W-1:0]),
+        .b        ({partial_carry[i][HALF_W-2:0], 1'b0}),
+        .carry_in (1'b0),
+        .sum      (low_sum),
+        .carry_out(low_sum_carry)
+    );
+
+    ldn_split_adder #(
+        .WIDTH(HALF_W),
+        .LOW_W(QUARTER_W)
+    ) u_high (
+        .a        (partial_sum[i][STAT_W-1:HALF_W]),
+        .b        (partial_carry[i][STAT_W-2:HALF_W-1]),
+        .carry_in (low_carry[i]),
+        .sum      (high_sum),
+        .carry_out(unused_high_carry)
+    );
+
+    always_ff @(posedge clk) begin
+      if (sum_low) begin
+        {low_carry[i], low_half[i]} <= {low_sum_carry, low_sum};
+      end
+      if (sum_high) begin
+        final_totals[i] <= {high_sum, low_half[i]};
       end
     end
   end
