@@ -33,8 +33,8 @@ The unit is built from these modules.
      - Restoring dividers for the reciprocal, the bucket rate and the drain
        rate.
    * - ``ldn_split_adder``
-     - Carry-select adder, shared with the statistics unit, that adds the low
-       part of every sum of stages 8 and 9.
+     - Carry-select adder, shared with the statistics unit, that adds both
+       parts of every sum of stages 8 and 9.
    * - ``ldn_policy_pkg``
      - Table row types, reset values, register offsets.
 
@@ -143,13 +143,14 @@ nothing and their results are undefined, apart from ``result_now_coarse``.
    * - 7
      - Copy, half and forward select on the read data, registered.
    * - 8
-     - Low 32 bits of ``t - S``, ``t - S - W``, ``t - S + W``, ``S - W`` and
+     - Low 16 bits of ``t - S``, ``t - S - W``, ``t - S + W``, ``S - W`` and
        ``S + W``. For the gate rule also ``now - S - W``, ``t - S - jW``
        (``j`` from 2 to 5, 46 bits) and ``S + jW`` (``j`` from 2 to 4). Each
        sum comes from carry-save form, with ``3W`` and ``5W`` as two
        operands.
    * - 9
-     - High bits of every sum.
+     - The other bits of every sum. The window starts form their addends
+       again from the stage 9 copies of ``S`` and ``W``.
    * - 10
      - Window select from the signs, then the low 20 bits of the expiry
        sum.
@@ -528,7 +529,11 @@ tables wider. In the layout the input ``now`` reached the compare with the
 end of the old window too late, so a write command samples ``now`` into a
 register and compares the sample a cycle later. In the whole design at 8,192
 entries the low half of the window start subtract (``u_prev_start``) was
-built as one ripple chain that missed the clock, so every split adder of the
-lookup adds the upper half of its low part for both carries and picks one with
-the carry of the lower half. The figures of the whole design are in
+built as one ripple chain that missed the clock, so each part of every sum of
+the lookup adds its upper half for both carries and picks one with the carry
+of its lower half. The whole-design layout then still missed by 103 ps on a
+window start add, from ``anchor_c8`` into the stage 9 register of the low
+part, while the unit alone met it. The anchor registers load every adder of
+a tier, so stage 8 now adds only the low 16 bits of each sum and stage 9 the
+other 48, with the latency unchanged. The figures of the whole design are in
 *Loden-RL implementation*, section *Results*.

@@ -39,8 +39,9 @@ module ldn_policy_lookup
   localparam int unsigned EXPIRY_SUM_W = EXPIRY_SHIFT + EXPIRY_W;
   localparam logic [EXPIRY_SUM_W-1:0] EXPIRY_ROUND = EXPIRY_SUM_W'((64'd1 << EXPIRY_SHIFT) - 1);
 
-  // Bits of each sum added in stage 8
-  localparam int unsigned LOW_PART_W = TS_W / 2;
+  // Bits of each sum added in stage 8. The anchor registers load every adder of a tier, so stage
+  // 8 adds a short low part and stage 9 the rest.
+  localparam int unsigned LOW_PART_W = TS_W / 4;
   localparam int unsigned HIGH_PART_W = TS_W - LOW_PART_W;
 
   // Gate flag from the lookup stage to the window choice at stage 10
@@ -362,13 +363,15 @@ module ldn_policy_lookup
 
     assign compare_addends[COMPARE_NOW] = '{a: now_sum, b: now_carry, carry: 1'b1};
 
-    // Add the compare sums, the low half in stage 8 and the high half in stage 9
+    // Add the compare sums, the low part in stage 8 and the rest in stage 9 from registered addends
     for (genvar k = 0; k < NUM_COMPARES; k++) begin : g_compare
       logic [ LOW_PART_W-1:0] low;
       logic                   low_carry;
       logic [   LOW_PART_W:0] low_c9;
       logic [HIGH_PART_W-1:0] a_high_c9;
       logic [HIGH_PART_W-1:0] b_high_c9;
+      logic [HIGH_PART_W-1:0] high;
+      logic                   unused_high_carry;
 
       ldn_split_adder #(
           .WIDTH(LOW_PART_W)
@@ -386,10 +389,18 @@ module ldn_policy_lookup
         b_high_c9 <= compare_addends[k].b[TS_W-1:LOW_PART_W];
       end
 
+      ldn_split_adder #(
+          .WIDTH(HIGH_PART_W)
+      ) u_high (
+          .a        (a_high_c9),
+          .b        (b_high_c9),
+          .carry_in (low_c9[LOW_PART_W]),
+          .sum      (high),
+          .carry_out(unused_high_carry)
+      );
+
       always_ff @(posedge clk) begin
-        compare_c10[k] <= {
-          a_high_c9 + b_high_c9 + HIGH_PART_W'(low_c9[LOW_PART_W]), low_c9[LOW_PART_W-1:0]
-        };
+        compare_c10[k] <= {high, low_c9[LOW_PART_W-1:0]};
       end
     end
 
@@ -398,38 +409,56 @@ module ldn_policy_lookup
     assign behind_c10 = compare_c10[COMPARE_BEHIND][WINDOW_W-1:0];
     assign now_diff_c10 = compare_c10[COMPARE_NOW];
 
-    // Form S - W and S + jW for j from 1 to 4 and add them in the same two parts
+    // Form S - W and S + jW for j from 1 to 4 and add them in the same two parts. Stage 9 forms
+    // the addends of its part again from its own copies of S and W, so they need no register.
     for (genvar j = 0; j <= RESTART_WINDOWS; j++) begin : g_start
-      addends_t                   addends;
+      addends_t                   low_addends;
+      addends_t                   high_addends;
       logic     [ LOW_PART_W-1:0] low;
       logic                       low_carry;
       logic     [   LOW_PART_W:0] low_c9;
-      logic     [HIGH_PART_W-1:0] a_high_c9;
-      logic     [HIGH_PART_W-1:0] b_high_c9;
+      logic     [HIGH_PART_W-1:0] high;
+      logic                       unused_high_carry;
+      logic                       unused_addends;
 
-      assign addends = start_addends(anchor_c8.start, pol_c8.cfg.window, j);
+      assign low_addends  = start_addends(anchor_c8.start, pol_c8.cfg.window, j);
+      assign high_addends = start_addends(start_c9, pol_c9.cfg.window, j);
 
       ldn_split_adder #(
           .WIDTH(LOW_PART_W)
       ) u_low (
-          .a        (addends.a[LOW_PART_W-1:0]),
-          .b        (addends.b[LOW_PART_W-1:0]),
-          .carry_in (addends.carry),
+          .a        (low_addends.a[LOW_PART_W-1:0]),
+          .b        (low_addends.b[LOW_PART_W-1:0]),
+          .carry_in (low_addends.carry),
           .sum      (low),
           .carry_out(low_carry)
       );
 
       always_ff @(posedge clk) begin
         low_c9 <= {low_carry, low};
-        a_high_c9 <= addends.a[TS_W-1:LOW_PART_W];
-        b_high_c9 <= addends.b[TS_W-1:LOW_PART_W];
       end
 
+      ldn_split_adder #(
+          .WIDTH(HIGH_PART_W)
+      ) u_high (
+          .a        (high_addends.a[TS_W-1:LOW_PART_W]),
+          .b        (high_addends.b[TS_W-1:LOW_PART_W]),
+          .carry_in (low_c9[LOW_PART_W]),
+          .sum      (high),
+          .carry_out(unused_high_carry)
+      );
+
       always_ff @(posedge clk) begin
-        window_start_c10[j] <= {
-          a_high_c9 + b_high_c9 + HIGH_PART_W'(low_c9[LOW_PART_W]), low_c9[LOW_PART_W-1:0]
-        };
+        window_start_c10[j] <= {high, low_c9[LOW_PART_W-1:0]};
       end
+
+      assign unused_addends = ^{
+        low_addends.a[TS_W-1:LOW_PART_W],
+        low_addends.b[TS_W-1:LOW_PART_W],
+        high_addends.a[LOW_PART_W-1:0],
+        high_addends.b[LOW_PART_W-1:0],
+        high_addends.carry
+      };
     end
 
     // Carry the fields beside the adders
