@@ -503,9 +503,9 @@ a normalized ``W'`` and that its partial remainder stays below ``W'``.
 
 The test passes in the simulator and under Verilator on seeds 1 to 3. Run
 alone at the slow corner with its RAM macros, as ``make pnr UNIT=ldn_policy``
-synthesizes it, the unit gives 45,094 cells and 77 macros and meets the
-1,739 ps clock by its own layout estimate with 12 ps to spare, on the window
-select of stage 10 into ``label_c11``. The gate rule's sums and select added
+synthesizes it, the unit gives 44,068 cells and 77 macros and meets the
+1,739 ps clock by its own layout estimate with 32 ps to spare, on a sweeper
+subtract into ``ref_diff_lo_a``. The gate rule's sums and select added
 about 9,500 cells. The layout of the unit alone (``make pnr UNIT=ldn_policy``)
 routes with no open net and no router violation, the routed netlist is proved
 equal to the RTL, and timing is met at both corners with hold repaired to a
@@ -518,10 +518,10 @@ margin of 15 ps.
      - Setup slack
      - Hold slack
    * - WC
-     - 54.4 ps
-     - 31.9 ps
+     - 64.0 ps
+     - 23.4 ps
    * - BC
-     - 644.3 ps
+     - 612.3 ps
      - 5.0 ps
 
 Two paths of the unit needed changes once the drain rate made the static
@@ -535,5 +535,8 @@ of its lower half. The whole-design layout then still missed by 103 ps on a
 window start add, from ``anchor_c8`` into the stage 9 register of the low
 part, while the unit alone met it. The anchor registers load every adder of
 a tier, so stage 8 now adds only the low 16 bits of each sum and stage 9 the
-other 48, with the latency unchanged. The figures of the whole design are in
-*Loden-RL implementation*, section *Results*.
+other 48, with the latency unchanged. In the layout of the unit alone every
+stage 8 part now meets with more than 220 ps to spare (about 100 ps before),
+and the worst setup path is the stage 9 part of ``t - S`` into
+``compare_c10``. The figures of the whole design are in *Loden-RL
+implementation*, section *Results*.
