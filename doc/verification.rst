@@ -2871,13 +2871,14 @@ come from ``ldn_ingress_slot`` and two from ``ldn_policy_lookup``.
      - ``ldn_ingress``
      - Killed
    * - M049
-     - The carry of the gate beat's ``t - S - jW`` sums ANDs two of its
-       majority terms, so the windows ahead come out wrong
+     - The carry of ``now - S - W`` ANDs two of its majority terms, so a gate
+       beat can count from the wrong window of ``now``
      - ``ldn_policy``
      - Killed
    * - M050
-     - The carry of ``now - S - W`` ANDs two of its majority terms, so a gate
-       beat can count from the wrong window of ``now``
+     - The carry function of the gate beat's ``t - S - jW`` sums and of
+       ``S + 3W`` ANDs two of its majority terms, so the windows ahead come
+       out wrong
      - ``ldn_policy``
      - Killed
 
@@ -2886,6 +2887,11 @@ The held beat took the lines of M001 (the time gate term of
 wait) with it, so both rows left the table. M003 was pointed at its moved
 line. A run of ``dv/mutants/run.sh M047 M048 M049 M050 M003`` killed the four
 new rows and proved M003 equivalent again (52 s).
+
+When the lookup's sums moved to the shared adder and its two carry functions
+became one, M049 and M050 were pointed at their new lines, where they make
+the same change. A run of ``dv/mutants/run.sh M049 M050`` killed both again
+(38 s).
 
 TCAM rows
 ~~~~~~~~~
