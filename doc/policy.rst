@@ -32,9 +32,9 @@ The unit is built from these modules.
    * - ``ldn_policy_divider``
      - Restoring dividers for the reciprocal, the bucket rate and the drain
        rate.
-   * - ``ldn_policy_split_adder``
-     - Adder that registers the low half and its carry in one stage and adds
-       the high half in the next, used for the sums of stages 8 and 9.
+   * - ``ldn_split_adder``
+     - Carry-select adder, shared with the statistics unit, that adds both
+       parts of every sum of stages 8 and 9.
    * - ``ldn_policy_pkg``
      - Table row types, reset values, register offsets.
 
@@ -143,13 +143,14 @@ nothing and their results are undefined, apart from ``result_now_coarse``.
    * - 7
      - Copy, half and forward select on the read data, registered.
    * - 8
-     - Low 32 bits of ``t - S``, ``t - S - W``, ``t - S + W``, ``S - W`` and
+     - Low 16 bits of ``t - S``, ``t - S - W``, ``t - S + W``, ``S - W`` and
        ``S + W``. For the gate rule also ``now - S - W``, ``t - S - jW``
        (``j`` from 2 to 5, 46 bits) and ``S + jW`` (``j`` from 2 to 4). Each
        sum comes from carry-save form, with ``3W`` and ``5W`` as two
        operands.
    * - 9
-     - High bits of every sum.
+     - The other bits of every sum. The window starts form their addends
+       again from the stage 9 copies of ``S`` and ``W``.
    * - 10
      - Window select from the signs, then the low 20 bits of the expiry
        sum.
@@ -502,9 +503,9 @@ a normalized ``W'`` and that its partial remainder stays below ``W'``.
 
 The test passes in the simulator and under Verilator on seeds 1 to 3. Run
 alone at the slow corner with its RAM macros, as ``make pnr UNIT=ldn_policy``
-synthesizes it, the unit gives 45,094 cells and 77 macros and meets the
-1,739 ps clock by its own layout estimate with 12 ps to spare, on the window
-select of stage 10 into ``label_c11``. The gate rule's sums and select added
+synthesizes it, the unit gives 44,068 cells and 77 macros and meets the
+1,739 ps clock by its own layout estimate with 32 ps to spare, on a sweeper
+subtract into ``ref_diff_lo_a``. The gate rule's sums and select added
 about 9,500 cells. The layout of the unit alone (``make pnr UNIT=ldn_policy``)
 routes with no open net and no router violation, the routed netlist is proved
 equal to the RTL, and timing is met at both corners with hold repaired to a
@@ -517,10 +518,10 @@ margin of 15 ps.
      - Setup slack
      - Hold slack
    * - WC
-     - 54.4 ps
-     - 31.9 ps
+     - 64.0 ps
+     - 23.4 ps
    * - BC
-     - 644.3 ps
+     - 612.3 ps
      - 5.0 ps
 
 Two paths of the unit needed changes once the drain rate made the static
@@ -528,7 +529,14 @@ tables wider. In the layout the input ``now`` reached the compare with the
 end of the old window too late, so a write command samples ``now`` into a
 register and compares the sample a cycle later. In the whole design at 8,192
 entries the low half of the window start subtract (``u_prev_start``) was
-built as one ripple chain that missed the clock, so every split adder of the
-lookup adds the upper half of its low part for both carries and picks one with
-the carry of the lower half. The figures of the whole design are in
-*Loden-RL implementation*, section *Results*.
+built as one ripple chain that missed the clock, so each part of every sum of
+the lookup adds its upper half for both carries and picks one with the carry
+of its lower half. The whole-design layout then still missed by 103 ps on a
+window start add, from ``anchor_c8`` into the stage 9 register of the low
+part, while the unit alone met it. The anchor registers load every adder of
+a tier, so stage 8 now adds only the low 16 bits of each sum and stage 9 the
+other 48, with the latency unchanged. In the layout of the unit alone every
+stage 8 part now meets with more than 220 ps to spare (about 100 ps before),
+and the worst setup path is the stage 9 part of ``t - S`` into
+``compare_c10``. The figures of the whole design are in *Loden-RL
+implementation*, section *Results*.
