@@ -203,10 +203,13 @@ from a random initial state of the unit in the simulator.
 
 Run alone at the slow corner with its RAM macros (``make synth-unit
 UNIT=ldn_stats``), synthesis of the unit meets the 1,739 ps clock by its own
-layout estimate with 12 ps to spare, on the add of the low halves. The layout
+layout estimate with 30 ps to spare, on the add of the high halves. The layout
 of the unit alone (``make pnr UNIT=ldn_stats``) routes with no open net and
 no router violation, meets timing at both corners, and its routed netlist is
-proved equal to the RTL.
+proved equal to the RTL. The worst setup path at WC is the add of the high
+halves (``low_carry`` to ``final_totals``). The revision before the shared
+adder met by 225.9 ps, on a path from ``partial_carry``. The logic of the two
+is equal, so the difference comes from the synthesis runs.
 
 .. list-table::
    :header-rows: 1
@@ -215,8 +218,8 @@ proved equal to the RTL.
      - Setup slack
      - Hold slack
    * - WC
-     - 225.9 ps
-     - 45.6 ps
+     - 166.0 ps
+     - 44.1 ps
    * - BC
-     - 790.6 ps
-     - 15.0 ps
+     - 804.9 ps
+     - 13.4 ps
