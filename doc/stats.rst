@@ -159,6 +159,16 @@ each read. The test runs these phases, and you can run one alone with
        count is kept.
    * - ``reset``
      - Reset in mid-traffic, then reads after initialization return zero.
+   * - ``large``
+     - 150,000 slots at one per cycle on three policies, nearly every slot
+       in all three tiers. Each policy leads with its own count (allowed,
+       marked, or denied with table-full), so the sums pass 2^16 and the
+       allowed sum passes 2^17. Reads go round the three policies. The
+       marked and the denied policy are cleared once past 81,920, at a read
+       whose low 16 bits the model expects to carry, and all three are read,
+       cleared and read again at the end. Every count must see at least 50
+       reads whose sum and carry words carry out of bit 15 when added, one
+       clear must carry as well, and ``hold`` must stay low.
 
 The bound checkers ``ldn_stats_checker`` and ``ldn_stats_tier_checker``
 assert these properties in every run.
@@ -200,6 +210,10 @@ from a random initial state of the unit in the simulator.
      - No hold cycle. A pool of 36 entries still holds none, 34 does.
    * - ``one_bank``
      - 4,000 slots in 7,611 cycles.
+   * - ``large``
+     - 150,000 slots in 154,091 cycles with 4,055 reads and no hold cycle.
+       The largest sum read is about 150,000, each count sees 165 to 473
+       reads that carry out of bit 15, and three clears carry.
 
 Run alone at the slow corner with its RAM macros (``make synth-unit
 UNIT=ldn_stats``), synthesis of the unit meets the 1,739 ps clock by its own

@@ -2957,6 +2957,22 @@ the TCAM added or changed, with the revision before it as the base of
      - ``ldn_classify``
      - Killed
 
+Shared adder row
+~~~~~~~~~~~~~~~~
+
+Row M057 sets the top bit of the second operand in the upper sum of
+``ldn_split_adder`` that assumes a carry in, so ``carry_out`` is inverted
+whenever the lower part carries. Its test is the statistics unit bench, where
+the adder sums the tier values of a read. The counts of that bench stayed
+below 2^16, so no sum carried out of bit 15 and the row survived. The bench
+then gained its ``large`` phase (see the document "Statistics unit", section
+"Verification"), which takes three policies past 2^16 in all three tiers and
+checks reads and clears whose low 16 bits carry. A run of
+``dv/mutants/run.sh M057 M013 M014 M015`` killed M057, M014 and M015 and
+proved M013 equivalent again. With the phase, a seed of the bench takes
+about 1.5 s instead of 0.9 s in the simulator and 5 s instead of 1.7 s under
+Verilator.
+
 History of the table
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -9,6 +9,12 @@ module ldn_stats_tb;
   localparam int unsigned PIPE_LATENCY = STAGE_DECISION;
   localparam int unsigned NUM_COUNTS = 4;
   localparam int unsigned TIMEOUT_CYCLES = 100000;
+  localparam int unsigned LARGE_SLOTS = 150000;
+  localparam int unsigned LARGE_POLICIES = 3;
+  localparam int unsigned LARGE_CARRY_READS = 50;
+  localparam int unsigned QUARTER_W = STAT_W / 4;
+  localparam logic [STAT_W-1:0] QUARTER_STEP = STAT_W'(1) << QUARTER_W;
+  localparam logic [STAT_W-1:0] CLEAR_LEVEL = 5 * (STAT_W'(1) << (QUARTER_W - 2));
 
   typedef logic [NUM_COUNTS-1:0][STAT_W-1:0] totals_t;
 
@@ -41,7 +47,8 @@ module ldn_stats_tb;
     MIX_RANDOM,
     MIX_HOT,
     MIX_ONE_BANK,
-    MIX_FEW
+    MIX_FEW,
+    MIX_LARGE
   } mix_e;
 
   typedef struct {
@@ -63,6 +70,10 @@ module ldn_stats_tb;
   int unsigned one_bank_next = 0;
   slot_s pipe[$];
 
+  // Policies of the large counts, each with its own leading count
+  logic [POLICY_IDX_W-1:0] large_policy[LARGE_POLICIES] = '{12'h2B1, 12'h6B1, 12'hAC4};
+  int unsigned large_focus = 0;
+
   // A read or clear waiting for its turn, and the one in flight
   bit read_request = 1'b0;
   bit read_request_clear = 1'b0;
@@ -73,6 +84,76 @@ module ldn_stats_tb;
   // Reference counts per tier and policy
   totals_t model[NUM_TIERS][logic [POLICY_IDX_W-1:0]];
   totals_t expected_results[$];
+
+  // Reads whose final add carries out of the low quarter, per count
+  int unsigned carry_reads[NUM_COUNTS] = '{default: 0};
+  int unsigned carry_clears = 0;
+  logic [STAT_W-1:0] largest_read = '0;
+
+  // Find the index of a large policy
+  function automatic int unsigned large_kind(input logic [POLICY_IDX_W-1:0] policy);
+    for (int unsigned k = 0; k < LARGE_POLICIES; k++) begin
+      if (large_policy[k] == policy) begin
+        return k;
+      end
+    end
+    return LARGE_POLICIES;
+  endfunction
+
+  // Pick the policy that a large slot sends to most of its tiers
+  function automatic int unsigned pick_focus();
+    int unsigned draw;
+    draw = $urandom_range(99);
+    if (draw < 40) return 0;
+    if (draw < 67) return 1;
+    return 2;
+  endfunction
+
+  // Enable nearly every tier
+  function automatic logic [NUM_TIERS-1:0] large_enables();
+    logic [NUM_TIERS-1:0] enables;
+    for (int unsigned t = 0; t < NUM_TIERS; t++) begin
+      enables[t] = ($urandom_range(31) != 0);
+    end
+    if (enables == '0) begin
+      enables[0] = 1'b1;
+    end
+    return enables;
+  endfunction
+
+  // Sum one count of a policy over the tiers
+  function automatic logic [STAT_W-1:0] model_sum(input logic [POLICY_IDX_W-1:0] policy,
+                                                  input int unsigned count);
+    logic [STAT_W-1:0] sum;
+    sum = '0;
+    for (int unsigned t = 0; t < NUM_TIERS; t++) begin
+      if (model[t].exists(policy)) begin
+        sum += model[t][policy][count];
+      end
+    end
+    return sum;
+  endfunction
+
+  // Tell whether the sum word and the carry word of the tier values carry out of bit 15 when
+  // added. Only then does the sum take the upper quarter that was added with a carry in, which a
+  // sum below 2^16 never does.
+  function automatic bit quarter_carry(input logic [POLICY_IDX_W-1:0] policy,
+                                       input int unsigned count);
+    logic [STAT_W-1:0] value[3];
+    logic [STAT_W-1:0] sum_word;
+    logic [STAT_W-1:0] carry_word;
+    logic [QUARTER_W:0] low_add;
+    value = '{default: '0};
+    for (int unsigned t = 0; t < NUM_TIERS; t++) begin
+      if (model[t].exists(policy)) begin
+        value[t] = model[t][policy][count];
+      end
+    end
+    sum_word = value[0] ^ value[1] ^ value[2];
+    carry_word = ((value[0] & value[1]) | (value[0] & value[2]) | (value[1] & value[2])) << 1;
+    low_add = {1'b0, sum_word[QUARTER_W-1:0]} + {1'b0, carry_word[QUARTER_W-1:0]};
+    return low_add[QUARTER_W];
+  endfunction
 
   function automatic logic [POLICY_IDX_W-1:0] pick_policy(input int unsigned tier);
     case (mix)
@@ -89,6 +170,13 @@ module ldn_stats_tb;
         return {8'(one_bank_next), 4'hA};
       end
       MIX_FEW: return POLICY_IDX_W'($urandom_range(3) + 16 * $urandom_range(1));
+      MIX_LARGE: begin
+        // Send a tier to another large policy now and then, so the tier values differ
+        if ($urandom_range(31) == 0) begin
+          return large_policy[$urandom_range(LARGE_POLICIES-1)];
+        end
+        return large_policy[large_focus];
+      end
       default: return POLICY_IDX_W'($urandom);
     endcase
   endfunction
@@ -96,18 +184,32 @@ module ldn_stats_tb;
   function automatic stat_update_t random_update(input int unsigned tier);
     stat_update_t update;
     int unsigned  verdict;
+    int unsigned  kind;
     verdict = $urandom_range(2);
     update.policy = pick_policy(tier);
-    update.allowed = (verdict == 0);
-    update.marked = (verdict == 1);
-    update.denied = (verdict == 2);
     update.table_full = ($urandom_range(9) == 0);
+
+    // Lead with allowed, marked, or denied and table-full on the large policies
+    if (mix == MIX_LARGE) begin
+      kind = large_kind(update.policy);
+      if ($urandom_range(15) != 0) begin
+        verdict = kind;
+      end
+      if (kind == 2 && $urandom_range(15) != 0) begin
+        update.table_full = 1'b1;
+      end
+    end
+
+    update.allowed = (verdict == 0);
+    update.marked  = (verdict == 1);
+    update.denied  = (verdict == 2);
     return update;
   endfunction
 
   // Apply a slot to the model in slot order
   function automatic void model_slot(input slot_s slot);
     totals_t sum;
+    bit      carried;
     if (slot.op == OP_REQUEST) begin
       for (int unsigned t = 0; t < NUM_TIERS; t++) begin
         if (slot.update_en[t]) begin
@@ -121,6 +223,17 @@ module ldn_stats_tb;
         end
       end
     end else if (slot.op == OP_STAT_READ || slot.op == OP_STAT_CLEAR) begin
+      carried = 1'b0;
+      for (int unsigned i = 0; i < NUM_COUNTS; i++) begin
+        if (quarter_carry(slot.read_policy, i)) begin
+          carry_reads[i]++;
+          carried = 1'b1;
+        end
+      end
+      if (carried && slot.op == OP_STAT_CLEAR) begin
+        carry_clears++;
+      end
+
       sum = '0;
       for (int unsigned t = 0; t < NUM_TIERS; t++) begin
         if (model[t].exists(slot.read_policy)) begin
@@ -130,6 +243,11 @@ module ldn_stats_tb;
           if (slot.op == OP_STAT_CLEAR) begin
             model[t][slot.read_policy] = '0;
           end
+        end
+      end
+      for (int unsigned i = 0; i < NUM_COUNTS; i++) begin
+        if (sum[i] > largest_read) begin
+          largest_read = sum[i];
         end
       end
       expected_results.push_back(sum);
@@ -162,6 +280,9 @@ module ldn_stats_tb;
         slot.due = cycle + longint'(PIPE_LATENCY);
         slot.read_policy = POLICY_IDX_W'($urandom);
         slot.update_en = '0;
+        if (mix == MIX_LARGE) begin
+          large_focus = pick_focus();
+        end
         for (int unsigned t = 0; t < NUM_TIERS; t++) begin
           slot.update[t] = random_update(t);
         end
@@ -180,7 +301,8 @@ module ldn_stats_tb;
             default: slot.op = OP_REQUEST;
           endcase
           slot.update_en = (slot.op != OP_REQUEST) ? '0 :
-              (mix == MIX_HOT) ? '1 : NUM_TIERS'($urandom) | NUM_TIERS'(1);
+              (mix == MIX_HOT) ? '1 : (mix == MIX_LARGE) ? large_enables() :
+              NUM_TIERS'($urandom) | NUM_TIERS'(1);
           slots_to_offer--;
           accepted++;
         end
@@ -397,6 +519,70 @@ module ldn_stats_tb;
     check(expected_results.size() == 0, "reset: results missing");
   endtask
 
+  // Counts past 2^16 in every tier, read and cleared where the low quarter of the sum carries
+  task automatic test_large();
+    int unsigned holds_before;
+    int unsigned carry_before[NUM_COUNTS];
+    int unsigned clears_before;
+    int unsigned turn = 0;
+    int unsigned kind;
+    longint unsigned start_cycle;
+    bit clear;
+    $display("stats large: %0d slots on %0d policies in every tier, counts past 2^16", LARGE_SLOTS,
+             LARGE_POLICIES);
+    reset_all();
+    holds_before  = hold_cycles;
+    carry_before  = carry_reads;
+    clears_before = carry_clears;
+    largest_read  = '0;
+    start_cycle   = cycle;
+    offer(LARGE_SLOTS, 100, MIX_LARGE);
+
+    // Read the policies in turn. The marked and the denied policy are cleared once they pass the
+    // clear level at a read that should carry, and the allowed policy keeps climbing.
+    while (slots_to_offer != 0) begin
+      kind = turn % LARGE_POLICIES;
+      clear = kind != 0 && model_sum(large_policy[kind], kind) >= CLEAR_LEVEL &&
+          quarter_carry(large_policy[kind], kind);
+      read_policy(large_policy[kind], clear);
+      turn++;
+    end
+    $display("stats large: %0d slots in %0d cycles, hold high %0d cycles, %0d reads", LARGE_SLOTS,
+             cycle - start_cycle, hold_cycles - holds_before, turn);
+    check(hold_cycles == holds_before, $sformatf(
+          "large: hold high %0d cycles at full rate", hold_cycles - holds_before));
+    wait_idle();
+
+    // Read, clear and read again with the pipeline quiet
+    for (int unsigned k = 0; k < LARGE_POLICIES; k++) begin
+      read_policy(large_policy[k], 1'b0);
+    end
+    for (int unsigned k = 0; k < LARGE_POLICIES; k++) begin
+      read_policy(large_policy[k], 1'b1);
+    end
+    for (int unsigned k = 0; k < LARGE_POLICIES; k++) begin
+      read_policy(large_policy[k], 1'b0);
+    end
+
+    // Require the carrying reads that this test is for
+    $display("stats large: largest sum %0d, %0d carrying clears", largest_read,
+             carry_clears - clears_before);
+    $display("stats large: carrying reads %0d allowed, %0d marked, %0d denied, %0d table-full",
+             carry_reads[0] - carry_before[0], carry_reads[1] - carry_before[1],
+             carry_reads[2] - carry_before[2], carry_reads[3] - carry_before[3]);
+    for (int unsigned i = 0; i < NUM_COUNTS; i++) begin
+      check(carry_reads[i] - carry_before[i] >= LARGE_CARRY_READS, $sformatf(
+            "large: only %0d reads of count %0d carry out of bit 15",
+            carry_reads[i] - carry_before[i],
+            i
+            ));
+    end
+    check(carry_clears != clears_before, "large: no clear carries out of bit 15");
+    check(largest_read >= 2 * QUARTER_STEP, $sformatf(
+          "large: largest sum %0d is below 2^17", largest_read));
+    check(expected_results.size() == 0, "large: results missing");
+  endtask
+
   initial begin
     string test_name;
     rst_n = 1'b0;
@@ -416,6 +602,7 @@ module ldn_stats_tb;
     if (test_name == "all" || test_name == "ordered") test_ordered();
     if (test_name == "all" || test_name == "one_bank") test_one_bank();
     if (test_name == "all" || test_name == "reset") test_reset();
+    if (test_name == "all" || test_name == "large") test_large();
 
     if (passed == 0) begin
       failed++;
