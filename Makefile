@@ -207,7 +207,9 @@ PNR_PARAMS.ldn_fifo := WIDTH=128 DEPTH=64
 
 .PHONY: synth synth-unit pnr pnr-full gate fresh-gate
 
-# Synthesize the default build at full size, slow corner
+# Synthesize the default build at full size, slow corner. At the default effort
+# it missed the clock by 5 ps in the layout estimate, in the interpolation.
+synth: SYNTH_EFFORT = $(FULL_SYNTH_EFFORT)
 synth:
 	@$(call synth_run,$(TOP),rtl/ldn.f,$(SYNTH_DIR)/$(TOP),CTR_ENTRIES=$(SYNTH_CTR_ENTRIES))
 
