@@ -705,21 +705,23 @@ Sign-off units
 Measured with ``make pnr`` (or ``make pnr UNIT=<unit>``). Cells and the
 estimate slack are those of the unit's synthesis, slacks are in ps, and the
 times are each step's wall time on a shared eight-core machine. The rows of
-The rows of
-``ldn_ctr_bank`` and ``ldn_stats`` were measured on the present revision,
-with the timing fixes of *Full design* and *Whole-design layout*, with ``make
+``ldn_ingress``, ``ldn_policy`` and ``ldn_stats`` were measured on the present
+revision with ``make pnr UNIT=<unit>`` and ``PNR_THREADS=2`` on a machine
+loaded about twelve deep, so their times are long. ``ldn_ingress`` holds the
+gate compare as a four-way tree into the two registers by the port,
+``ldn_policy`` adds the low 16 bits of each lookup sum in stage 8 and the
+rest in stage 9, and ``ldn_policy`` and ``ldn_stats`` share the carry-select
+adder of ``rtl/common``. The shared adder left the logic of ``ldn_stats``
+unchanged, and its setup slack at WC still fell from 225.9 ps to 166.0 ps,
+on the high-half add. The row of ``ldn_ctr_bank`` was measured with the
+timing fixes of *Full design* and *Whole-design layout*, with ``make
 pnr UNIT=<unit>`` and ``PNR_THREADS=3``. The rows of ``ldn_ctr_path``, which
 holds the retry unit, and of ``ldn_retry`` alone were measured on the present
 revision with ``make pnr UNIT=<unit>`` and ``PNR_THREADS=2``,
 ``ldn_ctr_path`` with its synthesis at the full effort. ``ldn_retry`` is not
 in the list of ``make pnr``, because ``ldn_ctr_path`` lays it out with the
-rest of the counter path. The row of ``ldn_ingress`` is the layout of the
-gate compare that drives only the registers by the port (see *Whole-design
-layout*) with ``PNR_THREADS=2``, whose estimate slack and layout time were not
-kept. The row of ``ldn_classify`` is the layout with the TCAM, with
-``PNR_THREADS=2``. The row of ``ldn_policy`` is its
-layout with ``PNR_THREADS=2``, after the sweeper's high-half subtract moved a
-stage earlier (see *Full design*). The first run of ``ldn_policy`` at the flow's
+rest of the counter path. The row of ``ldn_classify`` is the layout with the TCAM, with
+``PNR_THREADS=2``. The first run of ``ldn_policy`` at the flow's
 hold margin of zero met setup at both corners and missed hold at BC by 3.0
 ps, from ``static_wdata_c6`` to a data pin of a tier 1 static macro, so the
 layout settings repair hold in ``ldn_policy`` to a margin of 15 ps.
@@ -744,15 +746,15 @@ routed netlist is proved equivalent to its RTL.
      - Equivalence
      - Layout time
    * - ``ldn_ingress``
-     - 39,691
+     - 39,306
      - 0
-     - not kept
-     - 95.4
-     - 39.0
-     - 409.0
-     - 12.3
-     - 14 s
-     - not kept
+     - 2
+     - 117.8
+     - 40.5
+     - 420.3
+     - 11.3
+     - 28 s
+     - 231 s
    * - ``ldn_classify``
      - 142,276
      - 12
@@ -764,15 +766,15 @@ routed netlist is proved equivalent to its RTL.
      - 109 s
      - 324 s
    * - ``ldn_policy``
-     - 45,342
+     - 44,068
      - 77
-     - 30
-     - 73.5
-     - 35.3
-     - 679.0
-     - 8.7
-     - 28 s
-     - 280 s
+     - 32
+     - 64.0
+     - 23.4
+     - 612.3
+     - 5.0
+     - 54 s
+     - 483 s
    * - ``ldn_ctr_bank`` (8,192 entries)
      - 74,850
      - 32
@@ -814,15 +816,15 @@ routed netlist is proved equivalent to its RTL.
      - 18 s
      - 164 s
    * - ``ldn_stats``
-     - 84,296
+     - 84,120
      - 48
-     - 12
-     - 225.9
-     - 45.6
-     - 790.6
-     - 15.0
-     - 39 s
-     - 355 s
+     - 30
+     - 166.0
+     - 44.1
+     - 804.9
+     - 13.4
+     - 56 s
+     - 546 s
    * - ``ldn_csr``
      - 6,073
      - 0

@@ -52,6 +52,11 @@ class ldn_test_base;
   longint command_w_cycle;
   longint command_b_cycle;
 
+  // AW and W handshakes since the watch began, to pair the watched AW with its W by order
+  int command_aw_count;
+  int command_aw_index;
+  longint command_w_cycles[$];
+
   function new(ldn_env env);
     this.env   = env;
     this.model = env.model;
@@ -107,19 +112,25 @@ class ldn_test_base;
     command_aw_cycle = -1;
     command_w_cycle  = -1;
     command_b_cycle  = -1;
+    command_aw_count = 0;
+    command_aw_index = -1;
+    command_w_cycles.delete();
   endfunction
 
+  // Follow the watched write. The block pairs AW and W by their order, and W may come first,
+  // so the watched AW takes the W handshake of the same rank.
   function void watch_command_port();
     if (command_b_cycle >= 0) return;
-    if (command_aw_cycle < 0 && env.vif.s_axil_awvalid && env.vif.s_axil_awready
-        && (env.vif.s_axil_awaddr & ~16'h3) == command_watched) begin
-      command_aw_cycle = gate_cycle;
-      command_w_cycle  = -1;
+    if (env.vif.s_axil_awvalid && env.vif.s_axil_awready) begin
+      command_aw_count++;
+      if (command_aw_cycle < 0 && (env.vif.s_axil_awaddr & ~16'h3) == command_watched) begin
+        command_aw_cycle = gate_cycle;
+        command_aw_index = command_aw_count;
+      end
     end
-    if (command_aw_cycle >= 0 && command_w_cycle < 0 && env.vif.s_axil_wvalid
-        && env.vif.s_axil_wready) begin
-      command_w_cycle = gate_cycle;
-    end
+    if (env.vif.s_axil_wvalid && env.vif.s_axil_wready) command_w_cycles.push_back(gate_cycle);
+    if (command_aw_index > 0 && command_w_cycle < 0 && command_w_cycles.size() >= command_aw_index)
+      command_w_cycle = command_w_cycles[command_aw_index-1];
     if (command_aw_cycle >= 0 && command_w_cycle >= 0 && env.vif.s_axil_bvalid) begin
       command_b_cycle = gate_cycle;
     end
