@@ -1275,6 +1275,16 @@ seeds stay in the test list (``random`` 1040 and 1041). One shortened
 ``throughput_hot`` run of 30,000 requests failed only on its cover point of a
 previous-window forward, which that length cannot reach.
 
+Two rows were seen to depend on their random stream when the request driver
+briefly created an object of its own, which moves every later draw of the
+test by one. In the simulator, ``policy_write_time`` (seeds 3 and 74) then
+lost the watched policy write, because its watcher took the write's W only
+after its AW, while the block may accept W first. The watcher now pairs AW
+and W by their order, and both seeds pass. ``bucket_stress_time`` in the
+one-tier build (seed 163) then missed its cover point of a GCRA tier with a
+way. The driver no longer creates the object, so every row keeps its stream,
+but that row reaches the cover point only through its seed.
+
 Unit tests of the bucket arithmetic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

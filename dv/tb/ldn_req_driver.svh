@@ -1,6 +1,6 @@
 // Request and decision stream drivers
 
-// TDATA while TVALID is low, random unless a test supplies its own source
+// TDATA while TVALID is low, from a test's own source
 class ldn_idle_source;
   virtual function logic [319:0] next();
     logic [319:0] value;
@@ -24,7 +24,6 @@ class ldn_req_driver;
     paused = 1'b0;
     presenting = 1'b0;
     sent = 0;
-    idle_source = new();
   endfunction
 
   function void push(input logic [319:0] beat);
@@ -63,7 +62,10 @@ class ldn_req_driver;
         presenting = 1'b1;
       end
       vif.s_req_tvalid = presenting;
-      vif.s_req_tdata  = presenting ? beats[0] : idle_source.next();
+      // Draw junk without a source, so that the driver creates no object and every other test
+      // keeps its random stream
+      if (presenting) vif.s_req_tdata = beats[0];
+      else vif.s_req_tdata = (idle_source == null) ? junk() : idle_source.next();
     end
   endtask
 endclass
