@@ -225,6 +225,50 @@ setup at WC (first run) and -0.8 ps of hold at BC (second run). Holding the
 TREADY register and the gate flags beside the pins would take a placement
 constraint or a register duplicated for the port alone, and was not tried.
 
+The last revision was laid out again to its global route, and its worst path
+was split into cell and wire delay, which the corner report now gives for
+every layout (``worst_path`` in ``corners.txt``). After the global route it
+missed by -600.4 ps at WC (total -11,258 ps). Of the 1,677 ps from the pin
+(``s_req_tdata[188]``) to ``tready_q``, 1,421 ps were cells and 256 ps wire.
+Twenty of the 41 cells were buffers and inverters that carried the timestamp
+bit across the die (about 470 ps), and the compare itself was a chain of 17
+AND-OR gates (about 850 ps), the carry chain of a subtractor that synthesis
+had built for ``>=``. Placing the registers by the pins alone would therefore
+not have met the clock, because the budget from the pin to a register is
+about 1,080 ps. Three changes followed:
+
+- The compare (``ldn_gate_compare``) is a four-way tree of greater and equal
+  flags whose levels are kept through synthesis. In the whole-design netlist
+  it takes 490 ps from the pin to the register, against 646 ps of slack in
+  the estimate.
+- It feeds only the gate flag (``gate_beat_q``) and a copy of TREADY that
+  drives only ``s_req_tready`` (``tready_port_q``). The internal TREADY is
+  the compare-free register ANDed with the gate flag, and the grants and
+  scrubs of a gate beat's cycle are withdrawn by the gate flag. A formal
+  comparison of the old and new slot logic showed every output equal.
+- ``syn/ldn_top_gate_place.tcl`` fixes both registers beside the timestamp
+  pins before global placement.
+
+In the layout of ``ldn_ingress`` the compare now meets by 336.1 ps into
+``tready_port_q`` and 607.8 ps into ``gate_beat_q`` at WC. The lookup adds of
+``ldn_policy`` add their low 16 bits in stage 8 and the rest in stage 9.
+
+The first whole-design run of these changes placed both registers at x = 2.2
+um beside the pins and repaired hold to 25 ps, to cover the one end of the
+run before. That took 34,902 hold buffers at the clock tree, after which the
+global route overflowed (144,899) and had not finished after 55 minutes, so
+the run was stopped. At the clock tree it stood at -253.1 ps at WC, worst
+from ``rst_n`` to ``s_axil_wready`` (a port-to-port path) and, among
+register paths, in the stage-9 add of the policy lookup. The gate compare
+was no longer among the worst paths. The hold margin went back to 15 ps for
+the second run, which reached the same -253.1 ps (total -6,197 ps) at the
+clock tree with hold met to its margin, and the register path into
+``compare_c10`` at -79.8 ps. It was stopped there because the machine's disk
+filled and the time of the change ran out, so neither run was routed. The
+whole-design layout is therefore listed as missed after these two runs, with
+the best figures of a finished run, -331.4 ps of setup at WC and -0.8 ps of
+hold at BC. The routed netlist was not checked for equivalence.
+
 Sign-off units
 ~~~~~~~~~~~~~~
 
@@ -386,32 +430,39 @@ Full design
    :header-rows: 1
 
    * - Figure
-     - ``make synth`` (65,536 entries)
+     - ``make synth`` (65,536 entries, high effort)
      - ``make gate``, synthesis (8,192 entries)
    * - Cells
-     - 846,482
-     - 836,710
+     - 829,452
+     - 836,221
    * - Registers
-     - 188,569
-     - 187,777
+     - 188,503
+     - 187,619
    * - Macros
      - 527
      - 239
    * - Area, all cells (um²)
-     - 1,852,563
-     - 827,817
+     - 1,851,734
+     - 827,728
    * - Area, macros (um²)
      - 1,727,569
      - 703,869
    * - Setup slack, layout estimate
-     - 11 ps
-     - 3 ps
+     - 37 ps
+     - 15 ps
    * - Latest path of the estimate
-     - ``ldn_stats``, ``partial_carry`` to ``final_totals``
-     - ``ldn_stats``, ``partial_carry`` to ``low_carry``
+     - ``ldn_retry``, ``wait_q`` to ``longest_q``
+     - ``ldn_interp``, ``cost_prod_q`` to ``term4_q``
    * - Setup slack, netlist
-     - -307 ps
-     - -276 ps
+     - -311 ps
+     - -251 ps
+
+With the gate compare tree, the kept levels and the split lookup adds, the
+build at 65,536 entries missed the clock by 5 ps in the layout estimate at
+the default effort (843,275 cells, in ``ldn_interp``, ``prod_q`` to
+``sum16_q``), so ``make synth`` now runs at the high effort
+(``FULL_SYNTH_EFFORT`` of the tool settings). The build at 8,192 entries meets
+at the default effort.
 
 With the TCAM of the classification unit (about 34,000 registers and 140,000
 cells more), both builds meet the clock in the layout estimate at the default

@@ -405,6 +405,35 @@ failed rows pass again in both simulators, and so does the row
 `tcam_traffic` with `+hot_key` added after that run. The Murphi models and
 `make accuracy` were not run again for this change.
 
+### Time gate beside the pins
+
+The time gate compare is now a four-way tree of greater and equal flags,
+kept through synthesis, from the timestamp pins into two registers only: the
+gate flag and a copy of TREADY that drives nothing but `s_req_tready`. The
+internal TREADY is the compare-free register ANDed with the gate flag, and a
+grant, control request or scrub chosen in a gate beat's cycle is withdrawn by
+the gate flag in the next cycle. The whole-design layout fixes both registers
+beside the timestamp pins before global placement
+(`syn/ldn_top_gate_place.tcl`). Nothing changes at the ports: a formal
+comparison of the old and new slot logic showed every output equal, and the
+checker asserts in every cycle that each copy equals what it mirrors. The
+policy lookup adds the low 16 bits of each sum in stage 8 and the rest in
+stage 9, and the policy and statistics units share one carry-select adder.
+`doc/implementation.rst` (section *Layout*) gives the analysis of the path.
+
+| Check | Make target | Result |
+|---|---|---|
+| TDATA moving in every cycle with TVALID low, including times far past the gate limit, with TREADY compared cycle by cycle with a round of still TDATA | `make test` (`tready_idle_tdata`, default and one-tier builds) | both rows pass in both simulators, and fail on five forced faults of TREADY in a copy |
+| The tree compare against the plain compare | `make formal` (`ldn_gate_compare`) | passes, and fails on a wrong copy |
+| Coded values of the register header (command targets, the TCAM target among them, policy types, overflow actions) against the specification | `make lint` | passes, and fails on wrong copies of the header or the specification |
+| Statistics bench with counts past 2^16 in every tier | `make test` (`ldn_stats`) | passes in both simulators |
+| Mutant rows drawn on the changed lines (M054 to M057) | `make mutants` | M054, M056 and M057 killed, M055 proved equivalent |
+| Full design at 65,536 entries | `make synth` | meets 575 MHz in the layout estimate at the high effort, 37 ps to spare (829,452 cells, 188,503 registers); the default effort missed by 5 ps |
+| Full design at 8,192 entries, synthesis step of the whole-design layout | `make pnr-full`, `make gate` | meets in the layout estimate at the default effort, 15 ps to spare; the netlist passes `smoke` from zero and from X |
+| Sign-off layout and equivalence of the changed units | `make pnr UNIT=<unit>` | all pass and are proved equivalent: `ldn_ingress` 117.8 ps, `ldn_policy` 64.0 ps, `ldn_stats` 166.0 ps, `ldn_classify` 447.1 ps of setup at WC |
+| Worst path of the previous whole-design layout, split into cell and wire delay | `make pnr-full` (its corner report) | -600.4 ps after global route: 1,421 ps in cells (about 470 ps of repeaters and a 17-gate carry chain) and 256 ps of wire |
+| Layout of the whole design, 8,192 entries, with the compare tree and its registers fixed by the pins | `make pnr-full` | missed, not finished in two runs: both reached the clock tree at -253.1 ps of setup at WC (total -6,197 ps), worst on the port-to-port path `rst_n` to `s_axil_wready` and, among register paths, -79.8 ps in the stage-9 add of the policy lookup; the gate compare was not among the worst paths. The first run, with hold repaired to 25 ps, overflowed its global route with 34,902 hold buffers and was stopped; the second, at 15 ps, met hold at the clock tree and was stopped there for lack of time. Best figures of a finished run stay -331.4 ps (setup, WC) and -0.8 ps (hold, BC) |
+
 ## Measured results
 
 Each figure below was measured by the make target named beside it, on the
@@ -424,12 +453,12 @@ given for comparison.
 | Time gate hold after a gate beat | one sweeper pass | 4,120 cycles from the cycle after the gate beat, on every gate beat | `make test` (`time_gate` and the gate tests) |
 | Decisions per cycle, timestamps 1 us apart (faster than real time) | none, reported | 0.1953, one hold of 4,120 cycles every 1,000 or 1,001 beats | `make test` (`gate_replay`) |
 | Record throughput in a denial storm, host accepting every beat | one W beat per cycle | 1.0000 in the default and one-tier builds | `make test` (`burst_storm`) |
-| Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate, 11 ps to spare | `make synth` |
-| Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate at the default synthesis effort, 3 ps to spare | `make pnr-full` (its synthesis step, which `make gate` shares) |
-| Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 73.5 ps (WC, `ldn_policy`), worst hold 8.7 ps (BC, `ldn_policy`); the units that the registered handshake, the timing fixes and the TCAM changed (`ldn_ingress`, `ldn_classify`, `ldn_policy`, `ldn_ctr_bank`, `ldn_stats`, `ldn_ctr_path` with the retry unit) were laid out again, and `ldn_retry` alone passes as well | `make pnr` |
+| Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate at the high synthesis effort, 37 ps to spare (missed by 5 ps at the default effort) | `make synth` |
+| Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate at the default synthesis effort, 15 ps to spare | `make pnr-full` (its synthesis step, which `make gate` shares) |
+| Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 64.0 ps (WC, `ldn_policy`), worst hold 5.0 ps (BC, `ldn_policy`); the units that the registered handshake, the timing fixes, the TCAM and the time gate by the pins changed (`ldn_ingress`, `ldn_classify`, `ldn_policy`, `ldn_ctr_bank`, `ldn_stats`, `ldn_ctr_path` with the retry unit) were laid out again, and `ldn_retry` alone passes as well | `make pnr` |
 | Routed netlists equal to the RTL | every sign-off unit | all nine proved equivalent | `make pnr` |
 | Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` |
-| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | missed on this revision after two runs of the registered handshake, the second with the TCAM: every net routed with no router violation; best figures -331.4 ps of setup at WC (first run, 465 ends) and -0.8 ps of hold at BC (second run, one end); the second run gave -405.0 ps (WC, 121 ends) and 45.7 ps (BC) of setup and 19.6 ps (WC) of hold, worst from the timestamp pins through the gate compare into `tready_q`. The revision with the retry field missed by -769.2 ps (WC) with the compare in front of `s_req_tready`. Met on the revision before the exact drain: every net routed with no router violation, worst setup 28.4 ps (WC), worst hold 6.6 ps (BC); the routed netlist is not checked for equivalence. Release 1.0 missed hold at BC by 2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` |
+| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | missed: with the time gate by the pins, two runs reached the clock tree at -253.1 ps of setup (WC, a port-to-port path) and did not finish (see *Time gate beside the pins*); before it, after two runs of the registered handshake, the second with the TCAM: every net routed with no router violation; best figures -331.4 ps of setup at WC (first run, 465 ends) and -0.8 ps of hold at BC (second run, one end); the second run gave -405.0 ps (WC, 121 ends) and 45.7 ps (BC) of setup and 19.6 ps (WC) of hold, worst from the timestamp pins through the gate compare into `tready_q`. The revision with the retry field missed by -769.2 ps (WC) with the compare in front of `s_req_tready`. Met on the revision before the exact drain: every net routed with no router violation, worst setup 28.4 ps (WC), worst hold 6.6 ps (BC); the routed netlist is not checked for equivalence. Release 1.0 missed hold at BC by 2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` |
 | Line and branch coverage of `rtl/` | 90% | 99.8% of lines (3,552 of 3,560), 100.0% of branches (904 of 904) | `make coverage` |
 | Cover points of the test plan | every point hit or waived with its reason | 124 of 125 hit, the other one waived with its reason | `make coverage` |
 
