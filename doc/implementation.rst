@@ -263,8 +263,8 @@ register paths, in the stage-9 add of the policy lookup. The gate compare
 was no longer among the worst paths. The hold margin went back to 15 ps for
 the second run, which reached the same -253.1 ps (total -6,197 ps) at the
 clock tree with hold met to its margin, and the register path into
-``compare_c10`` at -79.8 ps. It was stopped there because the machine's disk
-filled and the time of the change ran out, so neither run was routed. The
+``compare_c10`` at -79.8 ps. It was stopped there because the time of the
+change ran out, so neither run was routed. The
 whole-design layout is therefore listed as missed after these two runs, with
 the best figures of a finished run, -331.4 ps of setup at WC and -0.8 ps of
 hold at BC. The routed netlist was not checked for equivalence.
