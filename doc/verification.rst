@@ -2967,6 +2967,30 @@ the TCAM added or changed, with the revision before it as the base of
      - ``ldn_classify``
      - Killed
 
+Gate register and lookup rows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows M054 to M056 were drawn by ``dv/mutants/draw.sh`` on the lines that the
+time gate by the pins and the split lookup adds changed, and committed before
+they ran.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Result
+   * - M054
+     - The scrub slot taken with ``withdrawn`` instead of its negation
+     - Killed by ``ldn_ingress``
+   * - M055
+     - One more group in every level of the gate compare tree
+     - Survives, proved equivalent (``dv/mutants/equiv/M055.eqy``): the extra
+       group reads and writes only flags that the next level never joins
+   * - M056
+     - The odd-multiple term of a window start taken for even steps
+     - Killed by ``ldn_policy``
+
 Shared adder row
 ~~~~~~~~~~~~~~~~
 
