@@ -434,6 +434,18 @@ stage 9, and the policy and statistics units share one carry-select adder.
 | Worst path of the previous whole-design layout, split into cell and wire delay | `make pnr-full` (its corner report) | -600.4 ps after global route: 1,421 ps in cells (about 470 ps of repeaters and a 17-gate carry chain) and 256 ps of wire |
 | Layout of the whole design, 8,192 entries, with the compare tree and its registers fixed by the pins | `make pnr-full` | missed, not finished in two runs: both reached the clock tree at -253.1 ps of setup at WC (total -6,197 ps), worst on the port-to-port path `rst_n` to `s_axil_wready` and, among register paths, -79.8 ps in the stage-9 add of the policy lookup; the gate compare was not among the worst paths. The first run, with hold repaired to 25 ps, overflowed its global route with 34,902 hold buffers and was stopped; the second, at 15 ps, met hold at the clock tree and was stopped there for lack of time. Best figures of a finished run stay -331.4 ps (setup, WC) and -0.8 ps (hold, BC) |
 
+`.ci/run` on a fresh clone of this revision's logic with an empty home folder
+was started once with six jobs and had passed lint and 391 runs of the test
+step, with none failed, when the time of the change ran out; its coverage,
+formal and mutant steps and its two-core time were not measured. A two-core
+run started earlier was spoiled when the machine's disk filled. `make
+regress` ran on the revision before the two testbench fixes above and failed
+only the two rows those fixes mend (`policy_write_time` and
+`bucket_stress_time` in the one-tier build, both from a shifted random
+stream), which now pass in the simulator. Coverage and the mutant table were
+not measured again, so the coverage rows below keep the figures of the last
+`make coverage`.
+
 ## Measured results
 
 Each figure below was measured by the make target named beside it, on the
@@ -459,8 +471,8 @@ given for comparison.
 | Routed netlists equal to the RTL | every sign-off unit | all nine proved equivalent | `make pnr` |
 | Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` |
 | Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | missed: with the time gate by the pins, two runs reached the clock tree at -253.1 ps of setup (WC, a port-to-port path) and did not finish (see *Time gate beside the pins*); before it, after two runs of the registered handshake, the second with the TCAM: every net routed with no router violation; best figures -331.4 ps of setup at WC (first run, 465 ends) and -0.8 ps of hold at BC (second run, one end); the second run gave -405.0 ps (WC, 121 ends) and 45.7 ps (BC) of setup and 19.6 ps (WC) of hold, worst from the timestamp pins through the gate compare into `tready_q`. The revision with the retry field missed by -769.2 ps (WC) with the compare in front of `s_req_tready`. Met on the revision before the exact drain: every net routed with no router violation, worst setup 28.4 ps (WC), worst hold 6.6 ps (BC); the routed netlist is not checked for equivalence. Release 1.0 missed hold at BC by 2.3 ps on one macro data pin of `ldn_event` | `make pnr-full` |
-| Line and branch coverage of `rtl/` | 90% | 99.8% of lines (3,552 of 3,560), 100.0% of branches (904 of 904) | `make coverage` |
-| Cover points of the test plan | every point hit or waived with its reason | 124 of 125 hit, the other one waived with its reason | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 99.8% of lines (3,597 of 3,605), 100.0% of branches (918 of 918), on the revision with the TCAM | `make coverage` |
+| Cover points of the test plan | every point hit or waived with its reason | 127 of 128 hit, the other one waived with its reason, on the revision with the TCAM | `make coverage` |
 
 The design signs off unit by unit, as the requirements allow past 40,000
 cells, because only the units' routed netlists are proved equal to the RTL.
