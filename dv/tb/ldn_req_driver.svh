@@ -3,6 +3,11 @@
 // TDATA while TVALID is low, from a test's own source
 class ldn_idle_source;
   virtual function logic [319:0] next();
+    return random_beat();
+  endfunction
+
+  // Draw random TDATA in the calling thread
+  static function logic [319:0] random_beat();
     logic [319:0] value;
     for (int i = 0; i < 10; i++) value = {value[287:0], $urandom};
     return value;
@@ -39,12 +44,6 @@ class ldn_req_driver;
     presenting = 1'b0;
   endfunction
 
-  function logic [319:0] junk();
-    logic [319:0] value;
-    for (int i = 0; i < 10; i++) value = {value[287:0], $urandom};
-    return value;
-  endfunction
-
   task run();
     vif.s_req_tvalid = 1'b0;
     vif.s_req_tdata  = '0;
@@ -62,10 +61,11 @@ class ldn_req_driver;
         presenting = 1'b1;
       end
       vif.s_req_tvalid = presenting;
-      // Draw junk without a source, so that the driver creates no object and every other test
-      // keeps its random stream
+      // Draw random TDATA without a source, so that the driver creates no object and every
+      // other test keeps its random stream
       if (presenting) vif.s_req_tdata = beats[0];
-      else vif.s_req_tdata = (idle_source == null) ? junk() : idle_source.next();
+      else if (idle_source == null) vif.s_req_tdata = ldn_idle_source::random_beat();
+      else vif.s_req_tdata = idle_source.next();
     end
   endtask
 endclass
