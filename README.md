@@ -175,7 +175,7 @@ targets are given for comparison.
 | Estimate above the exact formula | never below, under 1/64 | never below, at most 0.0039 (top level) and 0.0141 (counter path, 20,000 samples) | `make test` (`random` seed 41, `ldn_ctr_path`) | `799a1ec` (top level), `7a4b8e4` (counter path) |
 | Bucket calls against an exact token bucket and GCRA | token bucket equal to the exact form on every call, GCRA level within 2^-10 of a call of real arithmetic on both sides, a call of cost `B` at the reset time conforms | as specified on every bucket call, GCRA level within 0.00098 of a call of exact | `make test` (every bucket call of every top-level test), `make accuracy` | `0657f2f` |
 | Retry field of a denied request | allowed when presented again at its timestamp plus the field with nothing between, and before rounding no later than the first whole nanosecond at which the real-valued estimate is at most `limit - c - 1/32` | as specified on every denied decision of every top-level test (346,718 under Verilator, each replayed), and on 1,424,850 fields of Poisson, on-off and ramp traffic | `make test`, `make accuracy` | `ae698d1` |
-| Time gate hold after a gate beat | one sweeper pass | 4,120 cycles from the cycle after the gate beat, on every gate beat | `make test` (`time_gate` and the gate tests) | `799a1ec` |
+| Time gate hold after a gate beat | one sweeper pass | 4,120 cycles from the cycle after the gate beat, on every gate beat | `make test` (`time_gate` and every `gate_*` test) | `799a1ec` |
 | Decisions per cycle, timestamps 1 us apart (faster than real time) | none, reported | 0.1953, 19 holds of 4,120 cycles in 20,000 beats | `make test` (`gate_replay`) | `799a1ec` |
 | Record throughput in a denial storm, host accepting every beat | one W beat per cycle | 1.0000 in the default and one-tier builds | `make test` (`burst_storm`) | `799a1ec` |
 | Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate at the high synthesis effort, 37 ps to spare (missed by 5 ps at the default effort) | `make synth` | `317795b` |
@@ -200,13 +200,12 @@ bare alias. The synthesis and layout figures are detailed in
 ## Known issues
 
 `dv/known_issues.txt` holds the known failing tests and missed targets, one
-a line with its reason. It lists one
-miss, the whole-design layout (`make pnr-full`, 8,192 entries). Its two
-finished runs, with the registered handshake and then with the TCAM, routed
-every net with no router violation and missed setup at WC (-331.4 ps and
--405.0 ps), worst from the timestamp pins through the time gate compare. They
-missed hold at BC on 42 ends and then on one end (-0.8 ps, a static macro pin
-of `ldn_policy`). With the compare tree and its registers fixed by the pins,
+a line with its reason. It lists one miss, the whole-design layout (`make
+pnr-full`, 8,192 entries). Its two finished runs, with the registered
+handshake and then with the TCAM, routed every net with no router violation
+and missed setup at WC (-331.4 ps and -405.0 ps), worst from the timestamp
+pins through the time gate compare. They missed hold at BC on 42 ends and
+then on one end (-0.8 ps, a static macro pin of `ldn_policy`). With the compare tree and its registers fixed by the pins,
 two runs on the present RTL reached the clock tree at -253.1 ps of setup at
 WC and were stopped before routing. Every sign-off unit meets timing in its
 own layout.
