@@ -96,10 +96,10 @@ elab: $(ELAB_RUNS) $(IO_PATH_RUNS)
 $(ELAB_RUNS): elab-%: | fresh-elab
 	@$(CHECK) elab $* -- $(call syn_lint,$(TOP),rtl/$*.f)
 
-# Only rst_n may reach an output without a register between
+# No input may reach an output without a register between
 $(IO_PATH_RUNS): io-paths-%: | fresh-elab
 	@$(CHECK) elab io-paths-$* -- python3 dv/scripts/check_io_paths.py --top $(TOP) \
-		--list rtl/$*.f --work build/elab/io-paths-$* --allow rst_n
+		--list rtl/$*.f --work build/elab/io-paths-$*
 
 # Check the Murphi models, outside CI
 model: $(MODEL_RUNS)

@@ -204,11 +204,10 @@ Exhaustion records, statistics updates and counter results keep their
 timing relative to acceptance, so they leave the counter path 12 cycles
 ahead of the decision beat of the same slot.
 
-``s_req_tready`` is a register ANDed only with the open-port term of reset
-(see `Reset and initialization`_). The register is decided one cycle ahead
-from the holds below. No path runs from ``s_req_tdata``, or from any input
-port other than ``rst_n``, to an output port. ``rst_n`` closes every port in
-the cycle in which it falls.
+``s_req_tready`` is a register ANDed only with the request port's open
+register (see `Reset and initialization`_). The register is decided one cycle
+ahead from the holds below. No path runs from any input port to an output
+port.
 
 The request port has no skid buffer, because a taken beat would wait in it
 behind the handshake while the decision latency counts from the handshake.
@@ -1703,22 +1702,34 @@ the pipeline's last stage, so the units enter reset two rising edges after
 is first sampled high. ``rst_n`` must be held low for at least two rising
 edges of ``clk``, also at power-up, where the pipeline starts unknown.
 
-The ports are closed from the first cycle in which ``rst_n`` is low until
-every unit has left reset. While they are closed, no port accepts or offers a
-transfer: ``s_req_tready``, ``s_axil_awready``, ``s_axil_wready``,
-``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``, ``m_dec_tvalid``,
-``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready`` and ``irq`` are low, and
-the valid and ready inputs are ignored. Accesses outstanding on either AXI
-port are abandoned, so the interconnect must be reset with the block.
+Every output port is driven from registers, with no combinational path from
+any input, ``rst_n`` included. Each group of ports (request, decision,
+register port, host memory port and ``irq``) has its own open register. It
+closes at the first rising edge that samples ``rst_n`` low and opens when
+every unit has left reset. While a group is closed, its valid and ready outputs
+are low (``s_req_tready``, ``m_dec_tvalid``, ``s_axil_awready``,
+``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``,
+``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready`` and ``irq``) and its
+valid and ready inputs are ignored. Accesses outstanding on either AXI port
+are abandoned, so the interconnect must be reset with the block.
+
+A handshake at the edge that first samples ``rst_n`` low is not made on
+either side. The outputs still show the state before that edge, but the block
+ignores its valid and ready inputs at the edge, so it takes no request or
+register access and does not count a decision beat, a write response, a read
+response or a host memory transfer as delivered. The other side of each port
+must treat the transfer at that edge as not made as well, which it does when it
+is reset by the same ``rst_n``.
 
 .. list-table::
    :header-rows: 1
 
    * - Rising edge of ``clk``
      - Ports
-   * - Every edge at which ``rst_n`` is low
-     - Closed. The ports close combinationally, in the cycle in which
-       ``rst_n`` falls.
+   * - The first edge at which ``rst_n`` is low
+     - Outputs as before the edge, inputs ignored. No transfer is made.
+   * - From the cycle after that edge while ``rst_n`` is low
+     - Closed.
    * - Edges 0 and 1, where edge 0 is the first at which ``rst_n`` is high
      - Closed.
    * - Edge 2 and later

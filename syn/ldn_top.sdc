@@ -21,7 +21,6 @@ set_input_delay -clock clk -reference_pin $reference -min $io_min_delay $inputs
 set_output_delay -clock clk -reference_pin $reference -max $io_max_delay [all_outputs]
 set_output_delay -clock clk -reference_pin $reference -min $io_min_delay [all_outputs]
 
-# rst_n on the ready and valid outputs is the one path from an input to an
-# output, and it takes the 40 percent of the period left between the two port
-# budgets, with no exception. The time gate compare runs from s_req_tdata into
-# the ingress hold registers within the input budget.
+# No input reaches an output without a register between, so the two port
+# budgets never meet on one path. The time gate compare runs from s_req_tdata
+# into the ingress hold registers within the input budget.

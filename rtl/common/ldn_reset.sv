@@ -3,12 +3,13 @@
 module ldn_reset
   import ldn_pkg::*;
 #(
-    parameter int unsigned COPIES = 1
+    parameter int unsigned COPIES      = 1,
+    parameter int unsigned PORT_GROUPS = 1
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-    output logic [COPIES-1:0] unit_rst_n,
-    output logic              port_open
+    input  logic                   clk,
+    input  logic                   rst_n,
+    output logic [     COPIES-1:0] unit_rst_n,
+    output logic [PORT_GROUPS-1:0] port_open
 );
 
   localparam int unsigned SHIFT_STAGES = RESET_STAGES - 1;
@@ -23,7 +24,7 @@ module ldn_reset
   (* keep *)
   logic [      COPIES-1:0] unit_rst_n_q;
   (* keep *)
-  logic                    open_q;
+  logic [ PORT_GROUPS-1:0] port_open_q;
 
   // Shift rst_n towards the units
   always_ff @(posedge clk) begin
@@ -36,12 +37,15 @@ module ldn_reset
   // Copy the last stage once per unit, kept apart so that synthesis does not merge the copies
   always_ff @(posedge clk) begin
     unit_rst_n_q <= {COPIES{shift_q[SHIFT_STAGES-1]}};
-    open_q       <= shift_q[SHIFT_STAGES-1];
+  end
+
+  // Close each port group at the first edge that samples rst_n low, and open it with the units.
+  // Each group has its own register, so that it can be placed by its pins.
+  always_ff @(posedge clk) begin
+    port_open_q <= {PORT_GROUPS{rst_n && shift_q[SHIFT_STAGES-1]}};
   end
 
   assign unit_rst_n = unit_rst_n_q;
-
-  // Close the ports at once on rst_n, and open them only when every unit has left reset
-  assign port_open  = rst_n && open_q;
+  assign port_open  = port_open_q;
 
 endmodule

@@ -149,14 +149,13 @@ module ldn_csr_decoder
   assign read_waiting = (read_issue != read_tail);
   assign read_issued = (read_head != read_issue);
 
-  // A held AW or W reserves a write queue entry, so at most DEPTH writes are accepted.
-  // The ready terms gate with rst_n so that nothing is taken while in reset.
+  // A held AW or W reserves a write queue entry, so at most DEPTH writes are accepted
   assign pair_fire = aw_hold_valid && w_hold_valid && !write_full;
-  assign s_awready = rst_n && (!aw_hold_valid || pair_fire) &&
+  assign s_awready = (!aw_hold_valid || pair_fire) &&
       (write_fill + FILL_W'(aw_hold_valid) < FULL);
-  assign s_wready = rst_n && (!w_hold_valid || pair_fire) &&
+  assign s_wready = (!w_hold_valid || pair_fire) &&
       (write_fill + FILL_W'(w_hold_valid) < FULL);
-  assign s_arready = rst_n && (read_fill < FULL);
+  assign s_arready = (read_fill < FULL);
   assign aw_fire = s_awvalid && s_awready;
   assign w_fire = s_wvalid && s_wready;
   assign ar_fire = s_arvalid && s_arready;
@@ -237,8 +236,8 @@ module ldn_csr_decoder
       (!read_issue_entry.mapped || |(child_arvalid & child_arready));
 
   // Answer from the head: its child alone sees READY, and an unmapped entry answers DECERR
-  assign child_bready = (rst_n && write_issued && s_bready) ? write_head_select : '0;
-  assign s_bvalid = rst_n && write_issued &&
+  assign child_bready = (write_issued && s_bready) ? write_head_select : '0;
+  assign s_bvalid = write_issued &&
       (!write_head_mapped || |(child_bvalid & write_head_select));
 
   always_comb begin
@@ -250,8 +249,8 @@ module ldn_csr_decoder
     end
   end
 
-  assign child_rready = (rst_n && read_issued && s_rready) ? read_head_select : '0;
-  assign s_rvalid = rst_n && read_issued &&
+  assign child_rready = (read_issued && s_rready) ? read_head_select : '0;
+  assign s_rvalid = read_issued &&
       (!read_head_mapped || |(child_rvalid & read_head_select));
 
   always_comb begin

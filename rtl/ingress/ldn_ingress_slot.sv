@@ -98,9 +98,9 @@ module ldn_ingress_slot
 
   // Form this cycle's handshake and slot. The port has its own copy of TREADY, so that the
   // compare and the port stay together, away from the loads of the internal copy.
-  assign s_req_tready = rst_n && tready_port_q;
+  assign s_req_tready = tready_port_q;
   assign tready       = tready_base_q && !gate_beat_q;
-  assign beat_slot    = s_req_tvalid && rst_n && tready;
+  assign beat_slot    = s_req_tvalid && tready;
   assign ctl_ready    = rst_n && ctl_ready_q && !withdrawn;
   assign ctl_slot     = ctl_ready && ctl_valid;
   assign cls_gnt      = rst_n && cls_gnt_q && !withdrawn;

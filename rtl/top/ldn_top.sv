@@ -86,6 +86,14 @@ module ldn_top
   localparam int unsigned RST_EVENT = RST_STATS + 32'(HAS_STATS);
   localparam int unsigned RST_COPIES = RST_EVENT + 32'(HAS_EVENT);
 
+  // Port groups, each closed by its own register
+  localparam int unsigned PORT_REQ = 0;
+  localparam int unsigned PORT_DEC = 1;
+  localparam int unsigned PORT_AXIL = 2;
+  localparam int unsigned PORT_AXI = 3;
+  localparam int unsigned PORT_IRQ = 4;
+  localparam int unsigned PORT_GROUPS = 5;
+
   // Unit interfaces
   ldn_axil_if axil ();
   ldn_reg_if ingress_regs ();
@@ -113,7 +121,8 @@ module ldn_top
   ldn_axi_wr_if host ();
 
   logic [            RST_COPIES-1:0] unit_rst_n;
-  logic                              port_open;
+  logic [           PORT_GROUPS-1:0] port_open;
+  logic [           PORT_GROUPS-1:0] port_take;
   logic                              s_req_valid;
   logic                              s_req_ready;
   logic                              enable;
@@ -135,10 +144,12 @@ module ldn_top
   logic                              dec_empty;
   logic                              dec_pop;
 
-  // Reset distribution. Every port handshake below is gated with port_open, in both
-  // directions, so that no unit sees a transfer that the port did not show.
+  // Reset distribution. Each port group is driven through its open register only, so that no
+  // input reaches an output. The block takes a transfer only while rst_n is high as well, so a
+  // handshake at the edge that samples rst_n low is made on neither side.
   ldn_reset #(
-      .COPIES(RST_COPIES)
+      .COPIES     (RST_COPIES),
+      .PORT_GROUPS(PORT_GROUPS)
   ) u_reset (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -146,24 +157,26 @@ module ldn_top
       .port_open (port_open)
   );
 
+  assign port_take = port_open & {PORT_GROUPS{rst_n}};
+
   // Register port
-  assign axil.awvalid   = port_open && s_axil_awvalid;
-  assign s_axil_awready = port_open && axil.awready;
+  assign axil.awvalid   = port_take[PORT_AXIL] && s_axil_awvalid;
+  assign s_axil_awready = port_open[PORT_AXIL] && axil.awready;
   assign axil.awaddr    = s_axil_awaddr;
   assign axil.awprot    = s_axil_awprot;
-  assign axil.wvalid    = port_open && s_axil_wvalid;
-  assign s_axil_wready  = port_open && axil.wready;
+  assign axil.wvalid    = port_take[PORT_AXIL] && s_axil_wvalid;
+  assign s_axil_wready  = port_open[PORT_AXIL] && axil.wready;
   assign axil.wdata     = s_axil_wdata;
   assign axil.wstrb     = s_axil_wstrb;
-  assign s_axil_bvalid  = port_open && axil.bvalid;
-  assign axil.bready    = port_open && s_axil_bready;
+  assign s_axil_bvalid  = port_open[PORT_AXIL] && axil.bvalid;
+  assign axil.bready    = port_take[PORT_AXIL] && s_axil_bready;
   assign s_axil_bresp   = axil.bresp;
-  assign axil.arvalid   = port_open && s_axil_arvalid;
-  assign s_axil_arready = port_open && axil.arready;
+  assign axil.arvalid   = port_take[PORT_AXIL] && s_axil_arvalid;
+  assign s_axil_arready = port_open[PORT_AXIL] && axil.arready;
   assign axil.araddr    = s_axil_araddr;
   assign axil.arprot    = s_axil_arprot;
-  assign s_axil_rvalid  = port_open && axil.rvalid;
-  assign axil.rready    = port_open && s_axil_rready;
+  assign s_axil_rvalid  = port_open[PORT_AXIL] && axil.rvalid;
+  assign axil.rready    = port_take[PORT_AXIL] && s_axil_rready;
   assign s_axil_rdata   = axil.rdata;
   assign s_axil_rresp   = axil.rresp;
 
@@ -191,7 +204,7 @@ module ldn_top
   );
 
   // Hold the interrupt low while the ports are closed
-  assign irq = port_open && csr_irq;
+  assign irq = port_open[PORT_IRQ] && csr_irq;
 
   // Initialization of every table
   assign init_done = !(classify_init_busy || policy_init_busy || stats_init_busy ||
@@ -230,8 +243,8 @@ module ldn_top
       .fe          (front.source)
   );
 
-  assign s_req_valid  = port_open && s_req_tvalid;
-  assign s_req_tready = port_open && s_req_ready;
+  assign s_req_valid  = port_take[PORT_REQ] && s_req_tvalid;
+  assign s_req_tready = port_open[PORT_REQ] && s_req_ready;
 
   ldn_classify u_classify (
       .clk      (clk),
@@ -287,8 +300,8 @@ module ldn_top
 
   // Egress queue
   assign dec_push = decisions.valid;
-  assign m_dec_tvalid = port_open && !dec_empty;
-  assign dec_pop = m_dec_tvalid && m_dec_tready;
+  assign m_dec_tvalid = port_open[PORT_DEC] && !dec_empty;
+  assign dec_pop = port_take[PORT_DEC] && !dec_empty && m_dec_tready;
 
   ldn_fifo #(
       .WIDTH(DEC_BEAT_W),
@@ -376,8 +389,8 @@ module ldn_top
   end
 
   // Host port
-  assign m_axi_awvalid = port_open && host.awvalid;
-  assign host.awready  = port_open && m_axi_awready;
+  assign m_axi_awvalid = port_open[PORT_AXI] && host.awvalid;
+  assign host.awready  = port_take[PORT_AXI] && m_axi_awready;
   assign m_axi_awaddr  = host.awaddr;
   assign m_axi_awlen   = host.awlen;
   assign m_axi_awsize  = host.awsize;
@@ -385,13 +398,13 @@ module ldn_top
   assign m_axi_awcache = host.awcache;
   assign m_axi_awprot  = host.awprot;
   assign m_axi_awid    = host.awid;
-  assign m_axi_wvalid  = port_open && host.wvalid;
-  assign host.wready   = port_open && m_axi_wready;
+  assign m_axi_wvalid  = port_open[PORT_AXI] && host.wvalid;
+  assign host.wready   = port_take[PORT_AXI] && m_axi_wready;
   assign m_axi_wdata   = host.wdata;
   assign m_axi_wstrb   = host.wstrb;
   assign m_axi_wlast   = host.wlast;
-  assign host.bvalid   = port_open && m_axi_bvalid;
-  assign m_axi_bready  = port_open && host.bready;
+  assign host.bvalid   = port_take[PORT_AXI] && m_axi_bvalid;
+  assign m_axi_bready  = port_open[PORT_AXI] && host.bready;
   assign host.bresp    = m_axi_bresp;
   assign host.bid      = m_axi_bid;
 
