@@ -165,10 +165,12 @@ module ldn_csr_checker
       child_rvalid & child_rready
   ) == read_oldest;
 
-  // Nothing is accepted or answered in reset
-  a_quiet_in_reset :
+  // The surrounding port is closed in reset, and responses are gone from the first reset edge
+  a_closed_in_reset :
   assert property (@(posedge clk)
-    !rst_n |-> !s_awready && !s_wready && !s_arready && !s_bvalid && !s_rvalid);
+    !rst_n |-> !s_awvalid && !s_wvalid && !s_arvalid && !s_bready && !s_rready);
+  a_flushed_in_reset :
+  assert property (@(posedge clk) !rst_n && reset_low[0] |-> !s_bvalid && !s_rvalid);
 
   // Upstream responses hold until taken
   a_b_stable :

@@ -61,13 +61,15 @@ module ldn_ingress_checker
 
   assign beat = s_req_tdata;
 
-  // No transfer while in reset
-  a_no_accept_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_req_tready);
+  // The surrounding port is closed in reset, and TREADY is low from the first reset edge
+  a_closed_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_req_tvalid);
+  a_tready_low_in_reset :
+  assert property (@(posedge clk) !rst_n && reset_low[0] |-> !s_req_tready);
 
   // TREADY comes from its register alone
   a_tready_registered :
-  assert property (@(posedge clk) disable iff (checks_off) s_req_tready == (rst_n && tready_port_q));
+  assert property (@(posedge clk) disable iff (checks_off) s_req_tready == tready_port_q);
 
   // The port copy of TREADY equals the internal TREADY, which alone forms the beat slot
   a_tready_copy :

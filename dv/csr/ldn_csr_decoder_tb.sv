@@ -13,6 +13,9 @@ module ldn_csr_decoder_tb;
 
   logic                                     clk = 1'b0;
   logic                                     rst_n = 1'b0;
+  logic                                     unit_rst_n;
+  logic                                     port_open;
+  logic                                     port_take;
   int                                       b_child_id;
   int                                       r_child_id;
 
@@ -37,8 +40,25 @@ module ldn_csr_decoder_tb;
   int                                       child_r_id    [NUM_WINDOWS];
 
   ldn_axil_if axil ();
+  ldn_axil_if unit_axil ();
 
   always #1 clk = ~clk;
+
+  // Reset the decoder and close its port as the top level does
+  ldn_tb_port_reset u_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(unit_rst_n),
+      .port_open (port_open),
+      .port_take (port_take)
+  );
+
+  ldn_csr_tb_port u_port (
+      .open (port_open),
+      .take (port_take),
+      .outer(axil.subordinate),
+      .unit (unit_axil.manager)
+  );
 
   ldn_csr_decoder #(
       .DEPTH    (ORDER_DEPTH),
@@ -46,24 +66,24 @@ module ldn_csr_decoder_tb;
       .HAS_STATS(1'b1)
   ) u_dut (
       .clk          (clk),
-      .rst_n        (rst_n),
-      .s_awvalid    (axil.awvalid),
-      .s_awready    (axil.awready),
-      .s_awaddr     (axil.awaddr),
-      .s_wvalid     (axil.wvalid),
-      .s_wready     (axil.wready),
-      .s_wdata      (axil.wdata),
-      .s_wstrb      (axil.wstrb),
-      .s_bvalid     (axil.bvalid),
-      .s_bready     (axil.bready),
-      .s_bresp      (axil.bresp),
-      .s_arvalid    (axil.arvalid),
-      .s_arready    (axil.arready),
-      .s_araddr     (axil.araddr),
-      .s_rvalid     (axil.rvalid),
-      .s_rready     (axil.rready),
-      .s_rdata      (axil.rdata),
-      .s_rresp      (axil.rresp),
+      .rst_n        (unit_rst_n),
+      .s_awvalid    (unit_axil.awvalid),
+      .s_awready    (unit_axil.awready),
+      .s_awaddr     (unit_axil.awaddr),
+      .s_wvalid     (unit_axil.wvalid),
+      .s_wready     (unit_axil.wready),
+      .s_wdata      (unit_axil.wdata),
+      .s_wstrb      (unit_axil.wstrb),
+      .s_bvalid     (unit_axil.bvalid),
+      .s_bready     (unit_axil.bready),
+      .s_bresp      (unit_axil.bresp),
+      .s_arvalid    (unit_axil.arvalid),
+      .s_arready    (unit_axil.arready),
+      .s_araddr     (unit_axil.araddr),
+      .s_rvalid     (unit_axil.rvalid),
+      .s_rready     (unit_axil.rready),
+      .s_rdata      (unit_axil.rdata),
+      .s_rresp      (unit_axil.rresp),
       .child_awvalid(child_awvalid),
       .child_awready(child_awready),
       .child_awaddr (child_awaddr),
@@ -88,7 +108,7 @@ module ldn_csr_decoder_tb;
         .WINDOW(i)
     ) u_child (
         .clk    (clk),
-        .rst_n  (rst_n),
+        .rst_n  (unit_rst_n),
         .awvalid(child_awvalid[i]),
         .awready(child_awready[i]),
         .awaddr (child_awaddr),
@@ -300,7 +320,9 @@ module ldn_csr_decoder_tb;
     send_read(16'h1010);
     @(posedge clk);
     rst_n <= 1'b1;
-    @(posedge clk);
+
+    // Expect the access at the first edge with the port open
+    @(posedge clk iff port_open);
     check(
         axil.awvalid && axil.awready && axil.wvalid && axil.wready && axil.arvalid && axil.arready,
         "access not taken in the first cycle after reset");

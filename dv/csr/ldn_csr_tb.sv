@@ -19,6 +19,9 @@ module ldn_csr_tb #(
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic unit_rst_n;
+  logic port_open;
+  logic port_take;
   logic enable;
   logic init_done = 1'b0;
   logic gate_busy = 1'b0;
@@ -27,6 +30,7 @@ module ldn_csr_tb #(
   logic irq;
 
   ldn_axil_if axil ();
+  ldn_axil_if unit_axil ();
   ldn_reg_if ingress_reg ();
   ldn_reg_if cls_reg ();
   ldn_reg_if pol_reg ();
@@ -71,6 +75,22 @@ module ldn_csr_tb #(
     end
   end
 
+  // Reset the register file and close its port as the top level does
+  ldn_tb_port_reset u_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(unit_rst_n),
+      .port_open (port_open),
+      .port_take (port_take)
+  );
+
+  ldn_csr_tb_port u_port (
+      .open (port_open),
+      .take (port_take),
+      .outer(axil.subordinate),
+      .unit (unit_axil.manager)
+  );
+
   ldn_csr #(
       .NUM_TIERS  (NUM_TIERS),
       .CTR_ENTRIES(CTR_ENTRIES),
@@ -78,8 +98,8 @@ module ldn_csr_tb #(
       .HAS_STATS  (HAS_STATS)
   ) u_dut (
       .clk        (clk),
-      .rst_n      (rst_n),
-      .s_axil     (axil.subordinate),
+      .rst_n      (unit_rst_n),
+      .s_axil     (unit_axil.subordinate),
       .ingress_reg(ingress_reg.host),
       .cls_reg    (cls_reg.host),
       .pol_reg    (pol_reg.host),
@@ -98,7 +118,7 @@ module ldn_csr_tb #(
       .WINDOW(1)
   ) u_ingress (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .regs (ingress_reg.target)
   );
 
@@ -106,7 +126,7 @@ module ldn_csr_tb #(
       .WINDOW(2)
   ) u_classify (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .regs (cls_reg.target)
   );
 
@@ -114,7 +134,7 @@ module ldn_csr_tb #(
       .WINDOW(3)
   ) u_policy (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .regs (pol_reg.target)
   );
 
@@ -124,7 +144,7 @@ module ldn_csr_tb #(
         .WINDOW(5)
     ) u_event (
         .clk  (clk),
-        .rst_n(rst_n),
+        .rst_n(unit_rst_n),
         .regs (evt_reg.target)
     );
   end else begin : g_no_event
@@ -133,7 +153,7 @@ module ldn_csr_tb #(
     assign evt_reg.rsp_rdata = '0;
     assign evt_reg.rsp_error = 1'b0;
     always @(posedge clk) begin
-      if (rst_n && evt_reg.req_valid) begin
+      if (unit_rst_n && evt_reg.req_valid) begin
         check(1'b0, "request reached the left-out event window");
       end
     end
@@ -153,7 +173,7 @@ module ldn_csr_tb #(
   longint cycle;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       ctl_busy = 1'b0;
       cycle = 0;
       ctl_rsp.ctr_valid  <= 1'b0;
@@ -196,7 +216,7 @@ module ldn_csr_tb #(
   end
 
   always @(negedge clk) begin
-    ctl.ready <= rst_n && init_done && !ctl_busy && $urandom_range(99) < 60;
+    ctl.ready <= unit_rst_n && init_done && !ctl_busy && $urandom_range(99) < 60;
   end
 
   // Expected read value of a register held in the register file
@@ -641,7 +661,9 @@ module ldn_csr_tb #(
     send_read(16'h0010, 1'b1, 32'h0, OKAY);
     @(posedge clk);
     rst_n <= 1'b1;
-    @(posedge clk);
+
+    // Expect the access at the first edge with the port open
+    @(posedge clk iff port_open);
     check(
         axil.awvalid && axil.awready && axil.wvalid && axil.wready && axil.arvalid && axil.arready,
         "access not taken in the first cycle after reset");

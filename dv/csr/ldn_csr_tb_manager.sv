@@ -32,8 +32,12 @@ module ldn_csr_tb_manager
       in_reset  <= 1'b1;
       b_waiting <= 1'b0;
       r_waiting <= 1'b0;
-      check(!axil.awready && !axil.wready && !axil.arready && !axil.bvalid && !axil.rvalid,
-            "port active in reset");
+
+      // The port shows its state before the first edge of reset, and is closed from the next
+      if (in_reset) begin
+        check(!axil.awready && !axil.wready && !axil.arready && !axil.bvalid && !axil.rvalid,
+              "port active in reset");
+      end
     end else begin
       in_reset <= 1'b0;
 

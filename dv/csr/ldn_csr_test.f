@@ -15,7 +15,9 @@
 +incdir+../checkers
 ../checkers/ldn_csr_checker.sv
 ../common/ldn_tb_check_pkg.sv
+../common/ldn_tb_port_reset.sv
 ldn_csr_tb_pkg.sv
+ldn_csr_tb_port.sv
 ldn_csr_tb_manager.sv
 ldn_csr_tb_target.sv
 ldn_csr_tb.sv

@@ -45,7 +45,12 @@ module ldn_ingress_tb #(
   } lookup_m;
 
   logic clk = 1'b0;
-  logic rst_n;
+  logic rst_n = 1'b0;
+  logic unit_rst_n;
+  logic port_open;
+  logic port_take;
+  logic req_tvalid;
+  logic req_tready;
   logic s_req_tvalid;
   logic s_req_tready;
   logic [REQ_BEAT_W-1:0] s_req_tdata;
@@ -55,6 +60,7 @@ module ldn_ingress_tb #(
   logic tb_init_ready;
   logic cls_init_busy;
   longint unsigned cycle = 0;
+  int unsigned unit_reset_edges = 0;
   req_beat_t presented_beat;
   int unsigned passed = 0;
   int unsigned failed = 0;
@@ -71,12 +77,24 @@ module ldn_ingress_tb #(
   ldn_fe_if #(.NUM_TIERS(NUM_TIERS)) fe ();
   ldn_fe_tb_clk_if clock (.clk(clk));
 
+  // Reset the unit and close the request port as the top level does
+  ldn_tb_port_reset u_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(unit_rst_n),
+      .port_open (port_open),
+      .port_take (port_take)
+  );
+
+  assign s_req_tvalid = port_take && req_tvalid;
+  assign req_tready   = port_open && s_req_tready;
+
   ldn_ingress #(
       .NUM_TIERS  (NUM_TIERS),
       .CTR_ENTRIES(CTR_ENTRIES)
   ) u_dut (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (unit_rst_n),
       .s_req_tvalid(s_req_tvalid),
       .s_req_tready(s_req_tready),
       .s_req_tdata (s_req_tdata),
@@ -96,7 +114,7 @@ module ldn_ingress_tb #(
 
   ldn_classify u_classify (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (unit_rst_n),
       .cls      (cls),
       .regs     (classify_regs),
       .steal    (cls_steal),
@@ -293,8 +311,11 @@ module ldn_ingress_tb #(
 
     beat = s_req_tdata;
     ready_now = s_req_tready;
-    if (!rst_n) begin
-      check(!s_req_tready, "TREADY high in reset");
+    if (!unit_rst_n) begin
+      if (unit_reset_edges != 0) begin
+        check(!s_req_tready, "TREADY high after the first edge of reset");
+      end
+      unit_reset_edges++;
       fe_expect.delete();
       lookup_expect.delete();
       arrivals.delete();
@@ -309,6 +330,7 @@ module ldn_ingress_tb #(
       last_scrub = cycle;
       gate_hold_m = 1'b0;
     end else begin
+      unit_reset_edges = 0;
       beat_hs = s_req_tvalid && s_req_tready;
       ctl_hs = ctl.valid && ctl.ready;
       slot = resv.accept;
@@ -549,7 +571,8 @@ module ldn_ingress_tb #(
       end
     end
 
-    if (rst_n && ingress_regs.req_valid && ingress_regs.req_ready && ingress_regs.req_write) begin
+    if (unit_rst_n && ingress_regs.req_valid && ingress_regs.req_ready &&
+        ingress_regs.req_write) begin
       window_write_cycle = cycle;
     end
     prev_enable = enable;
@@ -573,7 +596,7 @@ module ldn_ingress_tb #(
   logic [63:0] sweep_ref;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       for (int k = 0; k < POLICY_DELAY; k++) begin
         pipe[k] <= '{valid: 1'b0, op: OP_REQUEST, ts: '0, gate: 1'b0, policy: '0};
       end
@@ -642,7 +665,7 @@ module ldn_ingress_tb #(
 
   logic [63:0] next_ts;
   logic [31:0] next_tag;
-  bit s_req_tready_taken;
+  bit req_taken;
   bit pop_request;
   bit pol_granted;
   int unsigned pol_hold_left;
@@ -654,12 +677,12 @@ module ldn_ingress_tb #(
     req_beat_t b;
     req_key_t key;
     logic [63:0] ts;
-    if (!s_req_tvalid || s_req_tready_taken) begin
-      s_req_tvalid = 1'b0;
+    if (!req_tvalid || req_taken) begin
+      req_tvalid = 1'b0;
       if (directed.size() != 0) begin
         b = directed.pop_front();
         s_req_tdata = b;
-        s_req_tvalid = 1'b1;
+        req_tvalid = 1'b1;
       end else if (stream_on && $urandom_range(99) < beat_percent) begin
         key = (key_pool.size() != 0 && $urandom_range(99) < 80) ?
             key_pool[$urandom_range(key_pool.size()-1)] : random_req_key();
@@ -669,15 +692,16 @@ module ldn_ingress_tb #(
           ts = next_ts - 64'($urandom_range(1, 5000));
         end
         next_tag++;
-        s_req_tdata  = make_beat(key, 16'($urandom), ts, next_tag);
-        s_req_tvalid = 1'b1;
+        s_req_tdata = make_beat(key, 16'($urandom), ts, next_tag);
+        req_tvalid  = 1'b1;
       end
     end
   end
 
-  // Remember a handshake for the driver at the next falling edge
+  // Remember a handshake for the driver at the next falling edge. The driver is reset by rst_n,
+  // so a handshake at an edge that samples rst_n low is not made.
   always @(posedge clk) begin
-    s_req_tready_taken <= s_req_tvalid && s_req_tready;
+    req_taken <= rst_n && req_tvalid && req_tready;
   end
 
   // Decision pops, reservation holds and policy writes
@@ -686,13 +710,13 @@ module ldn_ingress_tb #(
       dec_pop = 1'b1;
       pop_request = 1'b0;
     end else begin
-      dec_pop = rst_n && (queued != 0) && ($urandom_range(99) < pop_percent);
+      dec_pop = unit_rst_n && (queued != 0) && ($urandom_range(99) < pop_percent);
     end
     if ($urandom_range(99) < 20) begin
-      resv.hold = rst_n && ($urandom_range(99) < hold_percent);
+      resv.hold = unit_rst_n && ($urandom_range(99) < hold_percent);
     end
 
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       pol_steal.req = 1'b0;
       pol_granted   = 1'b0;
     end else if (pol_steal.req && pol_granted) begin
@@ -735,7 +759,7 @@ module ldn_ingress_tb #(
   always @(negedge clk) begin
     op_e op;
     req_key_t key;
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       ctl.valid = 1'b0;
       ctl_auto_busy = 1'b0;
     end else begin
@@ -778,7 +802,7 @@ module ldn_ingress_tb #(
   task automatic drain();
     stream_on = 1'b0;
     ctl_auto  = 1'b0;
-    while (s_req_tvalid && enable) @(negedge clk);
+    while (req_tvalid && enable) @(negedge clk);
     while (ctl_auto_busy) @(negedge clk);
     idle_cycles(STAGE_TIER + 2);
   endtask
@@ -882,18 +906,34 @@ module ldn_ingress_tb #(
     taken = (ctl_slots != earlier);
   endtask
 
+  // Hold rst_n low for a number of edges. The other units' signals drop when this unit's own
+  // reset arrives, RESET_STAGES edges later, because they share it in the top level.
   task automatic reset_block(input int unsigned cycles);
-    rst_n  = 1'b0;
-    enable = 1'b0;
-    ing_host.idle();
-    cls_host.idle();
-    ctl_auto  = 1'b0;
-    ctl.valid = 1'b0;
+    int unsigned waited;
+    rst_n    = 1'b0;
+    ctl_auto = 1'b0;
     key_pool.delete();
     directed.delete();
     next_ts = 64'd1000;
-    repeat (cycles) @(negedge clk);
+
+    // Drop the other units' signals with the unit's reset
+    waited  = 0;
+    while (unit_rst_n) begin
+      @(negedge clk);
+      waited++;
+    end
+    enable = 1'b0;
+    ing_host.idle();
+    cls_host.idle();
+    ctl.valid = 1'b0;
+
+    // Release, and return once the unit has left reset
+    while (waited < cycles) begin
+      @(negedge clk);
+      waited++;
+    end
     rst_n = 1'b1;
+    while (!unit_rst_n) @(negedge clk);
   endtask
 
   // Phases
@@ -1390,7 +1430,7 @@ module ldn_ingress_tb #(
     cls_host = new(classify_regs, clock, "classification window");
     ing_host.idle();
     cls_host.idle();
-    s_req_tvalid = 1'b0;
+    req_tvalid = 1'b0;
     s_req_tdata = '0;
     dec_pop = 1'b0;
     resv.hold = 1'b0;

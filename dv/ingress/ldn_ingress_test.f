@@ -24,6 +24,7 @@
 +incdir+../checkers
 ../checkers/ldn_classify_checker.sv
 ../checkers/ldn_ingress_checker.sv
+../common/ldn_tb_port_reset.sv
 ldn_fe_tb_clk_if.sv
 ldn_fe_model_pkg.sv
 ldn_ingress_tb.sv
