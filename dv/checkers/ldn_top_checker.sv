@@ -35,6 +35,18 @@ module ldn_top_checker
 
     input logic irq,
 
+    // Handshake terms as the units see them
+    input logic unit_req_tvalid,
+    input logic unit_dec_pop,
+    input logic unit_awvalid,
+    input logic unit_wvalid,
+    input logic unit_bready,
+    input logic unit_arvalid,
+    input logic unit_rready,
+    input logic unit_host_awready,
+    input logic unit_host_wready,
+    input logic unit_host_bvalid,
+
     // Time gate and decision beats inside
     input logic            ingress_tready,
     input logic [TS_W-1:0] t_done,
@@ -52,6 +64,7 @@ module ldn_top_checker
 
   logic      [      EDGE_W-1:0] high_edges;
   logic      [RESET_STAGES-1:0] low_history;
+  logic                         low_before = 1'b0;
   logic                         closed;
   logic                         bready_closed;
   req_beat_t                    beat;
@@ -75,8 +88,15 @@ module ldn_top_checker
     low_history <= {low_history[RESET_STAGES-2:0], !rst_n};
   end
 
-  assign closed        = !rst_n || high_edges < EDGE_W'(OPEN_EDGE);
-  assign bready_closed = !rst_n || high_edges <= EDGE_W'(OPEN_EDGE);
+  // Note rst_n low at the edge before. It starts clear, because the outputs at the first edge
+  // of a power-up come from no known state.
+  always_ff @(posedge clk) begin
+    low_before <= !rst_n;
+  end
+
+  // The first edge that samples rst_n low still shows the outputs from before it
+  assign closed        = rst_n ? high_edges < EDGE_W'(OPEN_EDGE) : low_before;
+  assign bready_closed = rst_n ? high_edges <= EDGE_W'(OPEN_EDGE) : low_before;
 
   // Reset held for the minimum
   a_reset_length :
@@ -103,6 +123,13 @@ module ldn_top_checker
   assert property (@(posedge clk) closed |-> !(m_axi_wvalid && m_axi_wready));
   a_closed_axi_b :
   assert property (@(posedge clk) closed |-> !(m_axi_bvalid && m_axi_bready));
+
+  // No transfer is taken at an edge that samples rst_n low, the first one included, where the
+  // outputs still show the state before it
+  a_reset_takes_nothing :
+  assert property (@(posedge clk) !rst_n |-> !unit_req_tvalid && !unit_dec_pop &&
+      !unit_awvalid && !unit_wvalid && !unit_bready && !unit_arvalid && !unit_rready &&
+      !unit_host_awready && !unit_host_wready && !unit_host_bvalid);
 
   // Manager rules on the request stream, at the port because the ingress unit leaves reset
   // two edges after the port has closed and sees TVALID fall in between
@@ -202,32 +229,42 @@ module ldn_top_checker
 endmodule
 
 bind ldn_top ldn_top_checker u_port_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_req_tvalid  (s_req_tvalid),
-    .s_req_tready  (s_req_tready),
-    .s_req_tdata   (s_req_tdata),
-    .m_dec_tvalid  (m_dec_tvalid),
-    .m_dec_tready  (m_dec_tready),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .m_axi_awvalid (m_axi_awvalid),
-    .m_axi_awready (m_axi_awready),
-    .m_axi_wvalid  (m_axi_wvalid),
-    .m_axi_wready  (m_axi_wready),
-    .m_axi_bvalid  (m_axi_bvalid),
-    .m_axi_bready  (m_axi_bready),
-    .irq           (irq),
-    .ingress_tready(u_ingress.u_slot.tready_port_q),
-    .t_done        (time_base.t_done),
-    .gate_busy     (time_base.gate_busy),
-    .dec_push      (dec_push)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_req_tvalid     (s_req_tvalid),
+    .s_req_tready     (s_req_tready),
+    .s_req_tdata      (s_req_tdata),
+    .m_dec_tvalid     (m_dec_tvalid),
+    .m_dec_tready     (m_dec_tready),
+    .s_axil_awvalid   (s_axil_awvalid),
+    .s_axil_awready   (s_axil_awready),
+    .s_axil_wvalid    (s_axil_wvalid),
+    .s_axil_wready    (s_axil_wready),
+    .s_axil_bvalid    (s_axil_bvalid),
+    .s_axil_bready    (s_axil_bready),
+    .s_axil_arvalid   (s_axil_arvalid),
+    .s_axil_arready   (s_axil_arready),
+    .s_axil_rvalid    (s_axil_rvalid),
+    .s_axil_rready    (s_axil_rready),
+    .m_axi_awvalid    (m_axi_awvalid),
+    .m_axi_awready    (m_axi_awready),
+    .m_axi_wvalid     (m_axi_wvalid),
+    .m_axi_wready     (m_axi_wready),
+    .m_axi_bvalid     (m_axi_bvalid),
+    .m_axi_bready     (m_axi_bready),
+    .irq              (irq),
+    .unit_req_tvalid  (s_req_valid),
+    .unit_dec_pop     (dec_pop),
+    .unit_awvalid     (axil.awvalid),
+    .unit_wvalid      (axil.wvalid),
+    .unit_bready      (axil.bready),
+    .unit_arvalid     (axil.arvalid),
+    .unit_rready      (axil.rready),
+    .unit_host_awready(host.awready),
+    .unit_host_wready (host.wready),
+    .unit_host_bvalid (host.bvalid),
+    .ingress_tready   (u_ingress.u_slot.tready_port_q),
+    .t_done           (time_base.t_done),
+    .gate_busy        (time_base.gate_busy),
+    .dec_push         (dec_push)
 );
