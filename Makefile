@@ -26,7 +26,7 @@ FRESH := fresh-lint fresh-test fresh-elab fresh-model
 
 .PHONY: all lint test elab model mutants clean check-tools print-test $(FRESH)
 .PHONY: lint-regs lint-sim-rows $(VERILATOR_LINT) $(SLANG_LINT) $(ELAB_RUNS) $(IO_PATH_RUNS) $(SIM_RUNS) \
-	$(VERILATOR_RUNS) $(MODEL_RUNS)
+	$(VERILATOR_RUNS) $(MODEL_RUNS) io-paths-planted
 
 all: lint test elab
 
@@ -90,7 +90,7 @@ $(VERILATOR_RUNS): test-verilator-%: | fresh-test coverage-stamp
 	@BUILD_JOBS=$(UNIT_BUILD_JOBS) dv/scripts/run_test.sh verilator $* $(TEST.$*)
 
 # Synthesis lint of every shipped build, macros as black boxes, and the input-to-output paths
-elab: $(ELAB_RUNS) $(IO_PATH_RUNS)
+elab: $(ELAB_RUNS) $(IO_PATH_RUNS) io-paths-planted
 	@$(SUMMARY) elab
 
 $(ELAB_RUNS): elab-%: | fresh-elab
@@ -100,6 +100,11 @@ $(ELAB_RUNS): elab-%: | fresh-elab
 $(IO_PATH_RUNS): io-paths-%: | fresh-elab
 	@$(CHECK) elab io-paths-$* -- python3 dv/scripts/check_io_paths.py --top $(TOP) \
 		--list rtl/$*.f --work build/elab/io-paths-$*
+
+# The same check must fail on paths planted in a copy of the default build, rst_n's included
+io-paths-planted: | fresh-elab
+	@$(CHECK) elab io-paths-planted -- python3 dv/scripts/check_io_paths_planted.py --top $(TOP) \
+		--list rtl/ldn.f --work build/elab/io-paths-planted
 
 # Check the Murphi models, outside CI
 model: $(MODEL_RUNS)
