@@ -3,7 +3,8 @@
 #
 # Usage: dv/mutants/run.sh [ID...]
 # Each row is applied to its own copy of the tree under build/mutants, where its test runs in the
-# simulator. A row passes only when killed, when it survives and its equivalence proof in
+# simulator. The test is a unit test of dv/tests.mk, or a row of dv/tests/tests.list written as
+# top:TEST:BUILD:SEED. A row passes only when killed, when it survives and its equivalence proof in
 # dv/mutants/equiv/ID.eqy passes, or when it survives and dv/mutants/waivers.tsv gives the reason
 # it cannot be caught: any other survivor, a row that no longer applies or does not
 # build, a row with no test, and a row whose test fails without the mutant all count as failed.
@@ -24,17 +25,53 @@ copy_tree() {
   tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$1"
 }
 
+# Name a top-level row as its test, build and seed
+top_row() {
+  [[ $1 =~ ^top:([a-z0-9_]+):([a-z0-9_]+):([0-9]+)$ ]] || return 1
+  echo "${BASH_REMATCH[1]} ${BASH_REMATCH[2]} ${BASH_REMATCH[3]}"
+}
+
+# Succeed if a test names a unit test or a row of the top-level list
+test_known() {
+  local row
+  if row=$(top_row "$1"); then
+    awk -v row="$row" '{ sub(/#.*/, ""); if ($1 " " $2 " " $3 == row) found = 1 } END { exit !found }' \
+      dv/tests/tests.list
+  else
+    [ -n "$(make -s print-test T="$1")" ]
+  fi
+}
+
 # Run one registered test in a copy; succeed if it ran and every seed passed
 run_in() {
-  local dir=$1 test=$2 results=$1/build/results/test/$2.sim.res
+  local dir=$1 test=$2 results=$1/build/results/test/$2.sim.res row
+  if row=$(top_row "$test"); then
+    (cd "$dir" && python3 dv/tests/run_tests.py --only "^$row\$" --jobs 1 --timeout "$TEST_TIMEOUT" \
+      --simulator command --run-cmd "{root}/tools/sim.sh run {list} ldn_tb {seed} +test={test} {options}" \
+      --option "random_state=--two-state=random:7 --two-state-module ldn_top" --out build/dv/mutant) \
+      >"$dir/test.log" 2>&1 && grep -q '^1 passed, 0 failed$' "$dir/test.log"
+    return
+  fi
   (cd "$dir" && dv/scripts/run_test.sh sim "$test" $(make -s print-test T="$test")) >"$dir/test.log" 2>&1
   grep -q '^PASS' "$results" 2>/dev/null && ! grep -q '^FAIL' "$results"
+}
+
+# File list and top module of a test, for the build check
+test_image() {
+  local row
+  if row=$(top_row "$1"); then
+    read -r _ build _ <<<"$row"
+    echo "dv/tb/ldn_tb_$build.f ldn_tb"
+  else
+    make -s print-test T="$1"
+  fi
 }
 
 # Succeed if make test ran every seed of a test in the simulator, on the sources as they are
 # now, and each seed passed within the time limit of the mutant runs
 passed_in_tree() {
   local test=$1 dir=build/test/$1/sim results=build/results/test/$1.sim.res seed took
+  top_row "$test" >/dev/null && return 1
   [ -f "$dir/started" ] && [ -f "$dir/times" ] && [ -f "$results" ] || return 1
   [ -z "$(find rtl dv include Makefile tools -type f -newer "$dir/started" | head -n 1)" ] || return 1
   grep -q '^FAIL' "$results" && return 1
@@ -59,7 +96,7 @@ one_row() {
     echo "$1 mutant $id $2 ($file:$line${test:+, $test}, $((SECONDS - start)) s)"
   }
 
-  [ -n "$test" ] && [ -n "$(make -s print-test T="$test")" ] || { verdict FAIL no-test; return; }
+  [ -n "$test" ] && test_known "$test" || { verdict FAIL no-test; return; }
   [ -f "$work/base/$test.fails" ] && { verdict FAIL test-fails-unmutated; return; }
 
   # Old text must stand exactly once on its line
@@ -72,7 +109,7 @@ one_row() {
     $0 = substr($0, 1, k - 1) new substr($0, k + length(old)) } { print }' "$file" >"$dir/$file"
 
   # A build error is never a kill
-  read -r file_list top _ <<<"$(make -s print-test T="$test")"
+  read -r file_list top _ <<<"$(test_image "$test")"
   (cd "$dir" && tools/sim.sh check "$file_list" "$top") >"$dir/check.log" 2>&1 ||
     { verdict FAIL no-build; return; }
 
@@ -110,7 +147,7 @@ mkdir -p "$results"
 # Run the test of each chosen row once without a mutant, unless make test already passed it
 for test in $(printf '%s\n' "${ids[@]}" | awk -F'\t' 'NR == FNR { chosen[$1] = 1; next }
     FNR > 1 && ($1 in chosen) && $6 != "" { print $6 }' - "$table" | sort -u); do
-  [ -n "$(make -s print-test T="$test")" ] || continue
+  test_known "$test" || continue
   if passed_in_tree "$test"; then
     echo "test $test passes without a mutant (make test)"
   elif { [ -d "$work/base" ] || copy_tree "$work/base"; } && run_in "$work/base" "$test"; then
