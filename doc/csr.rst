@@ -193,12 +193,16 @@ Reset
 
 Reset flushes both holding registers and both queues, and every bridge and
 window target is reset in the same cycle, so no response from before the
-reset can be taken after it. ``awready``, ``wready``, ``arready``,
-``bvalid`` and ``rvalid`` are gated with the unit's ``rst_n``, so they are
-low in every cycle in which it is low and an access is accepted in the first
-cycle after it rises. In ``ldn_top`` that ``rst_n`` is the unit's registered
-copy, and the top level's own port gates keep the port closed for the whole
-reset (see the microarchitecture, section Reset distribution).
+reset can be taken after it. The unit's ``rst_n`` does not gate the port.
+From the first edge of the reset ``bvalid`` and ``rvalid`` are low and
+``awready``, ``wready`` and ``arready`` are high, because the queues are
+empty, so an access is accepted in the first cycle after the reset rises. In
+the first cycle of the reset the port still shows the state before it. The
+unit therefore relies on the surrounding logic to close the port for the
+whole reset. In ``ldn_top`` the register port's open register does so from
+one edge before the unit's reset falls (see the microarchitecture, section
+Reset distribution), and the unit testbenches close the port in the same
+way.
 
 Verification
 ------------
@@ -270,8 +274,13 @@ access of its window, and the decoder testbench also checks that issue
 follows acceptance order across children. Every upstream response is
 compared with the oldest open access: the answer its child gave, DECERR for
 an unmapped address, or the value of a register held here. Responses that
-change before their handshake, and any port activity in reset, are errors.
-The bound checker ``ldn_csr_checker`` asserts handshake stability on both
-sides of the decoder, the queue depth, one child request and one response
-READY at a time, and that a child response is taken only from the oldest
-child issued.
+change before their handshake, and any port activity in reset after its
+first edge, are errors. The testbenches reach the unit through a model of
+the top level's open register (``ldn_csr_tb_port``), so the unit's reset
+follows the testbench's ``rst_n`` by two edges and the port is closed around
+it as in ``ldn_top``. The bound checker ``ldn_csr_checker`` asserts
+handshake stability on both sides of the decoder, the queue depth, one child
+request and one response READY at a time, that a child response is taken
+only from the oldest child issued, that no valid or ready reaches the
+decoder while it is in reset, and that ``bvalid`` and ``rvalid`` are low
+from the second edge of reset.

@@ -488,9 +488,10 @@ belongs to the TCAM, which was added after the other four.
        of TREADY, which the whole-design layout fixes beside the timestamp
        pins. The internal TREADY, the grants and the scrubs are decided
        without it, and a choice made in a gate beat's cycle is withdrawn by
-       the gate flag in the next cycle. No input but ``rst_n`` reaches an
-       output.
-     - ``make elab`` (no input-to-output path in any build),
+       the gate flag in the next cycle. No input reaches an output,
+       ``rst_n`` included.
+     - ``make elab`` (no input-to-output path in any build, and the row
+       ``io-paths-planted``, which must find two planted ones),
        ``make pnr UNIT=ldn_ingress`` (the compare into ``tready_port_q``
        with 66.4 ps to spare at WC), and top-level ``tready_registered``.
    * - G3

@@ -161,7 +161,7 @@ accepted, as described below. A classification or policy grant takes the
 cycle without a slot: nothing enters the pipeline and ``resv.accept`` stays
 low. Every other kind is a slot and pulses ``resv.accept``.
 
-``s_req_tready`` is ``rst_n`` ANDed with one register (``tready_port_q``),
+``s_req_tready`` is one register (``tready_port_q``),
 which is decided in the cycle before from the holds below and drives nothing
 but the port. Inside the unit the same value is formed as
 ``tready_base_q && !gate_beat_q``, and this internal TREADY gives the beat
@@ -211,8 +211,8 @@ low (see `Time gate`_).
      - Decided from
      - Kind
    * - Reset
-     - ``rst_n``
-     - combinational
+     - ``rst_n`` low
+     - registered
    * - Initialization
      - ``init_done`` low
      - registered
@@ -246,18 +246,21 @@ every accepted beat and gains one for every ``dec_pop``. Control and scrub
 slots produce no decision and take no credit. A held beat is taken in the
 cycle after the ``dec_pop`` that frees a credit.
 
-Note that the unit's ``rst_n`` reaches ``s_req_tready`` combinationally, so
-that no beat is taken in the first cycle of a reset, before the registered
-term has been cleared. In ``ldn_top`` that ``rst_n`` is the unit's registered
-copy, and the top level closes the port for the whole reset.
+Note that the unit's ``rst_n`` reaches ``s_req_tready`` only through the
+register, so in the first cycle of a reset the port still shows the TREADY
+decided before it. The unit relies on the surrounding logic to present no
+TVALID while it is in reset. In ``ldn_top`` the request port's open register
+closes the port from one edge before the unit's reset falls until the edge at
+which it rises (see the microarchitecture, section Reset distribution), and
+the unit testbench closes the port in the same way.
 
 The request port has no skid stage. A taken beat enters the pipeline in the
 same cycle, because every stage and the decision latency count from the
 handshake, and the registered holds above carry margins that cover the slots
 in flight.
 
-No input of the unit but ``rst_n`` reaches an output of ``ldn_top`` in the
-same cycle. ``s_req_tvalid`` reaches ``resv.accept``, the slot's stage 1
+No input of the unit reaches an output of ``ldn_top`` in the same cycle, and
+neither does the block's ``rst_n``. ``s_req_tvalid`` reaches ``resv.accept``, the slot's stage 1
 registers and the hold registers, and ``s_req_tdata`` reaches the gate
 compare and through it ``gate_beat_q`` and ``tready_port_q``, all inside the
 block.
@@ -593,7 +596,10 @@ first vector carries its round-by-round trace for checking by hand.
        timestamps and ``NOW``, ``TDONE``. Scrub slots exactly 64 cycles apart
        when idle and 131,072 apart under full-rate traffic. SLVERR for seed
        and template writes while enabled. Reset in mid-traffic and a register
-       access in the first cycle after it.
+       access in the first cycle after it. The request port is closed around
+       the unit by a model of the top level's open register, and the unit's
+       reset follows the testbench's ``rst_n`` by two edges, as in
+       ``ldn_top``.
    * - ``ldn_ingress_1tier``
      - The same test with one tier and 8,192 counter entries.
 
@@ -605,7 +611,8 @@ The bound checkers assert in every run:
    * - Checker
      - Properties
    * - ``ldn_ingress_checker``
-     - ``s_req_tready`` low in reset. TVALID and TDATA held until taken. At
+     - TVALID low while the unit is in reset, and ``s_req_tready`` low from
+       the second edge of reset. TVALID and TDATA held until taken. At
        most one slot or grant a cycle. ``s_req_tready`` low in grant and
        control cycles and after a cycle with a steal request. No slot after a
        reservation hold or before ``init_done``. ``s_req_tready`` equal to its

@@ -93,12 +93,12 @@ utilization, 16,960 hold buffers cost 698 ps of setup on ``time_base.now``.
 Synthesis takes the reference pin as the clock itself, because its clock is
 ideal.
 
-``rst_n`` through the port gates to every valid and ready output is the only
-path from an input to an output. Because ``rst_n`` reaches only these gates
-and the first register of the reset pipeline, its net is small. The path has
-no exception and gets the 40% of the period left between the two port
-budgets. The time gate compare runs from ``s_req_tdata`` into the hold
-registers of the ingress, within the input budget.
+No input reaches an output through logic alone, ``rst_n`` included, so the
+two port budgets never meet on one path. ``make elab`` checks this in every
+build. ``rst_n`` reaches only the first register of the reset pipeline, the
+open registers of the port groups and the gates on the taken side of the
+ports, so its net is small. The time gate compare runs from ``s_req_tdata``
+into the hold registers of the ingress, within the input budget.
 
 Reading the results
 -------------------
@@ -267,7 +267,9 @@ clock tree with hold met to its margin, and the register path into
 change ran out, so neither run was routed. The
 whole-design layout is therefore listed as missed after these two runs, with
 the best figures of a finished run, -331.4 ps of setup at WC and -0.8 ps of
-hold at BC. The routed netlist was not checked for equivalence.
+hold at BC. The routed netlist was not checked for equivalence. The path from
+``rst_n`` to ``s_axil_wready`` no longer exists, because every valid and
+ready output now comes from the open register of its port group.
 
 Sign-off units
 ~~~~~~~~~~~~~~
@@ -309,11 +311,12 @@ Sign-off units
 The three counter banks are alike, so one is laid out. The logic of
 ``ldn_top`` itself is not laid out alone. It contains the OR of the
 initialization flags into ``init_done``, the OR of the reservation holds,
-the reset pipeline ``ldn_reset`` with its copies, the port gates that AND
-``port_open`` into every valid and ready, and the wires between units. These gates
-and the paths between units are timed by the port budgets of each unit and
-by the synthesis estimate of the whole design, and only ``make pnr-full``
-lays them out.
+the reset pipeline ``ldn_reset`` with its copies and open registers, the port
+gates that AND ``port_open`` into every valid and ready output and
+``port_take`` into every valid and ready input, and the wires between units.
+These gates and the paths between units are timed by the port budgets of
+each unit and by the synthesis estimate of the whole design, and only ``make
+pnr-full`` lays them out.
 
 Sign-off steps
 ~~~~~~~~~~~~~~
@@ -565,7 +568,9 @@ The worst register path is -105.2 ps, in the window start add of
 the clock by 117 ps when the unit is laid out alone. The hold miss is on a
 data pin of an ``ldn_event`` record queue macro. The path from the commit to
 the hazard unit, which missed by 143 ps in the layout of the revision
-before, is not among the failing paths.
+before, is not among the failing paths. The port gate from ``rst_n`` to
+``m_dec_tvalid`` no longer exists, because every valid and ready output now
+comes from the open register of its port group.
 
 To shorten the port gates, the whole-design layout now places every valid and
 ready, ``irq``, ``rst_n`` and the request timestamp together on one edge

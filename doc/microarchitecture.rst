@@ -191,21 +191,35 @@ The document "Retry unit" gives the stage plan.
 Reset distribution
 ------------------
 
-``rst_n`` drives only the first register of ``ldn_reset`` and the AND gates
-that close the ports. ``ldn_reset`` copies its second stage into one register
-per unit instance (the register port, the ingress, classification, policy,
-counter path, decision queue, each counter bank, statistics and events), and
-each unit is reset from its own copy. The copies are kept apart in synthesis,
-so each drives the reset tree of one unit only and the port gates do not sit
-at the end of a tree that reaches every register of the block.
+``rst_n`` drives only the first register of ``ldn_reset``, the open registers
+of the port groups and the AND gates on the taken side of the ports. ``ldn_reset``
+copies its second stage into one register per unit instance (the register
+port, the ingress, classification, policy, counter path, decision queue, each
+counter bank, statistics and events), and each unit is reset from its own
+copy. The copies are kept apart in synthesis, so each drives the reset tree of
+one unit only and no port sits at the end of a tree that reaches every
+register of the block.
 
-``port_open`` is ``rst_n`` ANDed with a register that follows the last stage,
-so the ports close in the cycle in which ``rst_n`` falls and open in the
-first cycle in which every unit is out of reset. The top level ANDs
-``port_open`` into every valid and ready of every port, in both directions,
-so a unit never sees a handshake that the port did not show. While ``rst_n``
-is low the units run on for two cycles with their ports closed before their
-own reset arrives, and everything they do then is cleared by it.
+Each port group (request, decision, register port, host memory port and
+``irq``) has its own open register in ``ldn_reset``, which loads ``rst_n``
+ANDed with the last stage, so the group can be placed by its pins. A group
+closes at the first edge that samples ``rst_n`` low and opens at the edge at
+which the units leave reset. The top level ANDs the group's ``port_open`` bit
+into every valid and ready output of the group, so every output port comes
+from registers and no input, ``rst_n`` included, reaches an output through
+logic alone. On the taken side, every valid and ready input is ANDed with
+``port_take``, which is ``port_open`` ANDed with ``rst_n``. At the edge that
+first samples ``rst_n`` low the outputs still show the state before it, but
+the block takes nothing, so the transfer at that edge is made on neither side.
+That ``rst_n`` term ends in unit registers and never at an output.
+
+A unit does not gate its own port-facing valid and ready outputs with its
+reset. It relies on the top level to keep its ports closed while it is in
+reset. The open registers fall one edge before the unit's reset and rise at
+the same edge as it. While ``rst_n`` is low the units run on for two cycles
+with their ports closed before their own reset arrives, and everything they
+do then is cleared by it. The unit testbenches close the ports in the same
+way, through a model of these registers (``dv/common/ldn_tb_port_reset.sv``).
 
 The reset registers have no reset of their own. Two edges with ``rst_n`` low
 fill them with zeros from any power-up state, which is why the interface
