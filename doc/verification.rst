@@ -100,12 +100,14 @@ The scoreboard applies these checks in every test, whatever the test does.
    * - Register port depth
      - At most four writes and four reads are outstanding.
    * - Reset
-     - At every edge with ``rst_n`` low and at the first two edges that
-       sample it high, the ready outputs of the request stream and the
-       register port, every valid output, ``m_axi_bready`` and ``irq`` are
-       low. In a build with events ``m_axi_bready`` is also low at the third
-       of those edges and high from the fourth on. A test that asks for a
-       reset shorter than two edges fails.
+     - At every edge with ``rst_n`` low after the first one, and at the
+       first two edges that sample it high, the ready outputs of the request
+       stream and the register port, every valid output, ``m_axi_bready``
+       and ``irq`` are low. At the first edge with ``rst_n`` low they may
+       still show the state before it, and the testbench counts no transfer
+       at that edge. In a build with events ``m_axi_bready`` is also low at
+       the third of those edges and high from the fourth on. A test that
+       asks for a reset shorter than two edges fails.
    * - Table writes
      - Every policy or classification write lands at one place among the
        requests accepted between its W beat and its response, and the
@@ -149,18 +151,22 @@ build. Each checker file holds its own ``bind`` statement, and
 described below. The four testbench file lists (``dv/tb/ldn_tb_default.f``,
 ``ldn_tb_1tier.f``, ``ldn_tb_no_event.f`` and ``ldn_tb_no_stats.f``) read it
 after the design, so the design's own file lists stay free of verification
-code. ``ldn_top_checker`` watches the ports of ``ldn_top`` and nothing inside it.
-It counts the edges since ``rst_n`` rose, with ``RESET_STAGES`` taken from
-``ldn_pkg``, and asserts that no handshake completes at a closed edge on the
-request or decision stream, on any channel of the register port or on the
-AW, W and B channels of the host port. It also asserts that ``irq`` and every
-valid and ready output are low at those edges, that ``m_axi_bready`` stays
-low also at the edge where the ports open in a build with events, and that
-``rst_n`` is never held low for fewer than two edges. The assertions are
+code. ``ldn_top_checker`` watches the ports of ``ldn_top`` and the valid and
+ready terms that the units see behind them. It counts the edges since
+``rst_n`` rose, with ``RESET_STAGES`` taken from ``ldn_pkg``. A closed edge is
+any edge from the one after the first that samples ``rst_n`` low up to the
+edge where the ports open. The checker asserts that no handshake completes
+at a closed edge on the request or decision stream, on any channel of the
+register port or on the AW, W and B channels of the host port. It also
+asserts that ``irq`` and every valid and ready output are low at those
+edges, that ``m_axi_bready`` stays low also at the edge where the ports open
+in a build with events, that no valid or ready input reaches a unit at any
+edge that samples ``rst_n`` low, the first one included, and that ``rst_n``
+is never held low for fewer than two edges. The assertions are
 single-cycle implications, so Verilator checks them as fully as the simulator
 does. The manager rule of the request stream (``s_req_tvalid`` held with
 stable data until taken) is checked here at the port, because the ingress
-unit leaves reset two edges after the port closes and sees the valid fall in
+unit enters reset two edges after the port closes and sees the valid fall in
 between.
 
 The counter path checkers also hold the bucket rules. ``ldn_hazard_checker``
@@ -431,10 +437,15 @@ way.
      - 1,677 s
    * - ``make elab``
      - Synthesis lint of the four shipped builds, and a check that no input
-       of ``ldn_top`` but ``rst_n`` reaches an output through logic alone.
-       The check flattens each build, cuts it at registers and memory
+       of ``ldn_top``, ``rst_n`` included, reaches an output through logic
+       alone. The check flattens each build, cuts it at registers and memory
        writes, and lists every input-output pair it finds
-       (``dv/scripts/check_io_paths.py``).
+       (``dv/scripts/check_io_paths.py``). It allows no input. The row
+       ``io-paths-planted`` runs it on a copy of the default build with two
+       paths planted in ``ldn_top``, from ``s_req_tvalid`` to
+       ``m_dec_tvalid`` and from ``rst_n`` to ``s_axil_awready``, and passes
+       only when the check fails on exactly those two pairs
+       (``dv/scripts/check_io_paths_planted.py``).
      - 43 s
      - 27 s
    * - ``make coverage``
@@ -454,6 +465,9 @@ way.
      - ``.ci/run``, or ``make regress`` after the installs.
      - 74 min 2 s
      - 47 min 28 s
+
+The row ``io-paths-planted`` of ``make elab`` was added after the runs below.
+``make io-paths-planted`` alone took 32 s on a shared machine.
 
 The CI times are of one run of ``.ci/run`` on a fresh clone of the revision
 with the TCAM, with an empty home folder, held to two cores (``taskset -c
@@ -2625,8 +2639,13 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` lists faults that are planted one at a time in
 copies of the RTL. Each row gives the file, the line, the old and the new
-text, and the unit test that must catch the fault. ``dv/mutants/draw.sh``
-draws the rows of a unit from a fixed seed, and a later draw only adds rows.
+text, and the test that must catch the fault. The test is a unit test of
+``dv/tests.mk``, or a row of the top-level list written as
+``top:TEST:BUILD:SEED`` (for example ``top:reset_traffic:default:27``), which
+runs in the simulator with the options of its row. A row on a line that no
+unit test holds, such as a line of ``ldn_top`` or ``ldn_reset``, names a
+top-level row. ``dv/mutants/draw.sh`` draws the rows of a unit from a fixed
+seed, and a later draw only adds rows.
 You run the whole table with::
 
    make mutants
@@ -3007,6 +3026,57 @@ proved M013 equivalent again. With the phase, a seed of the bench takes
 about 1.5 s instead of 0.9 s in the simulator and 5 s instead of 1.7 s under
 Verilator.
 
+Port register rows
+~~~~~~~~~~~~~~~~~~
+
+Rows M058 to M063 were drawn by ``dv/mutants/draw.sh`` on the lines that
+moved the port gating from the units' resets to the open registers of the
+port groups. The base revision was the one before that change, because the
+script draws only lines changed since its base. The rows were committed
+before they ran. A run of ``dv/mutants/run.sh M058 M059 M060 M061 M062 M063``
+killed all six. With two rows at a time on a shared machine, the top-level
+rows took 70 s, 38 s and 8 s each, compile included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Test
+     - Result
+   * - M058
+     - The open registers load ``rst_n`` ORed with the last reset stage, so
+       the ports open one edge early and close one edge late
+     - ``top:reset_traffic:default:27``
+     - Killed by ``ldn_top_checker`` (outputs high at closed edges)
+   * - M059
+     - The register port's AWVALID reaches the decoder whenever the port
+       takes, whatever the manager drives
+     - ``top:reset_traffic:default:27``
+     - Killed by the scoreboard (a DECERR and a write response with no
+       write outstanding)
+   * - M060
+     - ``m_axi_bready`` is the open register ORed with the event engine's
+       ``bready``, so it is high whenever the port is open and, while the
+       port is closed, whenever the engine's own ``bready`` is
+     - ``top:reset_dma:default:26``
+     - Killed by the scoreboard and ``ldn_top_checker`` (``bready`` high
+       while closed)
+   * - M061
+     - The decoder's ``s_rvalid`` is its issued term ORed with its answer
+       term, so a read is answered before its child answers, and an answer
+       is shown with no read issued
+     - ``ldn_csr_decoder``
+     - Killed, among others by ``a_flushed_in_reset``
+   * - M062
+     - The decoder takes a fifth read into a full queue
+     - ``ldn_csr_decoder``
+     - Killed
+   * - M063
+     - The beat slot taken on TVALID or TREADY
+     - ``ldn_ingress``
+     - Killed
+
 History of the table
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -3036,6 +3106,7 @@ Before the exact drain, M003 was waived and M013 and M027 survived as known
 issues. The waiver of M003 was replaced by its proof, and M013 and M027 left
 the known issues when their proofs passed. With M040 the table held 40 rows,
 with the retry rows 46, with the time gate rows, less the two dropped, 48,
-and with the TCAM rows it holds 51. Two of them (M005 and M034) are waived. ``make mutants`` runs every row
+with the TCAM rows 51, and with the port register rows it holds 57. Two of
+them (M005 and M034) are waived. ``make mutants`` runs every row
 and ends with a line that counts the rows run, killed, proved equivalent,
 waived and failed.
