@@ -34,6 +34,7 @@ common/ldn_fifo.sv
 common/ldn_credit.sv
 common/ldn_reset.sv
 common/ldn_split_adder.sv
+common/ldn_staged_adder.sv
 
 // Units
 ingress/ldn_ingress.sv

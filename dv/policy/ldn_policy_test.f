@@ -10,6 +10,7 @@
 ../../rtl/policy/ldn_policy_divider.sv
 ../../rtl/policy/ldn_policy_advance.sv
 ../../rtl/common/ldn_split_adder.sv
+../../rtl/common/ldn_staged_adder.sv
 ../../rtl/policy/ldn_policy_lookup.sv
 ../../rtl/policy/ldn_policy_sweeper.sv
 ../../rtl/policy/ldn_policy_regs.sv

@@ -365,43 +365,26 @@ module ldn_policy_lookup
 
     // Add the compare sums, the low part in stage 8 and the rest in stage 9 from registered addends
     for (genvar k = 0; k < NUM_COMPARES; k++) begin : g_compare
-      logic [ LOW_PART_W-1:0] low;
-      logic                   low_carry;
-      logic [   LOW_PART_W:0] low_c9;
       logic [HIGH_PART_W-1:0] a_high_c9;
       logic [HIGH_PART_W-1:0] b_high_c9;
-      logic [HIGH_PART_W-1:0] high;
-      logic                   unused_high_carry;
-
-      ldn_split_adder #(
-          .WIDTH(LOW_PART_W)
-      ) u_low (
-          .a        (compare_addends[k].a[LOW_PART_W-1:0]),
-          .b        (compare_addends[k].b[LOW_PART_W-1:0]),
-          .carry_in (compare_addends[k].carry),
-          .sum      (low),
-          .carry_out(low_carry)
-      );
 
       always_ff @(posedge clk) begin
-        low_c9 <= {low_carry, low};
         a_high_c9 <= compare_addends[k].a[TS_W-1:LOW_PART_W];
         b_high_c9 <= compare_addends[k].b[TS_W-1:LOW_PART_W];
       end
 
-      ldn_split_adder #(
-          .WIDTH(HIGH_PART_W)
-      ) u_high (
-          .a        (a_high_c9),
-          .b        (b_high_c9),
-          .carry_in (low_c9[LOW_PART_W]),
-          .sum      (high),
-          .carry_out(unused_high_carry)
+      ldn_staged_adder #(
+          .WIDTH(TS_W),
+          .LOW_W(LOW_PART_W)
+      ) u_add (
+          .clk     (clk),
+          .low_a   (compare_addends[k].a[LOW_PART_W-1:0]),
+          .low_b   (compare_addends[k].b[LOW_PART_W-1:0]),
+          .carry_in(compare_addends[k].carry),
+          .high_a  (a_high_c9),
+          .high_b  (b_high_c9),
+          .sum     (compare_c10[k])
       );
-
-      always_ff @(posedge clk) begin
-        compare_c10[k] <= {high, low_c9[LOW_PART_W-1:0]};
-      end
     end
 
     assign diff_c10 = compare_c10[COMPARE_DIFF];
@@ -412,45 +395,25 @@ module ldn_policy_lookup
     // Form S - W and S + jW for j from 1 to 4 and add them in the same two parts. Stage 9 forms
     // the addends of its part again from its own copies of S and W, so they need no register.
     for (genvar j = 0; j <= RESTART_WINDOWS; j++) begin : g_start
-      addends_t                   low_addends;
-      addends_t                   high_addends;
-      logic     [ LOW_PART_W-1:0] low;
-      logic                       low_carry;
-      logic     [   LOW_PART_W:0] low_c9;
-      logic     [HIGH_PART_W-1:0] high;
-      logic                       unused_high_carry;
-      logic                       unused_addends;
+      addends_t low_addends;
+      addends_t high_addends;
+      logic     unused_addends;
 
       assign low_addends  = start_addends(anchor_c8.start, pol_c8.cfg.window, j);
       assign high_addends = start_addends(start_c9, pol_c9.cfg.window, j);
 
-      ldn_split_adder #(
-          .WIDTH(LOW_PART_W)
-      ) u_low (
-          .a        (low_addends.a[LOW_PART_W-1:0]),
-          .b        (low_addends.b[LOW_PART_W-1:0]),
-          .carry_in (low_addends.carry),
-          .sum      (low),
-          .carry_out(low_carry)
+      ldn_staged_adder #(
+          .WIDTH(TS_W),
+          .LOW_W(LOW_PART_W)
+      ) u_add (
+          .clk     (clk),
+          .low_a   (low_addends.a[LOW_PART_W-1:0]),
+          .low_b   (low_addends.b[LOW_PART_W-1:0]),
+          .carry_in(low_addends.carry),
+          .high_a  (high_addends.a[TS_W-1:LOW_PART_W]),
+          .high_b  (high_addends.b[TS_W-1:LOW_PART_W]),
+          .sum     (window_start_c10[j])
       );
-
-      always_ff @(posedge clk) begin
-        low_c9 <= {low_carry, low};
-      end
-
-      ldn_split_adder #(
-          .WIDTH(HIGH_PART_W)
-      ) u_high (
-          .a        (high_addends.a[TS_W-1:LOW_PART_W]),
-          .b        (high_addends.b[TS_W-1:LOW_PART_W]),
-          .carry_in (low_c9[LOW_PART_W]),
-          .sum      (high),
-          .carry_out(unused_high_carry)
-      );
-
-      always_ff @(posedge clk) begin
-        window_start_c10[j] <= {high, low_c9[LOW_PART_W-1:0]};
-      end
 
       assign unused_addends = ^{
         low_addends.a[TS_W-1:LOW_PART_W],
