@@ -32,9 +32,12 @@ The unit is built from these modules.
    * - ``ldn_policy_divider``
      - Restoring dividers for the reciprocal, the bucket rate and the drain
        rate.
+   * - ``ldn_staged_adder``
+     - Adder of every sum of stages 8 and 9, the low part in the first stage
+       and the rest in the second.
    * - ``ldn_split_adder``
-     - Carry-select adder, shared with the statistics unit, that adds both
-       parts of every sum of stages 8 and 9.
+     - Carry-select adder, shared with the statistics unit, that adds the
+       stage 8 part of every sum.
    * - ``ldn_policy_pkg``
      - Table row types, reset values, register offsets.
 
@@ -149,8 +152,9 @@ nothing and their results are undefined, apart from ``result_now_coarse``.
        sum comes from carry-save form, with ``3W`` and ``5W`` as two
        operands.
    * - 9
-     - The other bits of every sum. The window starts form their addends
-       again from the stage 9 copies of ``S`` and ``W``.
+     - The other 48 bits of every sum, in four 12-bit blocks added for both
+       carries in. The window starts form their addends again from the
+       stage 9 copies of ``S`` and ``W``.
    * - 10
      - Window select from the signs, then the low 20 bits of the expiry
        sum.
@@ -503,13 +507,15 @@ a normalized ``W'`` and that its partial remainder stays below ``W'``.
 
 The test passes in the simulator and under Verilator on seeds 1 to 3. Run
 alone at the slow corner with its RAM macros, as ``make pnr UNIT=ldn_policy``
-synthesizes it, the unit gives 44,068 cells and 77 macros and meets the
-1,739 ps clock by its own layout estimate with 32 ps to spare, on a sweeper
-subtract into ``ref_diff_lo_a``. The gate rule's sums and select added
-about 9,500 cells. The layout of the unit alone (``make pnr UNIT=ldn_policy``)
-routes with no open net and no router violation, the routed netlist is proved
-equal to the RTL, and timing is met at both corners with hold repaired to a
-margin of 15 ps.
+synthesizes it, the unit gives 49,560 cells and 77 macros and meets the
+1,739 ps clock by its own layout estimate with 23 ps to spare, on the window
+select of the gate beat into ``label_c11``. The gate rule's sums and select
+added about 9,500 cells. The kept blocks of stage 9 took the lookup alone
+from 30,355 to 35,559 cells (``make synth-unit UNIT=ldn_policy_lookup``).
+The layout of the unit alone (``make pnr UNIT=ldn_policy``) routes with no
+open net and no router violation, the routed netlist is proved equal to the
+RTL, and timing is met at both corners with hold repaired to a margin of 15
+ps.
 
 .. list-table::
    :header-rows: 1
@@ -518,11 +524,11 @@ margin of 15 ps.
      - Setup slack
      - Hold slack
    * - WC
-     - 64.0 ps
-     - 23.4 ps
+     - 78.3 ps
+     - 38.6 ps
    * - BC
-     - 612.3 ps
-     - 5.0 ps
+     - 658.2 ps
+     - 4.3 ps
 
 Two paths of the unit needed changes once the drain rate made the static
 tables wider. In the layout the input ``now`` reached the compare with the
@@ -536,7 +542,41 @@ window start add, from ``anchor_c8`` into the stage 9 register of the low
 part, while the unit alone met it. The anchor registers load every adder of
 a tier, so stage 8 now adds only the low 16 bits of each sum and stage 9 the
 other 48, with the latency unchanged. In the layout of the unit alone every
-stage 8 part now meets with more than 220 ps to spare (about 100 ps before),
-and the worst setup path is the stage 9 part of ``t - S`` into
-``compare_c10``. The figures of the whole design are in *Loden-RL
-implementation*, section *Results*.
+stage 8 part then met with more than 220 ps to spare (about 100 ps before),
+and the worst setup path of the unit was the stage 9 part of ``t - S`` into
+``compare_c10`` (64.0 ps at WC).
+
+After its clock tree the whole-design layout then missed by 79.8 ps at WC on
+that stage 9 part, from ``start_c9`` into ``compare_c10``, where synthesis
+had built the 48-bit add as one ripple chain. ``ldn_staged_adder`` now adds
+the stage 9 part in four 12-bit blocks, each for a carry in of 0 and of 1,
+and passes the carry up from block to block to pick the sums. The block sums
+are kept through synthesis, so the longest chain of the stage is one block.
+The latency and every output are unchanged. In the layout of the unit alone
+(``make pnr UNIT=ldn_policy``) the lookup paths now have this setup slack at
+WC:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Setup slack, WC
+   * - Into the ``t - S`` sum (``compare_c10``)
+     - 302.4 ps
+   * - Into any compare sum
+     - 265.0 ps
+   * - From ``start_c9`` into a window start sum
+     - 381.6 ps
+   * - Into any window start sum
+     - 262.8 ps
+   * - Into any stage 8 part
+     - 253.5 ps
+   * - Into the stage 11 registers of the window select
+     - 196.9 ps
+
+The worst setup path of the unit is now in the sweeper's gate pass
+(``gate_now`` into ``now_diff_lo_a``). A formal comparison of the lookup
+before and after the change, at one and three tiers, with the RAM read data
+free in every cycle and both sides started from cleared registers, proved
+every output and every RAM port equal in every cycle. The figures of the
+whole design are in *Loden-RL implementation*, section *Results*.
