@@ -269,6 +269,15 @@ whole-design layout is therefore listed as missed after these two runs, with
 the best figures of a finished run, -331.4 ps of setup at WC and -0.8 ps of
 hold at BC. The routed netlist was not checked for equivalence.
 
+The stage 9 part of each lookup sum, which synthesis had built as one ripple
+chain of 48 bits, is now added in four kept 12-bit blocks for both carries
+in (see *Policy unit*, section *Verification*). In the layout of
+``ldn_policy`` alone (``make pnr UNIT=ldn_policy``) the ``t - S`` sum into
+``compare_c10`` now meets with 302.4 ps to spare at WC, against 64.0 ps
+before, and every lookup sum meets with at least 253.5 ps.
+``make pnr-full`` has not been run on this change, so its margin against the
+distances of the whole floorplan is not measured.
+
 Sign-off units
 ~~~~~~~~~~~~~~
 
@@ -756,17 +765,19 @@ Sign-off units
 Measured with ``make pnr`` (or ``make pnr UNIT=<unit>``). Cells and the
 estimate slack are those of the unit's synthesis, slacks are in ps, and the
 times are each step's wall time on a shared eight-core machine. The rows of
-``ldn_ingress``, ``ldn_policy`` and ``ldn_stats`` were measured on the present
-revision with ``make pnr UNIT=<unit>`` and ``PNR_THREADS=2`` on a machine
-loaded about twelve deep, so their times are long. ``ldn_ingress`` holds the
-gate compare as a four-way tree into the two registers by the port,
-``ldn_policy`` adds the low 16 bits of each lookup sum in stage 8 and the
-rest in stage 9, and ``ldn_policy`` and ``ldn_stats`` share the carry-select
-adder of ``rtl/common``. The shared adder left the logic of ``ldn_stats``
-unchanged, and its setup slack at WC still fell from 225.9 ps to 166.0 ps,
-on the high-half add. The row of ``ldn_ctr_bank`` was measured with the
-timing fixes of *Full design* and *Whole-design layout*, with ``make
-pnr UNIT=<unit>`` and ``PNR_THREADS=3``. The rows of ``ldn_ctr_path``, which
+``ldn_ingress`` and ``ldn_stats`` were measured on the present revision with
+``make pnr UNIT=<unit>`` and ``PNR_THREADS=2`` on a machine loaded about
+twelve deep, so their times are long. ``ldn_ingress`` holds the gate compare
+as a four-way tree into the two registers by the port, and ``ldn_policy``
+and ``ldn_stats`` share the carry-select adder of ``rtl/common``. The row of
+``ldn_policy`` was measured on the present revision, where the lookup adds
+the low 16 bits of each sum in stage 8 and the other 48 in stage 9 in four
+kept 12-bit blocks, with ``make pnr UNIT=ldn_policy PNR_THREADS=3``. The
+shared adder left the logic of ``ldn_stats`` unchanged, and its setup slack
+at WC still fell from 225.9 ps to 166.0 ps, on the high-half add. The row
+of ``ldn_ctr_bank`` was measured with the timing fixes of *Full design* and
+*Whole-design layout*, with ``make pnr UNIT=<unit>`` and
+``PNR_THREADS=3``. The rows of ``ldn_ctr_path``, which
 holds the retry unit, and of ``ldn_retry`` alone were measured on the present
 revision with ``make pnr UNIT=<unit>`` and ``PNR_THREADS=2``,
 ``ldn_ctr_path`` with its synthesis at the full effort. ``ldn_retry`` is not
@@ -817,15 +828,15 @@ routed netlist is proved equivalent to its RTL.
      - 109 s
      - 324 s
    * - ``ldn_policy``
-     - 44,068
+     - 49,560
      - 77
-     - 32
-     - 64.0
-     - 23.4
-     - 612.3
-     - 5.0
-     - 54 s
-     - 483 s
+     - 23
+     - 78.3
+     - 38.6
+     - 658.2
+     - 4.3
+     - 32 s
+     - 210 s
    * - ``ldn_ctr_bank`` (8,192 entries)
      - 74,850
      - 32
