@@ -3007,6 +3007,39 @@ proved M013 equivalent again. With the phase, a seed of the bench takes
 about 1.5 s instead of 0.9 s in the simulator and 5 s instead of 1.7 s under
 Verilator.
 
+Two-stage adder rows
+~~~~~~~~~~~~~~~~~~~~
+
+Rows M058 to M060 were drawn by ``dv/mutants/draw.sh`` on the lines that the
+two-stage adder of the policy lookup (``ldn_staged_adder``) added, with the
+revision before it as the base, and committed before they ran. The changed
+lines of ``ldn_policy_lookup`` hold no fault of the operator list, so no row
+was drawn there. A run of ``dv/mutants/run.sh M058 M059 M060`` gave these
+results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Result
+   * - M058
+     - One more pass of the block loop
+     - Survives, proved equivalent (``dv/mutants/equiv/M058.eqy``): the extra
+       pass writes only past the end of the block sums, the carries and the
+       high part
+   * - M059
+     - The carry in of each block cast to ``BLOCK_W - 1`` bits instead of
+       ``BLOCK_W + 1``
+     - Survives, proved equivalent (``dv/mutants/equiv/M059.eqy``): the cast
+       holds one bit either way, and the add widens it with zeros
+   * - M060
+     - The top bit of the first operand of every block sum set
+     - Killed by ``ldn_policy``
+
+The proof of M059 was also run on a copy that carried the fault of M060, and
+failed there on the block sums.
+
 History of the table
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -3036,6 +3069,7 @@ Before the exact drain, M003 was waived and M013 and M027 survived as known
 issues. The waiver of M003 was replaced by its proof, and M013 and M027 left
 the known issues when their proofs passed. With M040 the table held 40 rows,
 with the retry rows 46, with the time gate rows, less the two dropped, 48,
-and with the TCAM rows it holds 51. Two of them (M005 and M034) are waived. ``make mutants`` runs every row
-and ends with a line that counts the rows run, killed, proved equivalent,
-waived and failed.
+with the TCAM rows 51, with the gate register, lookup and shared adder rows
+55, and with the two-stage adder rows it holds 58. Two of them (M005 and
+M034) are waived. ``make mutants`` runs every row and ends with a line that
+counts the rows run, killed, proved equivalent, waived and failed.
