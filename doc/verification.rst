@@ -3010,11 +3010,11 @@ Verilator.
 Two-stage adder rows
 ~~~~~~~~~~~~~~~~~~~~
 
-Rows M058 to M060 were drawn by ``dv/mutants/draw.sh`` on the lines that the
+Rows M064 to M066 were drawn by ``dv/mutants/draw.sh`` on the lines that the
 two-stage adder of the policy lookup (``ldn_staged_adder``) added, with the
 revision before it as the base, and committed before they ran. The changed
 lines of ``ldn_policy_lookup`` hold no fault of the operator list, so no row
-was drawn there. A run of ``dv/mutants/run.sh M058 M059 M060`` gave these
+was drawn there. A run of ``dv/mutants/run.sh M064 M065 M066`` gave these
 results.
 
 .. list-table::
@@ -3023,21 +3023,21 @@ results.
    * - Row
      - Fault
      - Result
-   * - M058
+   * - M064
      - One more pass of the block loop
-     - Survives, proved equivalent (``dv/mutants/equiv/M058.eqy``): the extra
+     - Survives, proved equivalent (``dv/mutants/equiv/M064.eqy``): the extra
        pass writes only past the end of the block sums, the carries and the
        high part
-   * - M059
+   * - M065
      - The carry in of each block cast to ``BLOCK_W - 1`` bits instead of
        ``BLOCK_W + 1``
-     - Survives, proved equivalent (``dv/mutants/equiv/M059.eqy``): the cast
+     - Survives, proved equivalent (``dv/mutants/equiv/M065.eqy``): the cast
        holds one bit either way, and the add widens it with zeros
-   * - M060
+   * - M066
      - The top bit of the first operand of every block sum set
      - Killed by ``ldn_policy``
 
-The proof of M059 was also run on a copy that carried the fault of M060, and
+The proof of M065 was also run on a copy that carried the fault of M066, and
 failed there on the block sums.
 
 History of the table

@@ -1,4 +1,4 @@
-# Equivalence of mutant M058 to the design, run by dv/mutants/run.sh in the mutant's copy.
+# Equivalence of mutant M064 to the design, run by dv/mutants/run.sh in the mutant's copy.
 # The mutant's block loop runs once more. That pass writes only past the end of the block sums, the
 # carries and the high part, which an out-of-range write leaves untouched, so the adder's sum is
 # unchanged. The adder holds two registers, so depth 2 decides it.
