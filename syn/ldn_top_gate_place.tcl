@@ -1,11 +1,13 @@
 # Loden-RL time gate registers beside the request timestamp pins
 
-# Name the registers that take the gate compare. It runs from the timestamp pins with the
-# port's input budget, so the registers are fixed next to the pins before global placement,
-# which would otherwise pull them towards their loads deep in the ingress.
+# Name the registers at both ends of the gate compare, with the count of each. The compare
+# runs from the timestamp pins with the port's input budget, so the registers that take it
+# and the limit it reads are fixed next to the pins before global placement. Otherwise the
+# placer pulls the registers towards their loads and the compare towards the limit's driver.
 set gate_registers {
-  u_ingress.u_slot.gate_beat_q*
-  u_ingress.u_slot.tready_port_q*
+  u_ingress.u_slot.gate_beat_q* 1
+  u_ingress.u_slot.tready_port_q* 1
+  u_ingress.u_slot.gate_limit* 64
 }
 set timestamp_bits {184 247}
 set search_um 50.0
@@ -51,19 +53,21 @@ set target_y [expr {$y_sum / $pin_count}]
 puts [format "gate place: timestamp pins centred at %.2f %.2f um" \
   [expr {$target_x / $dbu}] [expr {$target_y / $dbu}]]
 
-# Find each register by its pattern, exactly once
+# Find the registers of each pattern, exactly as many as named
 set registers {}
-foreach pattern $gate_registers {
+foreach {pattern count} $gate_registers {
   set found [get_cells -quiet $pattern]
-  if {[llength $found] != 1} {
-    error "gate place: $pattern matches [llength $found] instances, expected exactly one"
+  if {[llength $found] != $count} {
+    error "gate place: $pattern matches [llength $found] instances, expected $count"
   }
-  set name [get_full_name $found]
-  set inst [$block findInst $name]
-  if {$inst eq "NULL"} {
-    error "gate place: instance $name not found in the layout"
+  foreach cell $found {
+    set name [get_full_name $cell]
+    set inst [$block findInst $name]
+    if {$inst eq "NULL"} {
+      error "gate place: instance $name not found in the layout"
+    }
+    lappend registers $inst
   }
-  lappend registers $inst
 }
 
 # Collect the fixed cells and blockages that the registers must not overlap
