@@ -165,10 +165,12 @@ module ldn_csr_checker
       child_rvalid & child_rready
   ) == read_oldest;
 
-  // Nothing is accepted or answered in reset
+  // Nothing is accepted or answered in reset. The top level closes the ports, so the decoder's
+  // own ready and valid outputs may be high while it is in reset.
   a_quiet_in_reset :
   assert property (@(posedge clk)
-    !rst_n |-> !s_awready && !s_wready && !s_arready && !s_bvalid && !s_rvalid);
+    !rst_n |-> !(s_awvalid && s_awready) && !(s_wvalid && s_wready) && !(s_arvalid && s_arready)
+      && !(s_bvalid && s_bready) && !(s_rvalid && s_rready));
 
   // Upstream responses hold until taken
   a_b_stable :

@@ -61,9 +61,10 @@ module ldn_ingress_checker
 
   assign beat = s_req_tdata;
 
-  // No transfer while in reset
+  // No transfer while in reset. The top level closes the port, so the unit's own TREADY may be
+  // high while it is in reset.
   a_no_accept_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_req_tready);
+  assert property (@(posedge clk) !rst_n |-> !(s_req_tvalid && s_req_tready));
 
   // TREADY comes from its register alone
   a_tready_registered :

@@ -52,6 +52,7 @@ module ldn_top_checker
 
   logic      [      EDGE_W-1:0] high_edges;
   logic      [RESET_STAGES-1:0] low_history;
+  logic                         low_before = 1'b0;
   logic                         closed;
   logic                         bready_closed;
   req_beat_t                    beat;
@@ -75,8 +76,15 @@ module ldn_top_checker
     low_history <= {low_history[RESET_STAGES-2:0], !rst_n};
   end
 
-  assign closed        = !rst_n || high_edges < EDGE_W'(OPEN_EDGE);
-  assign bready_closed = !rst_n || high_edges <= EDGE_W'(OPEN_EDGE);
+  // Note rst_n low at the edge before. It starts clear, because the outputs at the first edge
+  // of a power-up come from no known state.
+  always_ff @(posedge clk) begin
+    low_before <= !rst_n;
+  end
+
+  // The first edge that samples rst_n low still shows the outputs from before it
+  assign closed        = rst_n ? high_edges < EDGE_W'(OPEN_EDGE) : low_before;
+  assign bready_closed = rst_n ? high_edges <= EDGE_W'(OPEN_EDGE) : low_before;
 
   // Reset held for the minimum
   a_reset_length :

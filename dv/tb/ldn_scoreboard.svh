@@ -223,7 +223,9 @@ class ldn_scoreboard;
   function void sample ();
     if (!vif.rst_n) begin
       high_edges = 0;
-      check_closed();
+
+      // The outputs show the state before the first low edge, whose handshakes neither side makes
+      if (in_reset) check_closed();
       if (!in_reset) begin
         resets++;
         clear();
