@@ -71,6 +71,28 @@ class ldn_axil_driver;
     my_epoch = epoch;
     aw_items.push_back(item(addr, data));
     w_items.push_back(item(addr, data));
+    wait_write(id, my_epoch, resp, completed);
+  endtask
+
+  // Write with the AW and W delays given, in cycles before each is presented
+  task write_timed(input logic [15:0] addr, input logic [31:0] data, input int unsigned aw_delay,
+                   input int unsigned w_delay, output logic [1:0] resp, output bit completed);
+    axil_item_t  entry;
+    int unsigned id;
+    int unsigned my_epoch;
+    id = writes_issued++;
+    my_epoch = epoch;
+    entry.addr = addr;
+    entry.data = data;
+    entry.delay = aw_delay;
+    aw_items.push_back(entry);
+    entry.delay = w_delay;
+    w_items.push_back(entry);
+    wait_write(id, my_epoch, resp, completed);
+  endtask
+
+  task wait_write(input int unsigned id, input int unsigned my_epoch, output logic [1:0] resp,
+                  output bit completed);
     while (epoch == my_epoch && writes_done <= id) @(posedge vif.clk);
     completed = epoch == my_epoch;
     resp = completed ? write_resp[id] : 2'bxx;

@@ -22,6 +22,7 @@ package ldn_test_pkg;
   `include "ldn_test_scrub_gate.svh"
   `include "ldn_test_tcam.svh"
   `include "ldn_test_idle_tdata.svh"
+  `include "ldn_test_reset_phase.svh"
   `include "ldn_test_traffic.svh"
 
 endpackage

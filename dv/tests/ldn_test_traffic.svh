@@ -1,6 +1,6 @@
 // Random traffic and measured targets
 
-class ldn_tests extends ldn_test_idle_tdata;
+class ldn_tests extends ldn_test_reset_phase;
 
   localparam int THROUGHPUT_REQUESTS = 100000;
   localparam int WARM_UP_REQUESTS = 2000;
@@ -617,6 +617,11 @@ class ldn_tests extends ldn_test_idle_tdata;
       "tcam_registers": test_tcam_registers();
       "tcam_reset": test_tcam_reset();
       "tready_idle_tdata": test_tready_idle_tdata();
+      "reset_register_write": test_reset_register_write();
+      "reset_register_read": test_reset_register_read();
+      "reset_request_stream": test_reset_request_stream();
+      "reset_host_burst": test_reset_host_burst();
+      "reset_decision_held": test_reset_decision_held();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
