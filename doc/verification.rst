@@ -603,6 +603,39 @@ fails.
        write presented in the cycle after edge 1 and accepted at edge 2, and
        traffic again.
      -
+   * - ``reset_register_write``
+     - A write with AW two or three cycles ahead of W, and one with W ahead
+       of AW, reset at every edge from the first handshake to three edges
+       after the second, at 8, 16 and 30 edges after the second, and at the
+       write response. The written register (``CTRL``, ``IRQ_ENABLE`` or
+       ``POL_LIMIT``) reads its reset value afterwards, and the write
+       completes at the manager only when its response came before the reset
+       edge. In every third round a read and a write presented from the rise
+       of ``rst_n`` must be accepted at edge 2, also in the read test.
+     -
+   * - ``reset_register_read``
+     - Two reads, reset at every edge from the first AR to six edges after it
+       and at the first read response, with ``rready`` high 30 % of cycles
+       and always high.
+     -
+   * - ``reset_request_stream``
+     - A stream at full rate, reset at its first beat and 1, 2, 20, 39 to 42,
+       100, 300 and two random counts of edges after it, so that the reset
+       edge meets a beat while no decision has left and a beat together with
+       a decision.
+     -
+   * - ``reset_host_burst``
+     - Records on a host that answers after 100 to 400 cycles, reset at an
+       AW, a W beat or a B handshake on the host port, or 1 to 60 edges after
+       an AW. Some rounds use a ring of 8 records, so the drop interrupt is
+       high at the reset edge.
+     -
+   * - ``reset_decision_held``
+     - The sink stopped, reset 0 to 120 edges after the first decision is
+       shown, with the decision held or taken at the reset edge, and with the
+       decision queue not yet full or full. After power-up and after every
+       reset, exactly 64 requests are accepted while the sink is stopped.
+     -
    * - ``counter_access``
      - Counter read by key in every tier, absent keys, a key on the default
        entry, clear and read again, and reads ordered with traffic.
@@ -1339,7 +1372,30 @@ mid-traffic, and with an access in the first cycle in which the
 specification allows one. Edge 0 is the first rising edge that samples
 ``rst_n`` high, so after ``rst_n`` the first allowed handshake is at edge 2.
 Beside these tests, the scoreboard and ``ldn_top_checker`` check the closed
-ports at every reset of every run.
+ports at every reset of every run. The first edge that samples ``rst_n`` low
+still shows the outputs from before it, so both check from the edge after it.
+
+The tests ``reset_register_write``, ``reset_register_read``,
+``reset_request_stream``, ``reset_host_burst`` and ``reset_decision_held``
+pull ``rst_n`` so that its first low edge falls a chosen number of edges
+after a handshake, at the handshake itself included, and hold it for two to
+six edges. A port monitor in these tests checks the following:
+
+- every valid and ready output is low from the edge after the first low edge
+  through edge 1;
+- until a read of ``STATUS`` shows ``init_done``, a write or read response
+  comes only for an access made after the ports opened, and
+  ``s_req_tready``, ``m_dec_tvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``
+  and ``irq`` stay low;
+- no decision of a request sent before the reset is shown afterwards.
+
+After each reset the block is set up as after power-up and the same 300
+requests are sent at full rate. Their decisions, tag aside, and the cycles
+with ``s_req_tready`` low must equal those after power-up, besides the
+scoreboard's comparison with the restarted model. Each test names the phase
+that every reset edge met (for example "W before AW, only the first taken"
+or "decision taken, queue full") and fails if a phase in its list was never
+met.
 
 .. list-table::
    :header-rows: 1
@@ -1354,6 +1410,8 @@ ports at every reset of every run.
      - ``reset_traffic`` (ten edges, with requests, decisions and register
        reads in flight), ``reset_dma`` (six edges, with record bursts owed a
        response) and ``burst_reset`` (six edges, with W beats half sent).
+       The five phase tests above (two to six edges, at and around every
+       handshake).
      - ``reset_traffic``: a read and a write presented as ``rst_n`` rises
        must wait through edges 0 and 1 and be accepted at edge 2.
        ``burst_reset``: a read and a write presented in the cycle after edge
