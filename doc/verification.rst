@@ -1392,10 +1392,16 @@ six edges. A port monitor in these tests checks the following:
 After each reset the block is set up as after power-up and the same 300
 requests are sent at full rate. Their decisions, tag aside, and the cycles
 with ``s_req_tready`` low must equal those after power-up, besides the
-scoreboard's comparison with the restarted model. Each test names the phase
-that every reset edge met (for example "W before AW, only the first taken"
-or "decision taken, queue full") and fails if a phase in its list was never
-met.
+scoreboard's comparison with the restarted model.
+
+Whether the block ignores a transfer at the first low edge cannot be seen at
+the ports, because every unit enters reset two edges later and the
+initialization pass clears every table. The tests therefore check that
+nothing of such a transfer shows afterwards, and that the testbench counts
+it as not made (a register access completes at the manager only when its
+response came before the reset edge). Each test names the phase that every
+reset edge met (for example "W before AW, only the first taken" or "decision
+taken, queue full") and fails if a phase in its list was never met.
 
 .. list-table::
    :header-rows: 1

@@ -684,7 +684,7 @@ class ldn_test_reset_phase extends ldn_test_idle_tdata;
                  ));
   endtask
 
-  // Decisions held by TREADY low, reset while one is shown
+  // Decisions held by m_dec_tready low, reset while one is shown
   task test_reset_decision_held();
     int holds[$];
     power_up();
@@ -709,7 +709,7 @@ class ldn_test_reset_phase extends ldn_test_idle_tdata;
         end
         take_snapshot();
 
-        // Find the first decision shown, then let the sink take one at the reset edge
+        // Find the first decision shown, wait, and let the sink take the one at the reset edge
         do begin
           @(negedge env.vif.clk);
           #200ps;
