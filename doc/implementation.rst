@@ -277,8 +277,75 @@ in (see *Policy unit*, section *Verification*). In the layout of
 ``ldn_policy`` alone (``make pnr UNIT=ldn_policy``) the ``t - S`` sum into
 ``compare_c10`` now meets with 302.4 ps to spare at WC, against 64.0 ps
 before, and every lookup sum meets with at least 253.5 ps.
-``make pnr-full`` has not been run on this change, so its margin against the
-distances of the whole floorplan is not measured.
+
+Registered ports
+^^^^^^^^^^^^^^^^
+
+Every output port is now driven from registers, and ``make elab`` checks in
+every build that no input reaches an output through logic alone. Each port
+group (request, decision, register port, host memory port, ``irq``) has its
+own open register in ``ldn_reset``, which synthesis keeps apart from the
+others. The taken side of every port is the open register ANDed with
+``rst_n``, so ``rst_n`` still reaches registers inside the block within the
+input budget, but no output. The layout of ``ldn_ingress`` (``make pnr
+UNIT=ldn_ingress``) meets with 204.7 ps of setup at WC and that of
+``ldn_csr`` (``make pnr UNIT=ldn_csr``) with 536.4 ps, worst from the read
+queue of the decoder to ``s_axil.rvalid``.
+
+The first whole-design run on this revision (``make pnr-full``, 838,784
+cells, 239 macros, the synthesis at the default effort meeting the estimate
+by 30 ps) ran to its end in 62.5 minutes on three threads of the shared
+machine, beside the test runs. It is the registered ports with the stage-9
+lookup add of the revision before, and the gate flag and port TREADY fixed by
+the timestamp pins. Every net is routed with no router violation, and hold
+is met at both corners:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Setup
+     - Hold
+   * - WC
+     - -31.3 ps
+     - 34.9 ps
+   * - BC
+     - 485.7 ps
+     - 7.1 ps
+
+The one miss is setup at WC, from the timestamp pins through the gate compare
+into ``tready_port_q`` (990.7 ps in cells, 148.6 ps in wires). After the
+clock tree that path stood at -348.6 ps, with the register port outputs next
+(``s_axil_rvalid`` -132.6 ps, ``s_axil_bvalid`` -130.0 ps, ``s_axil_wready``
+-117.3 ps), which are now register-to-port paths from the decoder and were
+repaired in the global route. The path from the compare into the register
+took 15 repeaters between the pins and the compare, because the placer had
+pulled the compare cone towards ``gate_limit``.
+
+The routed netlist of that run was given to the equivalence check (``tools/``
+gives the command) with a synthesis of the same revision run again with
+equivalence data, which produced a netlist identical to the one laid out. The
+check gave no answer after 2,133 s: it found no partner for 26,666 registers
+and stopped on its time and memory share, so the routed netlist of the whole
+design is not proved equal to the RTL. Only the routed netlists of the
+sign-off units are.
+
+The second run adds the split stage-9 add and also fixes the 64 registers
+of ``gate_limit`` beside the timestamp pins, so that the compare cone is
+placed there. Its synthesis at the default effort missed the estimate by 7
+ps in the sweeper (``now_diff_lo_a`` of ``ldn_policy_advance``), which stops
+``make pnr-full`` before the layout, so it was run at the high effort
+(``make pnr-full SYNTH_EFFORT=high``), which met. Its clock tree stood at
+-345.3 ps at WC (total -32,517 ps), again worst into ``tready_port_q``, with
+two repeaters instead of 15 between the pins and the compare and the 66 fixed
+registers spread over 43 um of rows below the pins. Its global route then failed with congestion (743,934
+tracks of overflow on 399,988 gcell edges), worst at (142.5, 774.1) um, and
+reported 11,714 nets crossing the left strip of the die (x below 321 um),
+where 70 statistics macros had been placed. The run stopped there, after 21
+minutes of global route, so it gives no routed figure.
+
+After these two runs the whole-design layout is listed as missed, with the
+figures of the first run, -31.3 ps of setup at WC with every other check met.
 
 Sign-off units
 ~~~~~~~~~~~~~~
@@ -443,31 +510,36 @@ Full design
 
    * - Figure
      - ``make synth`` (65,536 entries, high effort)
-     - ``make gate``, synthesis (8,192 entries)
+     - ``make pnr-full SYNTH_EFFORT=high``, synthesis (8,192 entries), which ``make gate`` runs
    * - Cells
-     - 829,452
-     - 836,221
+     - 833,917
+     - 828,413
    * - Registers
-     - 188,503
-     - 187,619
+     - 188,722
+     - 187,887
    * - Macros
      - 527
      - 239
    * - Area, all cells (um²)
-     - 1,851,734
-     - 827,728
+     - 1,852,192
+     - 827,795
    * - Area, macros (um²)
      - 1,727,569
      - 703,869
    * - Setup slack, layout estimate
-     - 37 ps
-     - 15 ps
+     - 2 ps
+     - 8 ps
    * - Latest path of the estimate
-     - ``ldn_retry``, ``wait_q`` to ``longest_q``
-     - ``ldn_interp``, ``cost_prod_q`` to ``term4_q``
+     - ``ldn_retry``, ``window_q`` to ``wk_part_q``
+     - ``ldn_interp``, ``cost_q`` to ``cost_prod_q``
    * - Setup slack, netlist
-     - -311 ps
-     - -251 ps
+     - -409 ps
+     - -340 ps
+
+These figures are of the revision with the registered ports and the split
+stage-9 lookup add. At the default effort the build at 8,192 entries missed
+the estimate by 7 ps in the sweeper (``now_diff_lo_a``), and with the
+registered ports alone it met by 30 ps (838,784 cells).
 
 With the gate compare tree, the kept levels and the split lookup adds, the
 build at 65,536 entries missed the clock by 5 ps in the layout estimate at
@@ -930,13 +1002,10 @@ The row above is the layout of the present revision, which meets both.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-Measured with ``make gate`` on the synthesized netlist of ``make
-pnr-full`` (default build, 8,192 entries, 682,765 cells, 239 macros) of the
-revision before the timing fixes of the counter bank and the statistics sum,
-synthesized at the full effort. Time is the wall time of each run on a shared
-eight-core machine. The target reused the netlist that ``make pnr-full`` had
-just synthesized. The netlist of the present revision at the default effort
-has not been run.
+Measured with ``make gate`` on the synthesized netlist of ``make pnr-full
+SYNTH_EFFORT=high`` (default build, 8,192 entries, 828,413 cells, 239 macros)
+of the revision with the registered ports and the split stage-9 lookup add.
+Time is the wall time of each run on a shared eight-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -946,28 +1015,31 @@ has not been run.
      - Cycles checked after reset
      - Time
    * - ``smoke-zero``
-     - Passed, 9 decisions checked exactly, latency 40 cycles
-     - 9,477
-     - 76 s
+     - Passed, 10,148 checks, no failure
+     - 9,476
+     - 25 s
    * - ``smoke-x``
      - Passed, no unknown control output
-     - 9,477
-     - 68 s
+     - 9,476
+     - 31 s
 
 Not run
 -------
 
 * The routed netlist of the whole design (``make pnr-full``) has not been
-  proved equal to the RTL. Only the routed netlists of the sign-off units
-  have.
+  proved equal to the RTL. The equivalence check gave no answer on it (see
+  *Registered ports*). Only the routed netlists of the sign-off units have
+  been proved.
 * The logic of ``ldn_top`` itself (the reset pipeline, the port gates, the
   ORs into the initialization and hold terms) and the paths between units
   are timed only by the synthesis estimate of the whole design and by the
   whole-design layout, which meets setup on them.
 * The gate-level runs cover the test ``smoke`` with seed 1 on the default
   build only, with zero delays and no annotated timing.
-* ``make pnr-full`` and ``make gate`` have not been run on the present
-  revision, only the synthesis that both of them start with.
+* The second ``make pnr-full`` run on the present revision stopped at its
+  global route (see *Registered ports*), so the present RTL has no routed
+  whole-design figure. The first run, on the registered ports without the
+  split stage-9 add, was routed to its end.
 * ``ldn_commit`` alone was not laid out. It is laid out as part of
   ``ldn_ctr_path``.
 * Synthesis does not time hold. Hold is checked only in layout.
