@@ -58,8 +58,7 @@ change with the checks it passed and the figures measured on it.
 - AXI4-Lite register port with ordered responses and indirect access to
   every table. The C register header is `include/ldn_regs.h`.
 - One synchronous reset, taken through a two-register pipeline with one copy
-  per unit. Every port is closed from the cycle in which `rst_n` falls until
-  the second rising edge after the first edge that samples it high.
+  per unit. The ports are closed while the units are in reset.
 - Build options for one to three tiers (`NUM_TIERS`) and for leaving out the
   event engine (`LDN_NO_EVENT`) or the statistics (`LDN_NO_STATS`).
 
@@ -79,8 +78,7 @@ for each.
   the request's timestamp plus the wait would pass 2^64 - 1. The decision
   latency became 40 cycles (26 in release 1.0). `VERSION` 1.2, `CONFIG`
   bit 10.
-- A registered request handshake. `s_req_tready` is a register, and no input
-  but `rst_n` reaches an output through logic alone. A beat 1 ms or more
+- A registered request handshake. `s_req_tready` is a register. A beat 1 ms or more
   beyond the last sweeper pass (a gate beat) is accepted like any other and
   is followed by a hold of 4,120 cycles, in which the sweeper runs one pass.
 - Wildcard classification in a TCAM of 256 entries, looked up after the
@@ -88,6 +86,13 @@ for each.
   `VERSION` 1.3, `CONFIG` bit 11.
 - The time gate compare built as a kept tree into two registers that the
   layout places beside the timestamp pins. Nothing changes at the ports.
+- Every output port driven from registers, with no combinational path from
+  any input, `rst_n` included. Each port group has its own open register,
+  which closes its ports at the first edge that samples `rst_n` low. A
+  transfer at that edge is made on neither side, and the ports open at the
+  second rising edge after the first edge that samples `rst_n` high. The
+  policy lookup adds the upper part of each sum in four kept blocks. Nothing
+  else changes at the ports or in the registers.
 
 ## Ports
 
@@ -131,7 +136,7 @@ checks.
 |---|---|
 | `make lint` | Verilator and slang on every shipped build, the register header and testbench map against the specification, and a check that every top-level test and build keeps a row marked `sim`. |
 | `make test` | Every unit test in the simulator and under Verilator, every row of `dv/tests/tests.list` under Verilator and the rows marked `sim` in the simulator, with every checker bound. |
-| `make elab` | Synthesis lint of every shipped build, and a check that no input but `rst_n` reaches an output through logic alone. |
+| `make elab` | Synthesis lint of every shipped build, a check that no input reaches an output through logic alone, and a check that this check finds paths planted in a copy. |
 | `make coverage` | Line and branch coverage and the cover points, from the Verilator runs of `make test`. |
 | `make formal` | The SymbiYosys proofs. |
 | `make mutants` | The mutant table, each row against its test. |
@@ -178,12 +183,12 @@ targets are given for comparison.
 | Time gate hold after a gate beat | one sweeper pass | 4,120 cycles from the cycle after the gate beat, on every gate beat | `make test` (`time_gate` and every `gate_*` test) | `799a1ec` |
 | Decisions per cycle, timestamps 1 us apart (faster than real time) | none, reported | 0.1953, 19 holds of 4,120 cycles in 20,000 beats | `make test` (`gate_replay`) | `799a1ec` |
 | Record throughput in a denial storm, host accepting every beat | one W beat per cycle | 1.0000 in the default and one-tier builds | `make test` (`burst_storm`) | `799a1ec` |
-| Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate at the high synthesis effort, 37 ps to spare (missed by 5 ps at the default effort) | `make synth` | `317795b` |
-| Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate at the default synthesis effort, 15 ps to spare | `make pnr-full` (its synthesis step, which `make gate` shares) | `317795b` |
-| Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass in their last layouts, worst setup 64.0 ps (WC, `ldn_policy`), worst hold 5.0 ps (BC, `ldn_policy`) | `make pnr` | `317795b` (`ldn_ingress`, `ldn_policy`, `ldn_stats`), `c26fe9b` (`ldn_classify`), `8be82d5` (`ldn_ctr_bank`, `ldn_ctr_path`), `ae698d1` (`ldn_csr`), `df3097b` (`ldn_event`, `ldn_fifo`) |
+| Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate at the high synthesis effort, 2 ps to spare | `make synth` | `98f56cc` |
+| Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate at the high synthesis effort, 8 ps to spare (missed by 7 ps at the default effort) | `make pnr-full SYNTH_EFFORT=high` (its synthesis step, which `make gate` shares) | `98f56cc` |
+| Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass in their last layouts, worst setup 78.3 ps (WC, `ldn_policy`), worst hold 4.3 ps (BC, `ldn_policy`) | `make pnr` | `98f56cc` (`ldn_ingress`, `ldn_csr`, `ldn_policy`), `317795b` (`ldn_stats`), `c26fe9b` (`ldn_classify`), `8be82d5` (`ldn_ctr_bank`, `ldn_ctr_path`), `df3097b` (`ldn_event`, `ldn_fifo`) |
 | Routed netlists equal to the RTL | every sign-off unit | all nine proved equivalent, each in the layout of the row above | `make pnr` | as above |
-| Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` | `0d6156d` |
-| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | missed. On the present RTL two runs reached the clock tree at -253.1 ps of setup at WC and were stopped there. The best finished runs routed every net with no router violation and gave -331.4 ps of setup at WC and -0.8 ps of hold at BC. | `make pnr-full` | `317795b` (present RTL), `8be82d5` (setup), `c26fe9b` (hold) |
+| Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` | `98f56cc` |
+| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | missed by 31.3 ps of setup at WC. Every net routed with no router violation, hold met at both corners (34.9 ps WC, 7.1 ps BC) and setup at BC (485.7 ps), worst from the timestamp pins through the gate compare. A second run on the present RTL stopped at its global route with congestion. The routed netlist is not proved equal to the RTL (the equivalence check gave no answer). | `make pnr-full` | `6ce936e` (routed), `98f56cc` (stopped) |
 | Line and branch coverage of `rtl/` | 90% | 99.8% of lines (3,597 of 3,605), 100.0% of branches (918 of 918) | `make coverage` | `c26fe9b` |
 | Cover points of the test plan | every point hit or waived with its reason | 127 of 128 hit, the other one waived with its reason | `make coverage` | `c26fe9b` |
 | Formal proofs | every proof passes | all pass, and `ldn_gate_compare`, added since, passes | `make formal` | `c26fe9b`, `317795b` (`ldn_gate_compare`) |
@@ -191,9 +196,7 @@ targets are given for comparison.
 | Murphi models | no error | both pass | `make model` | `df3097b` |
 
 The sign-off units have the same logic now as in their layouts, except
-`ldn_csr`, whose `VERSION`, `CONFIG` and classification window constants
-changed with the TCAM after its layout, and `ldn_classify`, which lost one
-bare alias. The synthesis and layout figures are detailed in
+`ldn_classify`, which lost one bare alias. The synthesis and layout figures are detailed in
 `doc/implementation.rst`, and the tests, coverage and mutants in
 `doc/verification.rst`.
 
@@ -201,11 +204,8 @@ bare alias. The synthesis and layout figures are detailed in
 
 `dv/known_issues.txt` holds the known failing tests and missed targets, one
 a line with its reason. It lists one miss, the whole-design layout (`make
-pnr-full`, 8,192 entries). Its two finished runs, with the registered
-handshake and then with the TCAM, routed every net with no router violation
-and missed setup at WC (-331.4 ps and -405.0 ps), worst from the timestamp
-pins through the time gate compare. They missed hold at BC on 42 ends and
-then on one end (-0.8 ps, a static macro pin of `ldn_policy`). With the compare tree and its registers fixed by the pins,
-two runs on the present RTL reached the clock tree at -253.1 ps of setup at
-WC and were stopped before routing. Every sign-off unit meets timing in its
-own layout.
+pnr-full`, 8,192 entries). With the registered ports its first run routed
+every net with no router violation and met every check but setup at WC, which
+it missed by 31.3 ps from the timestamp pins through the time gate compare.
+Its second run, on the present RTL, stopped at the global route with
+congestion. Every sign-off unit meets timing in its own layout.
