@@ -8,6 +8,71 @@ with the make target that measured it. A revision is named by the commits
 that recorded its figures, with their date. The README gives the figures of
 the present revision.
 
+Registered ports
+----------------
+
+RTL of ``98f56cc`` (2026-12-23). The whole-design layout that ran to its end
+is of ``6ce936e``, the same ports without the split stage-9 add.
+
+Every output port is driven from registers, and no input reaches an output
+through logic alone, ``rst_n`` included. ``ldn_reset`` holds one open register
+per port group (request, decision, register port, host memory port and
+``irq``). A group closes at the first edge that samples ``rst_n`` low and
+opens with the units, at the second rising edge after the first edge that
+samples ``rst_n`` high. The taken side of each port is its open register
+ANDed with ``rst_n``, so a transfer at the first low edge is made on neither
+side. The units no longer gate their port-facing readies and valids with
+their own reset. The policy lookup adds the upper 48 bits of each sum in
+stage 9 as four kept 12-bit blocks for both carries in, through one two-stage
+adder module shared by the window start and compare sums. Nothing else
+changes at the ports or in the registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Make target
+     - Result
+   * - No input reaches an output in any build, with no allowance, and the
+       check finds paths planted in a copy (an input and ``rst_n``)
+     - ``make elab``
+     - Passes in all four builds, and the planted row passes only when both
+       planted paths are reported.
+   * - Reset at every phase of traffic on every port: a register write with
+       AW before W and W before AW, reads in flight, a full-rate request
+       stream, a record burst with B outstanding, a decision held by TREADY
+       low
+     - ``make test`` (``reset_register_write``, ``reset_register_read``,
+       ``reset_request_stream``, ``reset_host_burst``,
+       ``reset_decision_held``)
+     - Pass in both simulators, and each check fails on a forced fault in a
+       copy of the testbench.
+   * - The split lookup add against the lookup before it
+     - A miter of the two lookups in SymbiYosys, 1 and 3 tiers, run from a
+       scratch folder and not kept in the repository
+     - Proved by k-induction, and fails on two planted faults.
+   * - Mutant rows drawn on the changed lines (M058 to M066)
+     - ``make mutants``
+     - M058 to M063 and M066 killed, M064 and M065 proved equivalent.
+   * - Sign-off layouts of the changed units
+     - ``make pnr UNIT=ldn_ingress``, ``UNIT=ldn_csr``, ``UNIT=ldn_policy``
+     - ``ldn_ingress`` 204.7 and 39.1 ps (setup and hold at WC), 464.1 and
+       13.0 ps (BC). ``ldn_csr`` 536.4 and 55.2 ps, 866.2 and 20.4 ps.
+       ``ldn_policy`` 78.3 and 38.6 ps, 658.2 and 4.3 ps. Every routed netlist
+       proved equivalent.
+   * - Full design at 65,536 entries
+     - ``make synth``
+     - Meets 575 MHz in the layout estimate at the high effort, 2 ps to spare
+       (833,917 cells).
+   * - Synthesized netlist at 8,192 entries, test ``smoke``
+     - ``make gate``
+     - Passes from zero and from X.
+   * - Whole design at 8,192 entries
+     - ``make pnr-full``
+     - On ``6ce936e``: every net routed, no router violation, -31.3 ps of
+       setup at WC into ``tready_port_q``, every other check met. On
+       ``98f56cc``: stopped at the global route with congestion.
+
 Time gate beside the pins
 -------------------------
 
