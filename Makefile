@@ -154,7 +154,6 @@ accuracy:
 
 # Line and branch coverage and cover points of every registered test under Verilator
 COVERAGE_INVENTORIES := $(BUILDS:%=coverage-inventory-%)
-COVERAGE_CTR_ENTRIES := 8192
 .PHONY: coverage coverage-databases fresh-coverage $(COVERAGE_INVENTORIES)
 
 coverage: coverage-databases $(COVERAGE_INVENTORIES)
@@ -167,19 +166,16 @@ coverage-databases: | fresh-coverage
 	@if dv/scripts/coverage_fresh.sh $(TESTS); then echo "coverage: databases of make test are current"; \
 	else $(MAKE) --no-print-directory test-verilator; fi
 
-# Each shipped build runs to time zero without a testbench, so that code no test reaches still
-# counts. The report discards its counts, which lets the build skip optimization and full tables.
-$(COVERAGE_INVENTORIES): coverage-inventory-%: | fresh-coverage
-	@$(CHECK) coverage inventory-$* -- sh -c 'mkdir -p build/coverage/inventory && \
-		OBJCACHE=$$(command -v ccache) CCACHE_DIR=$${CCACHE_DIR:-$$PWD/build/ccache} \
-		verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps -j $(JOBS) \
-		--coverage-line --coverage-user dv/coverage_waivers.vlt \
-		-GCTR_ENTRIES=$(COVERAGE_CTR_ENTRIES) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-		-F rtl/ldn_sim.f -F rtl/$*.f --top-module $(TOP) -Mdir build/coverage/inventory/$* -o $(TOP) && \
-		build/coverage/inventory/$*/$(TOP) +verilator+coverage+file+build/coverage/inventory/$*.dat'
+# The points of each shipped build come from the first database of its top-level runs under
+# make test, kept whether the run passed or not, so that code no test reaches still counts. The
+# test build holds the same design, and Verilator writes every point of it, hit or not.
+INVENTORY_BUILD = $(or $(patsubst ldn_%,%,$(filter ldn_%,$*)),default)
+
+$(COVERAGE_INVENTORIES): coverage-inventory-%: coverage-databases | fresh-coverage
+	@$(CHECK) coverage inventory-$* -- grep -q "rtl/" build/coverage/top/inventory/$(INVENTORY_BUILD).dat
 
 fresh-coverage:
-	@rm -rf build/results/coverage build/coverage/inventory/*.dat
+	@rm -rf build/results/coverage
 
 $(FRESH): fresh-%:
 	@rm -rf build/results/$*

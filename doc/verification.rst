@@ -2484,11 +2484,20 @@ The Verilator runs of ``make test`` are already built with ``--coverage-line
 testbench again. It runs the Verilator tests itself only when a test has no
 verdict or a source file changed after the last run started
 (``dv/scripts/coverage_fresh.sh``). A run that fails leaves no database and
-fails the target, unless ``dv/known_issues.txt`` lists it. Each shipped build
-(``ldn``, ``ldn_1tier``, ``ldn_no_event``, ``ldn_no_stats``) is also built
-without a testbench and stopped at time zero. Its counts are discarded, so it
-adds every line and branch of the design to the total, and code that no test
-elaborates counts as missed.
+fails the target, unless ``dv/known_issues.txt`` lists it. Verilator writes
+every point of a model to its database, hit or not, so the top-level runner
+keeps the first database of each shipped build (``ldn``, ``ldn_1tier``,
+``ldn_no_event``, ``ldn_no_stats``), whether its run passed or not, as the
+build's inventory in ``build/coverage/top/inventory/``. Its counts are
+discarded, so it adds every line and branch of the build to the total, and
+code that no run reached counts as missed even where the runs of that build
+failed. ``make coverage`` fails when a build has no inventory.
+
+The inventories were once compiled on their own, as ``ldn_top`` at 8,192
+entries without a testbench, in four more Verilator builds. The test builds
+hold the same design with the testbench around it, and on the databases of
+one ``make test`` the report came out the same line for line with either set
+of inventories.
 
 ``dv/scripts/coverage.py`` merges the databases with ``verilator_coverage`` and
 counts the files under ``rtl/`` only. The instances and parameter sets of one
@@ -2535,8 +2544,8 @@ Waivers
 
 Every line and branch exclusion is in ``dv/coverage_waivers.vlt``, a Verilator
 configuration file, and each carries its reason in the comment above it. The
-unit and inventory builds read it, and the report applies it again to every
-database, because the top-level runner builds without it. The only waiver
+unit builds read it, and the report applies it again to every database,
+because the top-level runner builds without it. The only waiver
 removes the simulation models of the PDK RAM macros (``rtl/sim/``), which
 synthesis keeps as black boxes. The ``default`` items of fully decoded state
 machines cannot be reached and are not waived, so they count as missed lines.
@@ -2616,9 +2625,8 @@ branch points, so the report has no row for it. The simulator counts no
 coverage, so its runs are not part of the figures. Toggle, expression and FSM
 coverage are not collected.
 
-With the databases of ``make test`` current, the target only builds the four
-inventories and merges, which took 238 s in that run of ``.ci/run`` on two
-cores.
+With the databases of ``make test`` current, the target only checks the four
+inventories and merges.
 
 Mutants
 -------

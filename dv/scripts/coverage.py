@@ -75,7 +75,7 @@ def percent(hit, total):
 def main():
     out = Path(sys.argv[1] if len(sys.argv) > 1 else "build/coverage").resolve()
     runs = sorted(out.glob("*/seed*.dat")) + sorted(out.glob("top/coverage/*.dat"))
-    inventories = sorted(out.glob("inventory/*.dat"))
+    inventories = sorted(out.glob("top/inventory/*.dat"))
     if not runs:
         print("FAIL no coverage database from any test")
         return 1

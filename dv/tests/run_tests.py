@@ -11,6 +11,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -147,9 +148,27 @@ def run_one(args, entry, out, binaries):
     closing = CLOSING_LINE.findall(text)
     passed = (code == 0 and bool(closing) and closing[-1][1] == "0"
               and not ASSERTION_FAILED.search(text))
+    database = out / "coverage" / f"{name}.dat"
+    if args.coverage and database.exists():
+        keep_inventory(out, entry["build"], database)
     if not passed:
-        (out / "coverage" / f"{name}.dat").unlink(missing_ok=True)
+        database.unlink(missing_ok=True)
     return entry, name, passed, code, time.time() - started, log
+
+
+INVENTORY_LOCK = threading.Lock()
+
+
+def keep_inventory(out, build, database):
+    """Keep the first database of each build, pass or fail, as the list of its coverage points.
+
+    Verilator writes every point of the model, hit or not, so make coverage counts the code of
+    the build that no run reached without building the design again.
+    """
+    inventory = out / "inventory" / f"{build}.dat"
+    with INVENTORY_LOCK:
+        if not inventory.exists():
+            shutil.copyfile(database, inventory)
 
 
 class Slots:
@@ -273,9 +292,10 @@ def main():
     out = pathlib.Path(args.out).resolve()
     (out / "logs").mkdir(parents=True, exist_ok=True)
     (out / "coverage").mkdir(parents=True, exist_ok=True)
+    (out / "inventory").mkdir(parents=True, exist_ok=True)
 
     # Drop the databases of an earlier run
-    for stale in (out / "coverage").glob("*.dat"):
+    for stale in [*(out / "coverage").glob("*.dat"), *(out / "inventory").glob("*.dat")]:
         stale.unlink()
 
     for build in {entry["build"] for entry in entries}:
