@@ -38,7 +38,8 @@ lint: $(VERILATOR_LINT) $(SLANG_LINT) lint-regs lint-sim-rows
 lint-regs: | fresh-lint
 	@$(CHECK) lint regs -- python3 dv/scripts/check_regs.py
 
-# Every top-level test, and each build and option set of a test, keeps a row marked sim
+# Every top-level test, and each build and option set of a test, keeps a row marked sim, and
+# every row marked regress repeats a build and option set that CI runs
 lint-sim-rows: | fresh-lint
 	@$(CHECK) lint sim-rows -- python3 dv/tests/run_tests.py --check-tag sim
 
@@ -54,11 +55,13 @@ $(SLANG_LINT): lint-slang-%: | fresh-lint
 test: test-top-verilator test-top-sim $(VERILATOR_RUNS) $(SIM_RUNS)
 	@$(SUMMARY) test
 
-# Top-level tests of dv/tests/tests.list, each build compiled once per simulator. Every row runs
-# under Verilator, and the simulator takes the rows marked sim unless TOP_SIM_ROWS is emptied.
+# Top-level tests of dv/tests/tests.list, each build compiled once per simulator. Verilator takes
+# every row but those marked regress, and the simulator the rows marked sim, unless
+# TOP_VERILATOR_ROWS and TOP_SIM_ROWS are emptied.
 TOP_JOBS ?= $(JOBS)
 TOP_RUNNER = python3 dv/tests/run_tests.py --jobs $(TOP_JOBS)
 TOP_SIM_ROWS ?= --tagged sim
+TOP_VERILATOR_ROWS ?= --skip-tagged regress
 
 # Make test holds one core a job. The two top-level runners start together, each in one job of
 # make, and take further jobs from make's jobserver whenever one is free, so that neither waits
@@ -73,7 +76,7 @@ test-top-sim: | fresh-test
 
 # The Verilator runs always collect coverage, so make coverage needs no runs of its own
 test-top-verilator: | fresh-test coverage-stamp
-	@$(TOP_RUNNER) --out build/coverage/top --build-jobs $(TOP_JOBS) --coverage \
+	@$(TOP_RUNNER) --out build/coverage/top --build-jobs $(TOP_JOBS) --coverage $(TOP_VERILATOR_ROWS) \
 		--results build/results/test/top.verilator.res || test -s build/results/test/top.verilator.res || \
 		echo "FAIL test top-runner verilator" >build/results/test/top.verilator.res
 
@@ -128,7 +131,7 @@ fresh-formal:
 mutants:
 	@dv/mutants/run.sh
 
-# Full regression outside CI: the CI targets with every top-level row in the simulator as well.
+# Full regression outside CI: the CI targets with every top-level row in both simulators.
 # Each target runs even after a failure, and the verdicts are counted once at the end.
 REGRESS_TARGETS := lint test elab coverage formal mutants
 .PHONY: regress
@@ -137,7 +140,7 @@ regress:
 	@rm -rf build/results
 	@for target in $(REGRESS_TARGETS); do \
 		echo "== make $$target"; start=$$(date +%s); \
-		if ! $(MAKE) -s --no-print-directory TOP_SIM_ROWS= $$target && \
+		if ! $(MAKE) -s --no-print-directory TOP_SIM_ROWS= TOP_VERILATOR_ROWS= $$target && \
 			! grep -qs '^FAIL' build/results/$$target/*.res; then \
 			mkdir -p build/results/regress; echo "FAIL regress make-$$target" >build/results/regress/make-$$target.res; \
 		fi; \

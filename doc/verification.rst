@@ -310,12 +310,16 @@ the test as a plusarg in either simulator.
 
 The option word ``sim`` marks a row that CI also runs in the simulator. It
 selects the row and is never passed to the test. Every row runs under
-Verilator, which measures the coverage. Every test must have at least one row
-marked ``sim``, and so must every build and option set of a test. Only a row
-that repeats another row of its test on a new seed is left unmarked.
-``make lint`` fails when a test, a build of a test or an option set of a test
-has no marked row (``lint sim-rows``). ``make regress`` runs every row in
-both simulators.
+Verilator, which measures the coverage, except a row marked ``regress``. Every
+test must have at least one row marked ``sim``, and so must every build and
+option set of a test. Only a row that repeats another row of its test on a new
+seed is left unmarked. Such a row is also marked ``regress`` when ``make
+coverage`` gave the same lines, branches and cover points without it, and then
+only ``make regress`` runs it. ``make lint`` fails when a test, a build of a
+test or an option set of a test has no marked row, when a row is marked both
+``sim`` and ``regress``, and when a row marked ``regress`` repeats no build
+and option set that CI runs (``lint sim-rows``). ``make regress`` runs every
+row in both simulators.
 
 ``make lint`` also compares the C register header and the testbench register
 package with the register tables of the interface specification (``lint

@@ -18,8 +18,9 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 
 BUILDS = ("default", "1tier", "no_event", "no_stats")
 
-# Option words that mark a row and never reach the test
-TAGS = ("sim",)
+# Option words that mark a row and never reach the test: sim for a row that CI also runs in the
+# simulator, regress for a row that only make regress runs
+TAGS = ("sim", "regress")
 
 CLOSING_LINE = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
 
@@ -27,7 +28,7 @@ CLOSING_LINE = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
 ASSERTION_FAILED = re.compile(r"%Error|Assertion failed")
 
 
-def read_list(path, only, tagged=None):
+def read_list(path, only, tagged=None, skipped=None):
     entries = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.split("#", 1)[0].strip()
@@ -45,6 +46,8 @@ def read_list(path, only, tagged=None):
         if only and not re.search(only, f"{name} {build} {seed}"):
             continue
         if tagged and tagged not in tags:
+            continue
+        if skipped and skipped in tags:
             continue
         entries.append(entry)
     return entries
@@ -67,6 +70,23 @@ def unmarked(entries, tag):
         if any(entry["build"] == build for entry in entries) and \
                 not any(entry["build"] == build for entry in marked):
             problems.append(f"build {build} has no row marked {tag}")
+    return problems
+
+
+def regress_only(entries):
+    """Rows of make regress alone that are marked sim, or that repeat no row that CI runs."""
+    kept = {(entry["test"], entry["build"], tuple(entry["options"]))
+            for entry in entries if "regress" not in entry["tags"]}
+    problems = []
+    for entry in entries:
+        if "regress" not in entry["tags"]:
+            continue
+        shown = " ".join((entry["build"], entry["seed"]) + tuple(entry["options"]))
+        if "sim" in entry["tags"]:
+            problems.append(f"test {entry['test']} {shown} is marked both sim and regress")
+        if (entry["test"], entry["build"], tuple(entry["options"])) not in kept:
+            problems.append(f"test {entry['test']} {shown} runs only in make regress, "
+                            "and CI runs no row of its build and options")
     return problems
 
 
@@ -264,6 +284,8 @@ def main():
     parser.add_argument("--design", help="file list used instead of the design's own")
     parser.add_argument("--only", help="regular expression on 'test build seed'")
     parser.add_argument("--tagged", help="run only the rows that carry this option word (sim)")
+    parser.add_argument("--skip-tagged", help="leave out the rows that carry this option word "
+                        "(regress)")
     parser.add_argument("--check-tag", help="fail when a test or build has no row with this word")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--build-jobs", type=int, default=2)
@@ -279,14 +301,16 @@ def main():
     # Check the marks of the whole list and stop
     if args.check_tag:
         entries = read_list(pathlib.Path(args.list), None)
-        problems = unmarked(entries, args.check_tag)
+        problems = unmarked(entries, args.check_tag) + regress_only(entries)
         for problem in problems:
             print(f"{args.list}: {problem}")
         count = sum(args.check_tag in entry["tags"] for entry in entries)
-        print(f"{count} of {len(entries)} rows marked {args.check_tag}, {len(problems)} problems")
+        regress = sum("regress" in entry["tags"] for entry in entries)
+        print(f"{count} of {len(entries)} rows marked {args.check_tag}, {regress} rows of make "
+              f"regress alone, {len(problems)} problems")
         sys.exit(1 if problems else 0)
 
-    entries = read_list(pathlib.Path(args.list), args.only, args.tagged)
+    entries = read_list(pathlib.Path(args.list), args.only, args.tagged, args.skip_tagged)
     if not entries:
         sys.exit("no test selected")
     out = pathlib.Path(args.out).resolve()
