@@ -114,8 +114,13 @@ $(MODEL_RUNS): model-%: | fresh-model
 		{ timeout $(MODEL_TIMEOUT) build/model/$*; status=$$?; \
 		[ $$status -ne 124 ] || echo "timed out after $(MODEL_TIMEOUT) s"; exit $$status; }'
 
-# Run every formal proof outside CI, failing on a proof that fails or stays undecided
-PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+# Run every formal proof, failing on a proof that fails or stays undecided. The longest proofs
+# start first, so that the short ones fill the cores at the end instead of a long one running
+# alone. The order follows the solver times of the last two-core CI run.
+PROOFS_FIRST := ldn_ctr_path_bucket ldn_ctr_path_count ldn_csr_decoder ldn_retry_recip ldn_event \
+	ldn_ctr_bank
+ALL_PROOFS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
+PROOFS := $(filter $(ALL_PROOFS),$(PROOFS_FIRST)) $(filter-out $(PROOFS_FIRST),$(ALL_PROOFS))
 .PHONY: formal fresh-formal $(PROOFS:%=formal-%)
 
 formal: $(PROOFS:%=formal-%)
