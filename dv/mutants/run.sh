@@ -121,7 +121,17 @@ for test in $(printf '%s\n' "${ids[@]}" | awk -F'\t' 'NR == FNR { chosen[$1] = 1
   fi
 done
 
-printf '%s\n' "${ids[@]}" | xargs -P "${JOBS:-$(nproc)}" -I{} "$self" --one {}
+# Start the longest rows first: a row with an equivalence proof runs every seed and then the
+# proof, and the others by the seconds of their test's run without a mutant
+for id in "${ids[@]}"; do
+  test=$(awk -F'\t' -v id="$id" '$1 == id { print $6 }' "$table")
+  times=build/test/$test/sim/times
+  [ -f "$times" ] || times=$work/base/build/test/$test/sim/times
+  seconds=$(awk '{ sum += $2 } END { print sum + 0 }' "$times" 2>/dev/null)
+  seconds=${seconds:-0}
+  [ -f "dv/mutants/equiv/$id.eqy" ] && seconds=$((seconds + 100000))
+  echo "$seconds $id"
+done | sort -s -k1,1nr | cut -d' ' -f2 | xargs -P "${JOBS:-$(nproc)}" -I{} "$self" --one {}
 
 # A row whose verdict could not be recorded fails, for example on a full disk
 missing=0
