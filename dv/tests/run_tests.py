@@ -73,9 +73,17 @@ def unmarked(entries, tag):
     return problems
 
 
+def unplussed(entry):
+    return tuple(option for option in entry["options"] if not option.startswith("+"))
+
+
 def regress_only(entries):
-    """Rows of make regress alone that are marked sim, or that repeat no row that CI runs."""
-    kept = {(entry["test"], entry["build"], tuple(entry["options"]))
+    """Rows of make regress alone that are marked sim, or that repeat no row that CI runs.
+
+    A row of make regress may differ from the row that it repeats in its plusargs, which is how
+    a random row keeps its full length outside CI.
+    """
+    kept = {(entry["test"], entry["build"], unplussed(entry))
             for entry in entries if "regress" not in entry["tags"]}
     problems = []
     for entry in entries:
@@ -84,7 +92,7 @@ def regress_only(entries):
         shown = " ".join((entry["build"], entry["seed"]) + tuple(entry["options"]))
         if "sim" in entry["tags"]:
             problems.append(f"test {entry['test']} {shown} is marked both sim and regress")
-        if (entry["test"], entry["build"], tuple(entry["options"])) not in kept:
+        if (entry["test"], entry["build"], unplussed(entry)) not in kept:
             problems.append(f"test {entry['test']} {shown} runs only in make regress, "
                             "and CI runs no row of its build and options")
     return problems
@@ -301,7 +309,8 @@ def main():
     # Check the marks of the whole list and stop
     if args.check_tag:
         entries = read_list(pathlib.Path(args.list), None)
-        problems = unmarked(entries, args.check_tag) + regress_only(entries)
+        ci_rows = [entry for entry in entries if "regress" not in entry["tags"]]
+        problems = unmarked(ci_rows, args.check_tag) + regress_only(entries)
         for problem in problems:
             print(f"{args.list}: {problem}")
         count = sum(args.check_tag in entry["tags"] for entry in entries)
