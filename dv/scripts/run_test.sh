@@ -55,10 +55,12 @@ if [ "$mode" != sim ]; then
   start=$SECONDS
 
   # Split the large functions of the design, because g++ took minutes on each counter bank
-  # of 27,000 lines, and build the testbench initial blocks through the make include
+  # of 27,000 lines, and build the testbench initial blocks through the make include. The
+  # rest is built at -O1 rather than Verilator's -Os, which took the ldn_policy bench from
+  # 67 s to 59 s of build and from 49 s to 36 s for its three seeds.
   verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
     --x-assign unique --x-initial unique -j "$build_jobs" "${coverage[@]}" -F "$file_list" --top-module "$top" \
-    --output-split-cfuncs 3000 -MAKEFLAGS "-f $PWD/dv/scripts/verilator_initial.mk" \
+    --output-split-cfuncs 3000 -MAKEFLAGS "-f $PWD/dv/scripts/verilator_initial.mk OPT_FAST=-O1 OPT_GLOBAL=-O1" \
     -Mdir "$dir/obj_dir" -o "$top" >"$dir/build.log" 2>&1 || built=0
   echo "$([ "$built" = 1 ] && echo built || echo "failed to build") test $name for $mode ($((SECONDS - start)) s, -j $build_jobs)"
 fi
