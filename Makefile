@@ -38,7 +38,8 @@ lint: $(VERILATOR_LINT) $(SLANG_LINT) lint-regs lint-sim-rows
 lint-regs: | fresh-lint
 	@$(CHECK) lint regs -- python3 dv/scripts/check_regs.py
 
-# Every top-level test, and each build and option set of a test, keeps a row marked sim
+# Every top-level test, and each build and option set of a test, keeps a row marked sim, and
+# every row marked regress repeats a build and option set that CI runs
 lint-sim-rows: | fresh-lint
 	@$(CHECK) lint sim-rows -- python3 dv/tests/run_tests.py --check-tag sim
 
@@ -54,11 +55,13 @@ $(SLANG_LINT): lint-slang-%: | fresh-lint
 test: test-top-verilator test-top-sim $(VERILATOR_RUNS) $(SIM_RUNS)
 	@$(SUMMARY) test
 
-# Top-level tests of dv/tests/tests.list, each build compiled once per simulator. Every row runs
-# under Verilator, and the simulator takes the rows marked sim unless TOP_SIM_ROWS is emptied.
+# Top-level tests of dv/tests/tests.list, each build compiled once per simulator. Verilator takes
+# every row but those marked regress, and the simulator the rows marked sim, unless
+# TOP_VERILATOR_ROWS and TOP_SIM_ROWS are emptied.
 TOP_JOBS ?= $(JOBS)
 TOP_RUNNER = python3 dv/tests/run_tests.py --jobs $(TOP_JOBS)
 TOP_SIM_ROWS ?= --tagged sim
+TOP_VERILATOR_ROWS ?= --skip-tagged regress
 
 # Make test holds one core a job. The two top-level runners start together, each in one job of
 # make, and take further jobs from make's jobserver whenever one is free, so that neither waits
@@ -73,7 +76,7 @@ test-top-sim: | fresh-test
 
 # The Verilator runs always collect coverage, so make coverage needs no runs of its own
 test-top-verilator: | fresh-test coverage-stamp
-	@$(TOP_RUNNER) --out build/coverage/top --build-jobs $(TOP_JOBS) --coverage \
+	@$(TOP_RUNNER) --out build/coverage/top --build-jobs $(TOP_JOBS) --coverage $(TOP_VERILATOR_ROWS) \
 		--results build/results/test/top.verilator.res || test -s build/results/test/top.verilator.res || \
 		echo "FAIL test top-runner verilator" >build/results/test/top.verilator.res
 
@@ -116,8 +119,13 @@ $(MODEL_RUNS): model-%: | fresh-model
 		{ timeout $(MODEL_TIMEOUT) build/model/$*; status=$$?; \
 		[ $$status -ne 124 ] || echo "timed out after $(MODEL_TIMEOUT) s"; exit $$status; }'
 
-# Run every formal proof outside CI, failing on a proof that fails or stays undecided
-PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+# Run every formal proof, failing on a proof that fails or stays undecided. The longest proofs
+# start first, so that the short ones fill the cores at the end instead of a long one running
+# alone. The order follows the solver times of the last two-core CI run.
+PROOFS_FIRST := ldn_ctr_path_bucket ldn_ctr_path_count ldn_csr_decoder ldn_retry_recip ldn_event \
+	ldn_ctr_bank
+ALL_PROOFS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
+PROOFS := $(filter $(ALL_PROOFS),$(PROOFS_FIRST)) $(filter-out $(PROOFS_FIRST),$(ALL_PROOFS))
 .PHONY: formal fresh-formal $(PROOFS:%=formal-%)
 
 formal: $(PROOFS:%=formal-%)
@@ -133,7 +141,7 @@ fresh-formal:
 mutants:
 	@dv/mutants/run.sh
 
-# Full regression outside CI: the CI targets with every top-level row in the simulator as well.
+# Full regression outside CI: the CI targets with every top-level row in both simulators.
 # Each target runs even after a failure, and the verdicts are counted once at the end.
 REGRESS_TARGETS := lint test elab coverage formal mutants
 .PHONY: regress
@@ -142,7 +150,7 @@ regress:
 	@rm -rf build/results
 	@for target in $(REGRESS_TARGETS); do \
 		echo "== make $$target"; start=$$(date +%s); \
-		if ! $(MAKE) -s --no-print-directory TOP_SIM_ROWS= $$target && \
+		if ! $(MAKE) -s --no-print-directory TOP_SIM_ROWS= TOP_VERILATOR_ROWS= $$target && \
 			! grep -qs '^FAIL' build/results/$$target/*.res; then \
 			mkdir -p build/results/regress; echo "FAIL regress make-$$target" >build/results/regress/make-$$target.res; \
 		fi; \
@@ -159,7 +167,6 @@ accuracy:
 
 # Line and branch coverage and cover points of every registered test under Verilator
 COVERAGE_INVENTORIES := $(BUILDS:%=coverage-inventory-%)
-COVERAGE_CTR_ENTRIES := 8192
 .PHONY: coverage coverage-databases fresh-coverage $(COVERAGE_INVENTORIES)
 
 coverage: coverage-databases $(COVERAGE_INVENTORIES)
@@ -172,19 +179,16 @@ coverage-databases: | fresh-coverage
 	@if dv/scripts/coverage_fresh.sh $(TESTS); then echo "coverage: databases of make test are current"; \
 	else $(MAKE) --no-print-directory test-verilator; fi
 
-# Each shipped build runs to time zero without a testbench, so that code no test reaches still
-# counts. The report discards its counts, which lets the build skip optimization and full tables.
-$(COVERAGE_INVENTORIES): coverage-inventory-%: | fresh-coverage
-	@$(CHECK) coverage inventory-$* -- sh -c 'mkdir -p build/coverage/inventory && \
-		OBJCACHE=$$(command -v ccache) CCACHE_DIR=$${CCACHE_DIR:-$$PWD/build/ccache} \
-		verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps -j $(JOBS) \
-		--coverage-line --coverage-user dv/coverage_waivers.vlt \
-		-GCTR_ENTRIES=$(COVERAGE_CTR_ENTRIES) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-		-F rtl/ldn_sim.f -F rtl/$*.f --top-module $(TOP) -Mdir build/coverage/inventory/$* -o $(TOP) && \
-		build/coverage/inventory/$*/$(TOP) +verilator+coverage+file+build/coverage/inventory/$*.dat'
+# The points of each shipped build come from the first database of its top-level runs under
+# make test, kept whether the run passed or not, so that code no test reaches still counts. The
+# test build holds the same design, and Verilator writes every point of it, hit or not.
+INVENTORY_BUILD = $(or $(patsubst ldn_%,%,$(filter ldn_%,$*)),default)
+
+$(COVERAGE_INVENTORIES): coverage-inventory-%: coverage-databases | fresh-coverage
+	@$(CHECK) coverage inventory-$* -- grep -q "rtl/" build/coverage/top/inventory/$(INVENTORY_BUILD).dat
 
 fresh-coverage:
-	@rm -rf build/results/coverage build/coverage/inventory/*.dat
+	@rm -rf build/results/coverage
 
 $(FRESH): fresh-%:
 	@rm -rf build/results/$*

@@ -11,14 +11,16 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
 BUILDS = ("default", "1tier", "no_event", "no_stats")
 
-# Option words that mark a row and never reach the test
-TAGS = ("sim",)
+# Option words that mark a row and never reach the test: sim for a row that CI also runs in the
+# simulator, regress for a row that only make regress runs
+TAGS = ("sim", "regress")
 
 CLOSING_LINE = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
 
@@ -26,7 +28,7 @@ CLOSING_LINE = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
 ASSERTION_FAILED = re.compile(r"%Error|Assertion failed")
 
 
-def read_list(path, only, tagged=None):
+def read_list(path, only, tagged=None, skipped=None):
     entries = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.split("#", 1)[0].strip()
@@ -44,6 +46,8 @@ def read_list(path, only, tagged=None):
         if only and not re.search(only, f"{name} {build} {seed}"):
             continue
         if tagged and tagged not in tags:
+            continue
+        if skipped and skipped in tags:
             continue
         entries.append(entry)
     return entries
@@ -66,6 +70,31 @@ def unmarked(entries, tag):
         if any(entry["build"] == build for entry in entries) and \
                 not any(entry["build"] == build for entry in marked):
             problems.append(f"build {build} has no row marked {tag}")
+    return problems
+
+
+def unplussed(entry):
+    return tuple(option for option in entry["options"] if not option.startswith("+"))
+
+
+def regress_only(entries):
+    """Rows of make regress alone that are marked sim, or that repeat no row that CI runs.
+
+    A row of make regress may differ from the row that it repeats in its plusargs, which is how
+    a random row keeps its full length outside CI.
+    """
+    kept = {(entry["test"], entry["build"], unplussed(entry))
+            for entry in entries if "regress" not in entry["tags"]}
+    problems = []
+    for entry in entries:
+        if "regress" not in entry["tags"]:
+            continue
+        shown = " ".join((entry["build"], entry["seed"]) + tuple(entry["options"]))
+        if "sim" in entry["tags"]:
+            problems.append(f"test {entry['test']} {shown} is marked both sim and regress")
+        if (entry["test"], entry["build"], unplussed(entry)) not in kept:
+            problems.append(f"test {entry['test']} {shown} runs only in make regress, "
+                            "and CI runs no row of its build and options")
     return problems
 
 
@@ -147,9 +176,27 @@ def run_one(args, entry, out, binaries):
     closing = CLOSING_LINE.findall(text)
     passed = (code == 0 and bool(closing) and closing[-1][1] == "0"
               and not ASSERTION_FAILED.search(text))
+    database = out / "coverage" / f"{name}.dat"
+    if args.coverage and database.exists():
+        keep_inventory(out, entry["build"], database)
     if not passed:
-        (out / "coverage" / f"{name}.dat").unlink(missing_ok=True)
+        database.unlink(missing_ok=True)
     return entry, name, passed, code, time.time() - started, log
+
+
+INVENTORY_LOCK = threading.Lock()
+
+
+def keep_inventory(out, build, database):
+    """Keep the first database of each build, pass or fail, as the list of its coverage points.
+
+    Verilator writes every point of the model, hit or not, so make coverage counts the code of
+    the build that no run reached without building the design again.
+    """
+    inventory = out / "inventory" / f"{build}.dat"
+    with INVENTORY_LOCK:
+        if not inventory.exists():
+            shutil.copyfile(database, inventory)
 
 
 class Slots:
@@ -245,6 +292,8 @@ def main():
     parser.add_argument("--design", help="file list used instead of the design's own")
     parser.add_argument("--only", help="regular expression on 'test build seed'")
     parser.add_argument("--tagged", help="run only the rows that carry this option word (sim)")
+    parser.add_argument("--skip-tagged", help="leave out the rows that carry this option word "
+                        "(regress)")
     parser.add_argument("--check-tag", help="fail when a test or build has no row with this word")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--build-jobs", type=int, default=2)
@@ -260,22 +309,26 @@ def main():
     # Check the marks of the whole list and stop
     if args.check_tag:
         entries = read_list(pathlib.Path(args.list), None)
-        problems = unmarked(entries, args.check_tag)
+        ci_rows = [entry for entry in entries if "regress" not in entry["tags"]]
+        problems = unmarked(ci_rows, args.check_tag) + regress_only(entries)
         for problem in problems:
             print(f"{args.list}: {problem}")
         count = sum(args.check_tag in entry["tags"] for entry in entries)
-        print(f"{count} of {len(entries)} rows marked {args.check_tag}, {len(problems)} problems")
+        regress = sum("regress" in entry["tags"] for entry in entries)
+        print(f"{count} of {len(entries)} rows marked {args.check_tag}, {regress} rows of make "
+              f"regress alone, {len(problems)} problems")
         sys.exit(1 if problems else 0)
 
-    entries = read_list(pathlib.Path(args.list), args.only, args.tagged)
+    entries = read_list(pathlib.Path(args.list), args.only, args.tagged, args.skip_tagged)
     if not entries:
         sys.exit("no test selected")
     out = pathlib.Path(args.out).resolve()
     (out / "logs").mkdir(parents=True, exist_ok=True)
     (out / "coverage").mkdir(parents=True, exist_ok=True)
+    (out / "inventory").mkdir(parents=True, exist_ok=True)
 
     # Drop the databases of an earlier run
-    for stale in (out / "coverage").glob("*.dat"):
+    for stale in [*(out / "coverage").glob("*.dat"), *(out / "inventory").glob("*.dat")]:
         stale.unlink()
 
     for build in {entry["build"] for entry in entries}:
