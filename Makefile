@@ -38,8 +38,8 @@ lint: $(VERILATOR_LINT) $(SLANG_LINT) lint-regs lint-sim-rows
 lint-regs: | fresh-lint
 	@$(CHECK) lint regs -- python3 dv/scripts/check_regs.py
 
-# Every top-level test, and each build and option set of a test, keeps a row marked sim, and
-# every row marked regress repeats a build and option set that CI runs
+# Every top-level test, every build and every option set keeps a row marked sim, and every row
+# marked regress repeats a build and option set that CI runs
 lint-sim-rows: | fresh-lint
 	@$(CHECK) lint sim-rows -- python3 dv/tests/run_tests.py --check-tag sim
 

@@ -54,22 +54,19 @@ def read_list(path, only, tagged=None, skipped=None):
 
 
 def unmarked(entries, tag):
-    """Each test, build, and build with options of a test, that no row marked with the tag runs."""
+    """Each test, build and option set that no row marked with the tag runs."""
     marked = [entry for entry in entries if tag in entry["tags"]]
     problems = []
     for test in sorted({entry["test"] for entry in entries}):
         if not any(entry["test"] == test for entry in marked):
             problems.append(f"test {test} has no row marked {tag}")
-    for test, build, options in sorted({(entry["test"], entry["build"], tuple(entry["options"]))
-                                        for entry in entries}):
-        if not any((entry["test"], entry["build"], tuple(entry["options"])) == (test, build, options)
-                   for entry in marked):
-            shown = " ".join((build,) + options)
-            problems.append(f"test {test} has no row marked {tag} in {shown}")
     for build in BUILDS:
         if any(entry["build"] == build for entry in entries) and \
                 not any(entry["build"] == build for entry in marked):
             problems.append(f"build {build} has no row marked {tag}")
+    for options in sorted({unplussed(entry) for entry in entries} - {()}):
+        if not any(unplussed(entry) == options for entry in marked):
+            problems.append(f"options {' '.join(options)} have no row marked {tag}")
     return problems
 
 
