@@ -315,11 +315,13 @@ test must have at least one row marked ``sim``, and so must every build and
 option set of a test. Only a row that repeats another row of its test on a new
 seed is left unmarked. Such a row is also marked ``regress`` when ``make
 coverage`` gave the same lines, branches and cover points without it, and then
-only ``make regress`` runs it. The rows of ``random``, ``bucket_stress_hot``,
-``bucket_stress_time`` and ``bucket_reg_labels`` that CI runs take half their
-test's length as a plusarg (4,000 and 2,500 requests, 30 episodes, 6 rounds),
-and their rows marked ``regress`` keep the full length, so a row of make
-regress may differ from the row it repeats in its plusargs. ``make lint`` fails when a test, a build of a
+only ``make regress`` runs it. The rows of ``random``, ``bucket_stress_hot``
+and ``bucket_reg_labels`` that CI runs take half their test's length as a
+plusarg (4,000 and 2,500 requests, 6 rounds), and their rows marked
+``regress`` keep the full length, so a row of make regress may differ from the
+row it repeats in its plusargs. ``bucket_stress_time`` keeps its 60 episodes,
+because at 30 its one-tier row saw no bucket tier deny on its own in the
+simulator, which the test requires. ``make lint`` fails when a test, a build of a
 test or an option set of a test has no marked row, when a row is marked both
 ``sim`` and ``regress``, and when a row marked ``regress`` repeats no build
 and option set that CI runs (``lint sim-rows``). ``make regress`` runs every
