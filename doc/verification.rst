@@ -316,19 +316,19 @@ the test as a plusarg in either simulator.
 
 The option word ``sim`` marks a row that CI also runs in the simulator. It
 selects the row and is never passed to the test. Every row runs under
-Verilator, which measures the coverage, except a row marked ``regress``. Every
-test must have at least one row marked ``sim``, and so must every build and
-option set of a test. Only a row that repeats another row of its test on a new
-seed is left unmarked. Such a row is also marked ``regress`` when ``make
-coverage`` gave the same lines, branches and cover points without it, and then
-only ``make regress`` runs it. The rows of ``random``, ``bucket_stress_hot``
+Verilator, which measures the coverage, except a row marked ``regress``. One
+row of every test is marked ``sim``, and the marked rows also hold every build
+and every option set. A row that repeats another row of its test on a new seed
+is also marked ``regress`` when ``make coverage`` gave the same lines,
+branches and cover points without it, and then only ``make regress`` runs
+it. The rows of ``random``, ``bucket_stress_hot``
 and ``bucket_reg_labels`` that CI runs take half their test's length as a
 plusarg (4,000 and 2,500 requests, 6 rounds), and their rows marked
 ``regress`` keep the full length, so a row of make regress may differ from the
 row it repeats in its plusargs. ``bucket_stress_time`` keeps its 60 episodes,
 because at 30 its one-tier row saw no bucket tier deny on its own in the
-simulator, which the test requires. ``make lint`` fails when a test, a build of a
-test or an option set of a test has no marked row, when a row is marked both
+simulator, which the test requires. ``make lint`` fails when a test, a build
+or an option set has no marked row, when a row is marked both
 ``sim`` and ``regress``, and when a row marked ``regress`` repeats no build
 and option set that CI runs (``lint sim-rows``). ``make regress`` runs every
 row in both simulators.
