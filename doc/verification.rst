@@ -424,7 +424,7 @@ Continuous integration
 the path, and then runs these targets in order with ``make -j`` and the
 machine's core count. It runs every target even after a failure, prints the
 time of each, and closes with ``N passed, M failed`` over all of them. CI
-must pass within 75 minutes on a machine of two cores, and the job is
+must pass within 60 minutes on a machine of two cores, and the job is
 stopped after two hours. ``make regress`` runs the same targets with every
 top-level row in the simulator as well, and counts the verdicts in the same
 way.
@@ -436,22 +436,22 @@ way.
    * - Target
      - What it runs
      - CI, two cores
-     - ``make regress``, three of six shared cores
+     - ``make regress``, six shared cores
    * - ``make lint``
      - Verilator and slang lint of the four shipped builds, a check of the
        C register header and the testbench register package against the
        register tables of the interface specification, coded values
        included, and the check of the rows marked ``sim``.
-     - 34 s
-     - 10 s
+     - 20 s
+     - 13 s
    * - ``make test``
      - Every unit test of ``dv/tests.mk`` on its seeds in both simulators,
        every row of ``dv/tests/tests.list`` under Verilator and the rows
        marked ``sim`` in the simulator, with assertions and coverage on.
        Under ``make regress`` every row runs in the simulator as well. Every
        checker is bound in every run.
-     - 3,059 s
-     - 1,677 s
+     - 3,097 s
+     - 2,194 s
    * - ``make elab``
      - Synthesis lint of the four shipped builds, and a check that no input
        of ``ldn_top``, ``rst_n`` included, reaches an output through logic
@@ -463,30 +463,465 @@ way.
        ``m_dec_tvalid`` and from ``rst_n`` to ``s_axil_awready``, and passes
        only when the check fails on exactly those two pairs
        (``dv/scripts/check_io_paths_planted.py``).
-     - 43 s
-     - 27 s
+     - 60 s
+     - 30 s
    * - ``make coverage``
-     - Inventories of the four builds, then the merged report of the
-       databases of ``make test``.
-     - 146 s
-     - 105 s
+     - The merged report of the databases of ``make test``, with each build's
+       inventory taken from its first top-level database.
+     - 10 s
+     - 12 s
    * - ``make formal``
      - Every task of every ``.sby`` file in ``dv/formal/``.
-     - 798 s
-     - 777 s
+     - 809 s
+     - 492 s
    * - ``make mutants``
      - Every row of ``dv/mutants/mutants.tsv``.
-     - 361 s
-     - 252 s
+     - 590 s
+     - 333 s
    * - Whole run
      - ``.ci/run``, or ``make regress`` after the installs.
-     - 74 min 2 s
-     - 47 min 28 s
+     - 76 min 26 s
+     - 51 min 1 s
 
-The row ``io-paths-planted`` of ``make elab`` was added after the runs below.
-``make io-paths-planted`` alone took 32 s on a shared machine.
+The two-core time of the present rows was measured by one run of
+``.ci/run`` on a fresh clone of ``645fc87``, with an empty home folder, held
+to cores 0 and 1 (``taskset -c 0,1``) while ``make regress`` of the same
+revision ran on the other six cores for its first 51 minutes. It took 4,586 s
+(76 minutes 26 seconds) in its six steps and closed with 550 passed and 1
+failed. The failure was mutant row M016, whose line had moved by one when the
+decoder's readies lost their reset term, so the row no longer applied. The
+row was moved in ``e367a1a`` and then killed its mutant when run alone. The
+run had ``bucket_stress_time`` at half its length, which its one-tier row
+needs in full in the simulator (see *Top-level test list*), so the rows of
+that test now take about 250 s of one core more than in this run. CI
+therefore misses its 60 minutes on two cores by about 17 minutes, against
+111 minutes before the rows were split between CI and ``make regress``.
+The tables below were printed from that run by ``dv/scripts/ci_times.py``
+(``python3 dv/scripts/ci_times.py LOG BUILD_FOLDER``). Each row's time is the
+wall time of one core. The Verilator rows and builds collect coverage.
 
-The CI times are of one run of ``.ci/run`` on a fresh clone of the revision
+.. rubric:: Steps
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Seconds
+   * - lint
+     - 20
+   * - test
+     - 3097
+   * - elab
+     - 60
+   * - coverage
+     - 10
+   * - formal
+     - 809
+   * - mutants
+     - 590
+
+.. rubric:: Longest top-level rows, Verilator (219 rows, 2074 s in all)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Seconds
+   * - retry_replay_default_219
+     - 77.6
+   * - gate_pending_default_303
+     - 73.6
+   * - gate_kinds_default_300
+     - 71.3
+   * - retry_replay_1tier_220
+     - 37.3
+   * - bucket_stress_rewrite_default_142
+     - 36.1
+   * - bucket_stress_rewrite_no_event_144
+     - 34.6
+   * - bucket_stress_rewrite_default_140
+     - 33.5
+   * - gate_kinds_1tier_301
+     - 33.4
+   * - reset_register_write_default_450
+     - 30.8
+   * - bucket_stress_rewrite_no_stats_145
+     - 29.4
+   * - throughput_random_default_84
+     - 28.5
+   * - bucket_statistics_default_113
+     - 28.4
+   * - throughput_hot_default_85
+     - 28.0
+   * - bucket_late_gate_default_116
+     - 26.9
+   * - reset_register_write_no_event_451
+     - 26.0
+   * - throughput_random_default_51
+     - 26.0
+   * - gate_replay_default_306
+     - 25.9
+   * - throughput_hot_default_52
+     - 25.2
+   * - bucket_records_default_110
+     - 24.1
+   * - bucket_stress_time_default_162
+     - 23.8
+
+.. rubric:: Longest top-level rows, simulator (121 rows, 1513 s in all)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Seconds
+   * - gate_pending_default_303
+     - 44.8
+   * - retry_replay_default_219
+     - 44.8
+   * - gate_kinds_default_300
+     - 41.3
+   * - throughput_random_default_51
+     - 33.2
+   * - gate_replay_default_306
+     - 32.9
+   * - bucket_stress_rewrite_default_140
+     - 31.9
+   * - throughput_hot_default_52
+     - 30.0
+   * - bucket_records_default_110
+     - 26.8
+   * - bucket_statistics_default_113
+     - 25.5
+   * - bucket_token_grid_default_198
+     - 23.1
+   * - window_boundary_default_11
+     - 22.5
+   * - bucket_costs_default_124
+     - 22.3
+   * - reset_register_write_default_450
+     - 21.9
+   * - reset_decision_held_default_457
+     - 21.6
+   * - bucket_late_gate_default_116
+     - 20.1
+   * - reset_host_burst_default_456
+     - 19.7
+   * - reset_request_stream_default_454
+     - 19.3
+   * - bucket_stress_time_default_160
+     - 19.2
+   * - scrub_gate_default_230
+     - 19.0
+   * - random_default_41
+     - 17.6
+
+.. rubric:: Top-level builds, Verilator
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Seconds
+   * - default
+     - 406
+   * - 1tier
+     - 270
+   * - no_event
+     - 386
+   * - no_stats
+     - 353
+
+.. rubric:: Unit benches
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Verilator runs, seconds
+     - Verilator build, seconds
+     - Simulator runs with compile, seconds
+   * - ldn_classify
+     - 1 (3 seeds)
+     - 57
+     - 4 (3 seeds)
+   * - ldn_cls_match
+     - 1 (3 seeds)
+     - 46
+     - 1 (3 seeds)
+   * - ldn_commit_bucket
+     - 0 (1 seeds)
+     - 17
+     - 1 (1 seeds)
+   * - ldn_credit
+     - 0 (3 seeds)
+     - 4
+     - 0 (3 seeds)
+   * - ldn_csr
+     - 0 (3 seeds)
+     - 20
+     - 1 (3 seeds)
+   * - ldn_csr_decoder
+     - 0 (3 seeds)
+     - 18
+     - 1 (3 seeds)
+   * - ldn_csr_reduced
+     - 0 (2 seeds)
+     - 18
+     - 0 (2 seeds)
+   * - ldn_ctr_bank
+     - 10 (3 seeds)
+     - 61
+     - 10 (3 seeds)
+   * - ldn_ctr_bank_8k
+     - 4 (2 seeds)
+     - 66
+     - 5 (2 seeds)
+   * - ldn_ctr_path
+     - 12 (3 seeds)
+     - 55
+     - 22 (3 seeds)
+   * - ldn_ctr_path_1tier
+     - 4 (2 seeds)
+     - 39
+     - 7 (2 seeds)
+   * - ldn_ctr_path_bank
+     - 9 (2 seeds)
+     - 80
+     - 12 (2 seeds)
+   * - ldn_event
+     - 0 (3 seeds)
+     - 35
+     - 0 (3 seeds)
+   * - ldn_fifo
+     - 0 (3 seeds)
+     - 3
+     - 1 (3 seeds)
+   * - ldn_ingress
+     - 22 (3 seeds)
+     - 35
+     - 12 (3 seeds)
+   * - ldn_ingress_1tier
+     - 11 (2 seeds)
+     - 30
+     - 7 (2 seeds)
+   * - ldn_interp
+     - 4 (3 seeds)
+     - 20
+     - 2 (3 seeds)
+   * - ldn_policy
+     - 38 (3 seeds)
+     - 48
+     - 16 (3 seeds)
+   * - ldn_ref_retry_full_allow
+     - 0 (1 seeds)
+     - 31
+     - 0 (1 seeds)
+   * - ldn_ref_selftest
+     - 29 (2 seeds)
+     - 42
+     - 17 (2 seeds)
+   * - ldn_retry
+     - 2 (3 seeds)
+     - 86
+     - 3 (3 seeds)
+   * - ldn_retry_recip
+     - 15 (1 seeds)
+     - 25
+     - 3 (1 seeds)
+   * - ldn_stats
+     - 6 (2 seeds)
+     - 32
+     - 12 (2 seeds)
+
+.. rubric:: Compiles
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Count
+   * - Top-level builds, Verilator
+     - 4
+   * - Unit bench builds, Verilator
+     - 23
+   * - Simulator images in the cache (top level and unit benches)
+     - 27
+
+.. rubric:: Proofs
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Seconds
+   * - ldn_ctr_path_bucket
+     - 679
+   * - ldn_csr_decoder
+     - 209
+   * - ldn_ctr_path_count
+     - 200
+   * - ldn_retry_recip
+     - 188
+   * - ldn_event
+     - 97
+   * - ldn_ctr_bank
+     - 72
+   * - ldn_ctr_path_order
+     - 27
+   * - ldn_cls_prio
+     - 13
+   * - ldn_retry_beat
+     - 3
+   * - ldn_gate_compare
+     - 0
+
+.. rubric:: Mutant rows
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Seconds
+   * - M030
+     - 176
+   * - M027
+     - 104
+   * - M013
+     - 103
+   * - M058
+     - 83
+   * - M063
+     - 80
+   * - M003
+     - 78
+   * - M014
+     - 67
+   * - M042
+     - 64
+   * - M059
+     - 51
+   * - M064
+     - 18
+   * - M065
+     - 15
+   * - M066
+     - 13
+   * - M006
+     - 13
+   * - M055
+     - 11
+   * - M060
+     - 11
+   * - M052
+     - 10
+   * - M009
+     - 10
+   * - M011
+     - 10
+   * - M019
+     - 9
+   * - M033
+     - 9
+   * - M054
+     - 9
+   * - M020
+     - 8
+   * - M022
+     - 8
+   * - M025
+     - 8
+   * - M026
+     - 8
+   * - M040
+     - 8
+   * - M045
+     - 8
+   * - M008
+     - 8
+   * - M021
+     - 7
+   * - M023
+     - 7
+   * - M024
+     - 7
+   * - M032
+     - 7
+   * - M046
+     - 7
+   * - M007
+     - 7
+   * - M035
+     - 7
+   * - M039
+     - 7
+   * - M015
+     - 7
+   * - M057
+     - 7
+   * - M038
+     - 6
+   * - M049
+     - 6
+   * - M050
+     - 6
+   * - M056
+     - 6
+   * - M029
+     - 6
+   * - M047
+     - 5
+   * - M062
+     - 5
+   * - M048
+     - 4
+   * - M028
+     - 4
+   * - M012
+     - 4
+   * - M005
+     - 2
+   * - M004
+     - 1
+   * - M051
+     - 1
+   * - M053
+     - 1
+   * - M041
+     - 1
+   * - M043
+     - 1
+   * - M044
+     - 1
+   * - M031
+     - 1
+   * - M017
+     - 1
+   * - M061
+     - 1
+   * - M010
+     - 1
+   * - M036
+     - 0
+   * - M037
+     - 0
+   * - M016
+     - 0
+   * - M018
+     - 0
+   * - M034
+     - 0
+
+Most of the two-core time is the Verilator half of ``make test``: four
+top-level builds of 270 s to 406 s each, which the runner builds one after
+another before their rows, and 219 rows with coverage. The simulator takes
+121 rows. The longest proof (``ldn_ctr_path_bucket``, 679 s) sets the floor of
+``make formal`` on two cores, and the longest mutant rows are those with a
+top-level test, which compile the whole testbench in their own copy.
+
+
+The paragraphs below describe earlier runs, before the rows were split
+between CI and ``make regress``. An earlier run of ``.ci/run`` on a fresh clone of the revision
 with the TCAM, with an empty home folder, held to two cores (``taskset -c
 6,7``) while ``make regress`` used five of the other cores for its first
 minute. It closed with 617 passed and 0 failed, one minute inside the 75

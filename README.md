@@ -153,46 +153,54 @@ cells, because only the routed netlists of the units are proved equal to
 the RTL. The tool commands, their versions and which tool runs each step are
 in `tools/` (see `tools/README.rst`).
 
-The last complete CI run was made on the TCAM revision (`c26fe9b`). Held to
-two cores it passed in 74 minutes 2 seconds with 617 checks passed and none
-failed. On the present revision CI has not been run to its end. A run with
-six jobs had passed lint and 391 runs of the test step, with none failed,
-when it was stopped.
+CI runs every top-level row under Verilator, with coverage, and one row of
+each test, each build and each option set in the simulator. `make regress`
+runs every row in both simulators, and the rows that CI leaves to it or runs
+shorter are marked in `dv/tests/tests.list`. Held to two cores, CI of
+`645fc87` took 76 minutes 26 seconds (lint 20 s, test 3,097 s, elab 60 s,
+coverage 10 s, formal 809 s, mutants 590 s), measured by `.ci/run` on a fresh
+clone with an empty home folder. That misses the budget of 60 minutes. It
+closed with 550 passed and 1 failed, mutant row M016, which no longer applied
+and was moved to its new line in `e367a1a`. On `e367a1a` CI with six jobs
+passed its lint, test, elab, coverage and formal steps. `make regress` of
+`645fc87` passed every top-level row in both simulators but
+`bucket_stress_time` one-tier seed 163 in the simulator, which then ran at
+half length and passes at its full length, as CI now runs it.
+`doc/verification.rst` gives the time of every row, build, proof and mutant
+row.
 
 ## Measured results
 
 Each figure was measured by the make target beside it, on the default build
-unless the row says otherwise, on the revision in the last column. The RTL
-has not changed since `d2b2f86`, so the figures of `317795b` and `799a1ec`
-are those of the present RTL. The rows of `799a1ec` were run under Verilator
-by the top-level runner of `make test` (`dv/tests/run_tests.py`). The
-changelog names every revision and gives its other figures. The customer's
-targets are given for comparison.
+unless the row says otherwise, on the revision in the last column. The rows
+of `645fc87` were read from the logs of the two-core CI run of that revision,
+whose RTL is the present RTL (`98f56cc`). The changelog names every revision
+and gives its other figures. The customer's targets are given for comparison.
 
 | Figure | Target | Measured | Make target | Revision |
 |---|---|---|---|---|
-| Decisions per cycle, 100,000 requests, random keys | 1 | 1.0000, no hold after warm-up, with sliding windows and with the three policy types mixed | `make test` (`throughput_random`, seeds 51 and 84) | `799a1ec` |
-| Decisions per cycle, 100,000 requests, one hot key | 1 | 1.0000, no hold after warm-up, with sliding windows and with the three policy types mixed | `make test` (`throughput_hot`, seeds 52 and 85) | `799a1ec` |
-| Decisions per cycle, distinct keys aimed at one bank | at least 0.5 | 0.7438 with sliding windows and with the three policy types mixed | `make test` (`one_bank`, seeds 53 and 86) | `799a1ec` |
-| Decisions per cycle, a third each of exact, wildcard and default keys, and one hot key on a wildcard entry | none, reported | 0.9998 in both, no hold | `make test` (`tcam_traffic`, seeds 404 and 415) | `799a1ec` |
-| Latency from acceptance to decision | fixed, at most 40 cycles | 40 cycles on every decision with an empty decision queue, for every policy type | `make test` (every top-level test) | `c26fe9b`, and the rows of `799a1ec` |
-| Decisions equal to the reference model | every request | every request of every top-level test | `make test` | `c26fe9b` |
-| Estimate above the exact formula | never below, under 1/64 | never below, at most 0.0039 (top level) and 0.0141 (counter path, 20,000 samples) | `make test` (`random` seed 41, `ldn_ctr_path`) | `799a1ec` (top level), `7a4b8e4` (counter path) |
+| Decisions per cycle, 100,000 requests, random keys | 1 | 1.0000, no hold after warm-up, with sliding windows and with the three policy types mixed | `make test` (`throughput_random`, seeds 51 and 84) | `645fc87` |
+| Decisions per cycle, 100,000 requests, one hot key | 1 | 1.0000, no hold after warm-up, with sliding windows and with the three policy types mixed | `make test` (`throughput_hot`, seeds 52 and 85) | `645fc87` |
+| Decisions per cycle, distinct keys aimed at one bank | at least 0.5 | 0.7438 with sliding windows and with the three policy types mixed | `make test` (`one_bank`, seeds 53 and 86) | `645fc87` |
+| Decisions per cycle, a third each of exact, wildcard and default keys, and one hot key on a wildcard entry | none, reported | 0.9998 in both, no hold | `make test` (`tcam_traffic`, seeds 404 and 415) | `645fc87` |
+| Latency from acceptance to decision | fixed, at most 40 cycles | 40 cycles on every decision with an empty decision queue, for every policy type | `make test` (every top-level test) | `645fc87` |
+| Decisions equal to the reference model | every request | every request of every top-level test | `make test` | `645fc87` |
+| Estimate above the exact formula | never below, under 1/64 | never below, at most 0.0039 (top level) and 0.0141 (counter path, 20,000 samples) | `make test` (`random` seed 41, `ldn_ctr_path`) | `645fc87` (top level), `7a4b8e4` (counter path) |
 | Bucket calls against an exact token bucket and GCRA | token bucket equal to the exact form on every call, GCRA level within 2^-10 of a call of real arithmetic on both sides, a call of cost `B` at the reset time conforms | as specified on every bucket call, GCRA level within 0.00098 of a call of exact | `make test` (every bucket call of every top-level test), `make accuracy` | `0657f2f` |
 | Retry field of a denied request | allowed when presented again at its timestamp plus the field with nothing between, and before rounding no later than the first whole nanosecond at which the real-valued estimate is at most `limit - c - 1/32` | as specified on every denied decision of every top-level test (346,718 under Verilator, each replayed), and on 1,424,850 fields of Poisson, on-off and ramp traffic | `make test`, `make accuracy` | `ae698d1` |
-| Time gate hold after a gate beat | one sweeper pass | 4,120 cycles from the cycle after the gate beat, on every gate beat | `make test` (`time_gate` and every `gate_*` test) | `799a1ec` |
-| Decisions per cycle, timestamps 1 us apart (faster than real time) | none, reported | 0.1953, 19 holds of 4,120 cycles in 20,000 beats | `make test` (`gate_replay`) | `799a1ec` |
-| Record throughput in a denial storm, host accepting every beat | one W beat per cycle | 1.0000 in the default and one-tier builds | `make test` (`burst_storm`) | `799a1ec` |
+| Time gate hold after a gate beat | one sweeper pass | 4,120 cycles from the cycle after the gate beat, on every gate beat | `make test` (`time_gate` and every `gate_*` test) | `645fc87` |
+| Decisions per cycle, timestamps 1 us apart (faster than real time) | none, reported | 0.1953, 19 holds of 4,120 cycles in 20,000 beats | `make test` (`gate_replay`) | `645fc87` |
+| Record throughput in a denial storm, host accepting every beat | one W beat per cycle | 1.0000 in the default and one-tier builds | `make test` (`burst_storm`) | `645fc87` |
 | Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate at the high synthesis effort, 2 ps to spare | `make synth` | `98f56cc` |
 | Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate at the high synthesis effort, 8 ps to spare (missed by 7 ps at the default effort) | `make pnr-full SYNTH_EFFORT=high` (its synthesis step, which `make gate` shares) | `98f56cc` |
 | Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass in their last layouts, worst setup 78.3 ps (WC, `ldn_policy`), worst hold 4.3 ps (BC, `ldn_policy`) | `make pnr` | `98f56cc` (`ldn_ingress`, `ldn_csr`, `ldn_policy`), `317795b` (`ldn_stats`), `c26fe9b` (`ldn_classify`), `8be82d5` (`ldn_ctr_bank`, `ldn_ctr_path`), `df3097b` (`ldn_event`, `ldn_fifo`) |
 | Routed netlists equal to the RTL | every sign-off unit | all nine proved equivalent, each in the layout of the row above | `make pnr` | as above |
 | Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` | `98f56cc` |
 | Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | missed by 31.3 ps of setup at WC. Every net routed with no router violation, hold met at both corners (34.9 ps WC, 7.1 ps BC) and setup at BC (485.7 ps), worst from the timestamp pins through the gate compare. A second run on the present RTL stopped at its global route with congestion. The routed netlist is not proved equal to the RTL (the equivalence check gave no answer). | `make pnr-full` | `6ce936e` (routed), `98f56cc` (stopped) |
-| Line and branch coverage of `rtl/` | 90% | 99.8% of lines (3,597 of 3,605), 100.0% of branches (918 of 918) | `make coverage` | `c26fe9b` |
-| Cover points of the test plan | every point hit or waived with its reason | 127 of 128 hit, the other one waived with its reason | `make coverage` | `c26fe9b` |
-| Formal proofs | every proof passes | all pass, and `ldn_gate_compare`, added since, passes | `make formal` | `c26fe9b`, `317795b` (`ldn_gate_compare`) |
-| Mutant rows | each row killed or proved equivalent, at most two waived | 43 killed, 6 proved equivalent and 2 waived of 51 rows, and of the four rows drawn since (M054 to M057) three killed and one proved equivalent | `make mutants` | `c26fe9b`, `317795b` (M054 to M057) |
+| Line and branch coverage of `rtl/` | 90% | 99.8% of lines (3,600 of 3,608), 100.0% of branches (928 of 928) | `make coverage` | `645fc87` |
+| Cover points of the test plan | every point hit or waived with its reason | 127 of 128 hit, the other one waived with its reason | `make coverage` | `645fc87` |
+| Formal proofs | every proof passes | all ten pass | `make formal` | `645fc87` |
+| Mutant rows | each row killed or proved equivalent, at most two waived | 53 killed, 9 proved equivalent and 2 waived of 64 rows | `make mutants` | `645fc87` (M016 after its line was moved, `e367a1a`) |
 | Murphi models | no error | both pass | `make model` | `df3097b` |
 
 The sign-off units have the same logic now as in their layouts, except
