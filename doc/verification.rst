@@ -481,7 +481,7 @@ way.
    * - Whole run
      - ``.ci/run``, or ``make regress`` after the installs.
      - 76 min 26 s
-     - 51 min 1 s
+     - 51 min 14 s
 
 The two-core time of the present rows was measured by one run of
 ``.ci/run`` on a fresh clone of ``645fc87``, with an empty home folder, held
