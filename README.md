@@ -211,8 +211,9 @@ The sign-off units have the same logic now as in their layouts, except
 ## Known issues
 
 `dv/known_issues.txt` holds the known failing tests and missed targets, one
-a line with its reason. It lists one miss, the whole-design layout (`make
-pnr-full`, 8,192 entries). With the registered ports its first run routed
+a line with its reason. It lists two misses, the two-core time of CI (76
+minutes 26 seconds against 60) and the whole-design layout (`make pnr-full`,
+8,192 entries). With the registered ports its first run routed
 every net with no router violation and met every check but setup at WC, which
 it missed by 31.3 ps from the timestamp pins through the time gate compare.
 Its second run, on the present RTL, stopped at the global route with
