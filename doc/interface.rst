@@ -530,8 +530,8 @@ Decision and update
 
 The way is found and rolled forward as for a sliding window, except that a
 bucket entry with ``d = 1`` keeps its value as ``U_old`` in the frame of the
-previous window, and its event-sent bit is clear. With ``d >= 2``, an expired
-way or a new way, ``U = 0``. In the previous frame the tests and updates
+previous window, and its event-sent bit is clear. With ``d >= 2`` or a new
+way, ``U = 0``. In the previous frame the tests and updates
 below use ``U_old - limit`` for ``U``, which is exact, because a whole window
 drains exactly ``limit``. A bucket tier with a way allows when
 
@@ -625,8 +625,7 @@ Counter tables
 Each tier has ``CTR_ENTRIES`` entries in 8 banks of rows of 4 ways. A way
 holds a valid bit, a 48-bit key tag, a 12-bit policy, a 20-bit epoch, 24-bit
 current and previous counts, an event-sent bit and a 26-bit expiry. A
-request's tier key addresses one row (bank and row from its hash) and matches
-a way when the way is valid and holds the request's key tag and policy.
+request's tier key addresses one row (bank and row from its hash).
 
 Time in coarse units is ``c(t) = floor(t / 2^20) mod 2^26``. A way written by
 a request whose window starts at ``start`` gets the expiry
@@ -634,35 +633,39 @@ a request whose window starts at ``start`` gets the expiry
 ``t`` when ``(c(t) - expiry) mod 2^26 < 2^25``. The label difference of a
 way is ``d = (label - epoch) mod 2^20``.
 
-A request reads its row and rolls the matching way forward:
+A way matches a request when it is valid, not expired for the request, and
+holds the request's key tag and policy. An expired way never matches, also
+when it holds the request's own key. A request reads its row and rolls the
+matching way forward:
 
 .. list-table::
    :header-rows: 1
 
    * - Matching way
      - ``curr``, ``prev`` and event-sent used by the request
-   * - ``d = 0`` and not expired
+   * - ``d = 0``
      - The way's ``curr``, ``prev`` and event-sent bit.
-   * - ``d = 1`` and not expired
+   * - ``d = 1``
      - ``curr = 0``, ``prev`` = the way's ``curr``, event-sent clear.
-   * - ``d >= 2`` or expired
+   * - ``d >= 2``
      - ``curr = 0``, ``prev = 0``, event-sent clear.
 
 A request with no matching way allocates the lowest free way, starting at
 ``curr = prev = 0`` with the event-sent bit clear. A way is free when it is
 invalid, when it is expired, or when it holds the request's policy with
-``d >= 2``. A way is kept by the key that allocated it whatever the verdict.
-A request that finds no matching and no free way has a full set: the tier
-takes its policy's overflow action and nothing is written.
+``d >= 2``. A key whose own way has expired therefore allocates the lowest
+free way, which can be a lower way than its old one. A way is kept by the key
+that allocated it whatever the verdict. A request that finds no matching and
+no free way has a full set: the tier takes its policy's overflow action and
+nothing is written.
 
 After the decision, the matching or allocated way holds the key tag, the
 policy, ``epoch = label``, the new ``curr``, the rolled ``prev``, the
 event-sent bit and the new expiry.
 
-A scrubber clears expired ways in the background. Its clearing cannot change
-a decision, because an expired way is already treated as free and rolled to
-zero. It can change which way a returning key takes, which only the counter
-read shows.
+A scrubber clears expired ways in the background. Its clearing changes no
+decision and no way that a request or a counter request takes, because an
+expired way is free and never matches whether or not it has been cleared.
 
 A scrub clears the way it visits exactly when the way is valid and expired at
 ``now``. It reads no label, so the label of the way's policy does not decide.
@@ -1241,9 +1244,10 @@ request accepted before them and none after. They produce no decision. They
 run whenever initialization is done, also while the block is disabled.
 
 A counter request carries a whole request's key fields. It is classified and
-keyed like a request, and for each enabled tier it returns the matching way
-(hit, bank, row, way, policy, epoch, counts and event-sent bit as stored) and
-the label of the policy's window at ``now``. A clear invalidates the matching
+keyed like a request, and for each enabled tier it returns the way that
+matches at ``now`` (hit, bank, row, way, policy, epoch, counts and event-sent
+bit as stored) and the label of the policy's window at ``now``. An expired way
+does not match, so it reads with hit clear. A clear invalidates the matching
 way and returns it as it was.
 
 Register map
@@ -1787,5 +1791,5 @@ Errors
      - Record dropped and counted.
    * - SLVERR or DECERR on a record write
      - Sticky error, engine stopped, interrupt.
-   * - Counter request for an absent key
+   * - Counter request for an absent or expired key
      - Result with hit clear.

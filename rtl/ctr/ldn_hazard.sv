@@ -307,10 +307,11 @@ module ldn_hazard
       label_diff = key_q[KEY_ROW].label - way_data.entry.epoch;
       own_policy = way_data.valid && (way_data.entry.policy == key_q[KEY_ROW].policy);
       row_d[w].valid = way_data.valid;
-      row_d[w].match = own_policy && (way_data.entry.key_tag == key_q[KEY_ROW].key_tag);
+      row_d[w].expired = is_expired(key_q[KEY_ROW].now_coarse, way_data.expiry);
+      row_d[w].match = own_policy && !row_d[w].expired &&
+          (way_data.entry.key_tag == key_q[KEY_ROW].key_tag);
       row_d[w].label_same = (label_diff == '0);
       row_d[w].label_next = (label_diff == LABEL_NEXT);
-      row_d[w].expired = is_expired(key_q[KEY_ROW].now_coarse, way_data.expiry);
       row_d[w].free = !way_data.valid || row_d[w].expired ||
           (own_policy && !row_d[w].label_same && !row_d[w].label_next);
       row_d[w].live_expired = way_data.valid && row_d[w].expired;
@@ -405,13 +406,14 @@ module ldn_hazard
         taken = taken || writes_way[w][k];
       end
 
-      // Take flags from the row, or from the youngest writer
+      // Take flags from the row, or from the youngest writer. An expired way is free and
+      // never matches, so a scrub of it changes nothing that a request sees.
       way_match[w] = row_q[w].match;
       way_free[w]  = row_q[w].free;
       way_stale[w] = row_q[w].live_expired;
       for (int k = 1; k <= WINDOW; k++) begin
         if (youngest[w][k]) begin
-          way_match[w] = writer_q[k].entry && pair_q[k].same_key;
+          way_match[w] = writer_q[k].entry && pair_q[k].same_key && !pair_q[k].expired;
           way_free[w] = !writer_q[k].entry || pair_q[k].expired ||
               (pair_q[k].same_policy && !pair_q[k].label_same && !pair_q[k].label_next);
           way_stale[w] = writer_q[k].entry && pair_q[k].expired;
