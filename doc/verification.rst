@@ -653,10 +653,6 @@ wall time of one core. The Verilator rows and builds collect coverage.
      - 0 (1 seeds)
      - 17
      - 1 (1 seeds)
-   * - ldn_credit
-     - 0 (3 seeds)
-     - 4
-     - 0 (3 seeds)
    * - ldn_csr
      - 0 (3 seeds)
      - 20

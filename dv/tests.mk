@@ -4,7 +4,6 @@
 # Every test runs in the simulator and under Verilator, once per seed (seeds from 1 up).
 
 TEST.ldn_fifo := dv/common/ldn_fifo_test.f ldn_fifo_tb 1 2 3
-TEST.ldn_credit := dv/common/ldn_credit_test.f ldn_credit_tb 1 2 3
 TEST.ldn_policy := dv/policy/ldn_policy_test.f ldn_policy_tb 1 2 3
 TEST.ldn_classify := dv/classify/ldn_classify_test.f ldn_classify_tb 1 2 3
 TEST.ldn_cls_match := dv/classify/ldn_cls_match_test.f ldn_cls_match_tb 1 2 3

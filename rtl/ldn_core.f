@@ -31,7 +31,6 @@ if/ldn_time_if.sv
 common/ldn_sram.sv
 common/ldn_sram_macro.sv
 common/ldn_fifo.sv
-common/ldn_credit.sv
 common/ldn_reset.sv
 common/ldn_split_adder.sv
 common/ldn_staged_adder.sv

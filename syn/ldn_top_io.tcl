@@ -1,8 +1,9 @@
 # Loden-RL pin placement of the whole design
 
 # Keep rst_n, every valid and ready, irq and the request timestamp together on one
-# edge. rst_n reaches each port gate combinationally within 40% of the period, and
-# the timestamp reaches the ingress hold registers through the time gate compare.
+# edge. rst_n feeds the open registers of the port groups, every valid, ready and irq
+# leaves from a register, and the timestamp reaches the time gate registers fixed
+# beside these pins through the compare. No input reaches an output.
 set handshake_pins {
   rst_n irq
   s_req_tvalid s_req_tready m_dec_tvalid m_dec_tready

@@ -1,7 +1,6 @@
 // Every bound checker, for the top-level testbench
 +incdir+.
 ldn_fifo_checker.sv
-ldn_credit_checker.sv
 ldn_ingress_checker.sv
 ldn_classify_checker.sv
 ldn_policy_checker.sv
