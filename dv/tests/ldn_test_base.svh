@@ -276,8 +276,8 @@ class ldn_test_base;
     $fatal(1, "no set with %0d keys found", count);
   endfunction
 
-  // Distinct digests that all land in one bank of a tier
-  function void find_bank_keys(input int tier, input int bank_wanted, input int count,
+  // Distinct digests that land in one bank of every tier in the mask
+  function void find_bank_keys(input logic [2:0] tiers, input int bank_wanted, input int count,
                                input logic [19:0] tenant, input logic [15:0] route,
                                input logic [3:0] method, output logic [127:0] digests[$]);
     logic [ 2:0] bank;
@@ -285,9 +285,15 @@ class ldn_test_base;
     digests.delete();
     while (digests.size() < count) begin
       logic [127:0] digest;
+      bit aimed;
       digest = env.random_digest();
-      locate(tier, TEMPLATE_DIGEST, digest, tenant, route, method, bank, row);
-      if (int'(bank) == bank_wanted) digests.push_back(digest);
+      aimed  = 1'b1;
+      for (int tier = 0; tier < 3 && aimed; tier++) begin
+        if (!tiers[tier]) continue;
+        locate(tier, TEMPLATE_DIGEST, digest, tenant, route, method, bank, row);
+        aimed = int'(bank) == bank_wanted;
+      end
+      if (aimed) digests.push_back(digest);
     end
   endfunction
 

@@ -404,28 +404,61 @@ class ldn_tests extends ldn_test_reset_phase;
     end
   endtask
 
-  // Distinct keys aimed at one bank run at half rate or better
+  // Distinct keys aimed at one bank run at half rate or better. Each request brings a new key
+  // to the key tier alone, unless +returning_keys=N cycles N keys through all three tiers, each
+  // keyed by the digest. +aim_all_tiers then puts every tier's key in bank 0, not only tier 0's.
   task test_one_bank();
     logic [127:0] keys[$];
     logic [63:0] t;
     logic [63:0] first;
+    logic [2:0] tiers;
+    logic [2:0] aimed;
+    logic [15:0] routes[3];
+    string condition;
     real rate;
     longint holds;
     int total;
+    int returning;
     total = 20000;
+    returning = 0;
     void'($value$plusargs("requests=%d", total));
+    void'($value$plusargs("returning_keys=%d", returning));
+    tiers = returning > 0 ? tiers_mask(3'b111) : 3'b001;
+    aimed = $test$plusargs("aim_all_tiers") ? tiers : 3'b001;
+    routes = '{ROUTE_A, ROUTE_B, ROUTE_C};
     setup_throughput();
-    env.place_profile(TENANT_A, ROUTE_A, METHOD_GET, env.make_profile(3'b001, 1, TEMPLATE_DIGEST));
 
     // The digest alone picks the bank, so the route can pick the policy type
-    if (bucket_mix) begin
-      env.place_profile(TENANT_A, ROUTE_B, METHOD_GET, env.make_profile(3'b001, 4, TEMPLATE_DIGEST
-                        ));
-      env.place_profile(TENANT_A, ROUTE_C, METHOD_GET, env.make_profile(3'b001, 5, TEMPLATE_DIGEST
-                        ));
+    for (int type_index = 0; type_index < (bucket_mix ? 3 : 1); type_index++) begin
+      int policies[3];
+      foreach (policies[tier]) begin
+        policies[tier] = type_index == 0 ? tier + 1 : 3 + 2 * tier + type_index;
+      end
+      env.place_profile(TENANT_A, routes[type_index], METHOD_GET, env.make_profile(
+                        tiers, policies[0], TEMPLATE_DIGEST, policies[1], TEMPLATE_DIGEST,
+                        policies[2], TEMPLATE_DIGEST));
     end
-    find_bank_keys(0, 0, total, TENANT_A, ROUTE_A, METHOD_GET, keys);
-    env.note($sformatf("%0d distinct keys in bank 0 of tier 0", keys.size()));
+
+    // Find the keys
+    find_bank_keys(aimed, 0, returning > 0 ? returning : total, TENANT_A, ROUTE_A, METHOD_GET,
+                   keys);
+    if (returning > 0) begin
+      string aimed_text;
+      aimed_text = "every tier's key";
+      if (aimed == 3'b001) aimed_text = "the key tier's key";
+      condition = $sformatf(
+          "%0d keys cycled over %0d requests on %0d tiers, %s in bank 0",
+          returning,
+          total,
+          $countones(tiers),
+          aimed_text
+      );
+    end else begin
+      condition = $sformatf("%0d new keys in bank 0 of the key tier alone", total);
+    end
+    env.note(condition);
+
+    // Send the stream
     env.enable(1'b1);
     first = throughput_start(env.random_digest(), TENANT_A, ROUTE_A);
     t = first;
@@ -435,11 +468,12 @@ class ldn_tests extends ldn_test_reset_phase;
       route = ROUTE_A;
       if (bucket_mix)
         route = $urandom_range(2) == 0 ? ROUTE_A : $urandom_range(1) ? ROUTE_B : ROUTE_C;
-      env.send(keys[i], TENANT_A, route, METHOD_GET, 16'd1, t);
+      env.send(keys[i%keys.size()], TENANT_A, route, METHOD_GET, 16'd1, t);
     end
-    measure_rate("distinct keys in one bank", total, rate, holds);
+    measure_rate(condition, total, rate, holds);
     env.drain();
-    env.sb.check(rate >= 0.5, $sformatf("one bank: %.4f decisions per cycle, target 0.5", rate));
+    env.sb.check(rate >= 0.5, $sformatf(
+                 "one bank, %s: %.4f decisions per cycle, target 0.5", condition, rate));
     env.check_events();
     if (bucket_mix) begin
       expect_hits(COVER_TOKEN_CALL, "token-bucket tier with a way");
