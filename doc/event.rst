@@ -138,8 +138,9 @@ carries bits 127:0 of the burst's record ``k``. The W register takes the
 halves in turn without a gap, so the channel carries one beat per cycle while
 ``wready`` is high and records are queued. A half is freed when its AW has
 been taken and its last beat has moved to the W register.
-``bready`` comes from a register, so it rises in the second cycle after
-reset, and ``bid`` is not used.
+``bready`` comes from a register, and ``bid`` is not used. With the edges
+counted as in the interface specification (section Reset and
+initialization), ``bready`` is low at edge 2 and high from edge 3 on.
 
 Every closed burst pushes its record count into a 32-entry completion FIFO,
 which the B responses pop in order. The oldest count is held in a register,

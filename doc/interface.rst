@@ -166,10 +166,11 @@ Flow control and latency
 ------------------------
 
 A request is accepted in a cycle in which ``s_req_tvalid`` and
-``s_req_tready`` are both high. Its decision is presented on ``m_dec``
-exactly ``DECISION_LATENCY`` cycles later (40 cycles) when the decision queue
-is empty, which holds whenever ``m_dec_tready`` has been high. The latency is
-the same for every request and every policy type. Decisions leave in
+``s_req_tready`` are both high. Its decision is presented on ``m_dec`` exactly
+``DECISION_LATENCY`` cycles later (40 cycles) when the decision queue is
+empty, which holds whenever ``m_dec_tready`` has been high. A queued decision
+is presented in the cycle after the decision before it is taken. The latency
+is the same for every request and every policy type. Decisions leave in
 acceptance order. Nothing behind the handshake waits, so every stall is a
 cycle with ``s_req_tready`` low. The decision queue holds 64 decisions, and
 the block holds ``s_req_tready`` low while the decisions in flight and queued
@@ -244,8 +245,11 @@ in flight, so no beat needs one.
 
 With random keys, with a single hot key, and with random policies none of
 these holds occurs in steady traffic with timestamps that advance no faster
-than real time. Distinct keys aimed at one bank are held to about one request
-every second cycle.
+than real time, apart from the stolen slot of a forced scrub, one cycle in
+131,072. Distinct keys aimed at one bank of a tier are held to about one
+request every second cycle once they return to their own ways, whether or not
+the keys of the other tiers share a bank. New keys on the key tier alone run
+at about 0.74 requests per cycle.
 
 Time gate
 ~~~~~~~~~
@@ -1176,9 +1180,9 @@ Completion and errors
 A record completes when the B response of its burst returns. An OKAY or
 EXOKAY response advances ``PROD_INDEX`` by the burst's record count in the
 cycle after the response, and responses return in burst order because every
-burst has ID 0. ``bready`` is registered. It is low while the ports are closed
-(see `Reset and initialization`_) and in the first cycle after they open, and
-high from the second cycle on.
+burst has ID 0. ``bready`` is registered and is low while the ports are closed
+(see `Reset and initialization`_). It is low at edge 2 and high from edge 3
+on.
 
 A B response of SLVERR or DECERR sets ``EVT_STATUS.error`` in the next cycle,
 stops the engine and raises the event error interrupt. The failed burst's
@@ -1203,8 +1207,8 @@ B response has returned. Then the engine clears the error, the issued count,
 ``EVT_STATUS.soft_reset_done``, all in the same cycle. It keeps
 ``EVT_CTRL.enable``, the ring settings and ``DROP_COUNT``. B responses that
 return during the drain complete their records as above. Starting a soft reset
-clears ``soft_reset_done``. The register window accepts an access in the
-first cycle after the drain ends.
+clears ``soft_reset_done``. The event window answers accesses as usual during
+the drain.
 
 ``rst_n`` abandons every burst, also one whose W beats are half sent, and
 every record held in the engine. While the ports are closed ``awvalid``,
@@ -1217,8 +1221,9 @@ Statistics
 Each tier counts, per policy, the requests it took part in: allowed, marked,
 denied, and table-full (its set was full). A request counts once in every
 enabled tier, against that tier's policy and with the request's verdict. A
-statistics read returns the sum over the tiers for one policy. Counters are
-64 bits and wrap.
+request whose set was full in a tier also counts in that tier's table-full
+counter, beside its verdict. A statistics read returns the sum over the tiers
+for one policy. Counters are 64 bits and wrap.
 
 You read the sums of a policy by writing the policy to ``STAT_POLICY`` and
 then writing ``STAT_CMD``. From the write's response on, ``ALLOWED``,
@@ -1256,11 +1261,20 @@ Register map
 Addresses are byte offsets, every register is 32 bits, address bits 1:0
 are ignored, and an address outside every window or register answers DECERR.
 Registers of a tier index below 3 are always mapped and read zero for a tier
-that the build leaves out. Table commands issued
-before ``STATUS.init_done`` wait for the initialization pass (see `Reset and
-initialization`_). Reading a write-only
-register returns zero, and a write to a read-only register is ignored and
-answered OKAY.
+that the build leaves out. Bits outside the fields of the read-write registers
+read as zero, and a write to them is ignored. Reading a write-only register
+returns zero, and a write to a read-only register is ignored and answered
+OKAY.
+
+Table commands issued before ``STATUS.init_done`` wait for the initialization
+pass (see `Reset and initialization`_). A write to a staging register of the
+classification, policy or counter window that is issued while a command of
+the same window runs waits for the command's response, so it never changes
+that command. The effects of two table commands or control requests are
+ordered only once the earlier one has been answered. For example, a policy
+write command that restarts a policy, followed at once by a ``CLS_CMD`` write
+and a ``CTR_CMD`` write, can take effect after both, although its response
+comes first.
 
 .. list-table:: Windows
    :header-rows: 1
@@ -1509,27 +1523,24 @@ block is disabled (see `Time gate`_).
      - RW
      - [23:0] ``B``.
 
-Bits outside the fields of the read-write registers read as zero, and a
-write to them is ignored. A write changes only the bytes whose strobe is set,
-so ``POL_FLAGS`` takes the action and ``count_denied`` with strobe 0 and the
-type with strobe 1. The staging registers keep their values after every write
-command, accepted or refused, so after an SLVERR you can correct the field at
-fault and write ``POL_CMD`` again. Only a read command loads them. A staging
-write issued while a command runs waits for the command's response, so it
-never changes that command.
+A write changes only the bytes whose strobe is set, so ``POL_FLAGS`` takes
+the action and ``count_denied`` with strobe 0 and the type with strobe 1. The
+staging registers keep their values after every write command, accepted or
+refused, so after an SLVERR you can correct the field at fault and write
+``POL_CMD`` again. Only a read command loads them.
 
-``POL_LABEL`` and ``POL_START`` show the anchor that the sweeper keeps for
-the policy, which is the window that contains ``now`` or the window before
-it. Outside a time gate pass the sweeper moves an anchor by at most one
-window per visit, once per pass of about 4,100 cycles, so after ``now``
-crosses a window boundary the anchor keeps the old window until the next
-visit. Requests are not affected, because each one chooses between the
-anchor's window and the next, and a gate beat applies the rule of its own
-pass. To get the
-window at ``now``, read ``NOW_LO`` and ``NOW_HI`` after the read command's
-response and compute ``k = floor((now - S) / W)``. The window at ``now`` is
-then ``A + k`` and starts at ``S + k x W``, unless the policy has restarted
-in between (see `Restart rule`_). At the read itself ``k`` is 0 or 1.
+``POL_LABEL`` and ``POL_START`` show the anchor that the sweeper keeps for the
+policy, which is the window that contains ``now`` or the window before it,
+never a window from before the policy's last restart. Outside a time gate pass
+the sweeper moves an anchor by at most one window per visit, once per pass of
+about 4,100 cycles, so after ``now`` crosses a window boundary the anchor
+keeps the old window until the next visit. Requests are not affected, because
+each one chooses between the anchor's window and the next, and a gate beat
+applies the rule of its own pass. To get the window at ``now``, read
+``NOW_LO`` and ``NOW_HI`` after the read command's response and compute
+``k = floor((now - S) / W)``. The window at ``now`` is then ``A + k`` and
+starts at ``S + k x W``, unless the policy has restarted in between (see
+`Restart rule`_). At the read itself ``k`` is 0 or 1.
 
 Policy command timing
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1618,6 +1629,9 @@ Counters
      - ``CTR_LABEL[t]``
      - RO
      - [19:0] label of the policy's window at ``now``.
+
+With hit clear only the enabled bit, bank, row and label are defined. A tier
+that the profile leaves out reads all zero.
 
 Events
 ~~~~~~
