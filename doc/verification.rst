@@ -1923,8 +1923,12 @@ closing report.
      - Zero holds
    * - Distinct keys in one bank
      - ``one_bank``
-     - 20,000 keys whose tier-0 hash gives bank 0 (found with the model's
-       hash), acceptances per cycle after the warm-up.
+     - 20,000 new keys whose tier-0 hash gives bank 0 (found with the
+       model's hash), on the key tier alone. With ``+returning_keys=3000``,
+       3,000 such keys cycled over 20,000 requests on all three tiers, each
+       keyed by the digest, and with ``+aim_all_tiers`` as well, keys whose
+       hash gives bank 0 in every tier. Acceptances per cycle after the
+       warm-up.
      - At least 0.5
    * - Fixed latency of at most 40 cycles
      - Every test
@@ -1955,8 +1959,9 @@ faster than real time and the gate fires only at the first beat.
 ``gate_replay`` measures the other side of that rule. Its row of
 ``dv/tests/tests.list`` (seed 306) sends 20,000 beats 1 us apart. Run by the
 top-level runner of ``make test`` in either simulator, it saw 19 gate holds of
-4,120 cycles and 0.1953 requests per cycle, as the interface specification
-(section Time gate) predicts.
+4,120 cycles in all. The 18,003 beats after the warm-up met 18 of them and
+ran at 0.1953 requests per cycle, as the interface specification (section
+Time gate) predicts.
 
 The three throughput targets are also measured with bucket policies, under
 the same pass rules. These runs of ``dv/tests/tests.list`` print the figures
@@ -1980,7 +1985,8 @@ below under ``make test``.
    * - ``one_bank``
      - ``+bucket_policies``
      - 86
-     - 0.7437 decisions per cycle
+     - 0.7438 decisions per cycle under Verilator and 0.7443 in the
+       simulator, new keys on the key tier alone
 
 Cover points
 ------------

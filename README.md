@@ -173,15 +173,19 @@ row.
 
 Each figure was measured by the make target beside it, on the default build
 unless the row says otherwise, on the revision in the last column. The rows
-of `645fc87` were read from the logs of the two-core CI run of that revision,
-whose RTL is the present RTL (`98f56cc`). The changelog names every revision
-and gives its other figures. The customer's targets are given for comparison.
+of `645fc87` were read from the logs of the two-core CI run of that
+revision, whose RTL is the present RTL (`98f56cc`). The rows of `8fd327f`
+give the range over the runs of their test rows under Verilator and in the
+simulator, each made by the top-level steps of `make test`. The changelog
+names every revision and gives its other figures. The customer's targets are
+given for comparison.
 
 | Figure | Target | Measured | Make target | Revision |
 |---|---|---|---|---|
 | Decisions per cycle, 100,000 requests, random keys | 1 | 1.0000, no hold after warm-up, with sliding windows and with the three policy types mixed | `make test` (`throughput_random`, seeds 51 and 84) | `645fc87` |
 | Decisions per cycle, 100,000 requests, one hot key | 1 | 1.0000, no hold after warm-up, with sliding windows and with the three policy types mixed | `make test` (`throughput_hot`, seeds 52 and 85) | `645fc87` |
-| Decisions per cycle, distinct keys aimed at one bank | at least 0.5 | 0.7438 with sliding windows and with the three policy types mixed | `make test` (`one_bank`, seeds 53 and 86) | `645fc87` |
+| Decisions per cycle, distinct keys aimed at one bank, keys that return | at least 0.5 | 0.5027 to 0.5044 with 3,000 keys cycled over 20,000 requests on all three tiers, sliding windows, whether the key tier's keys alone or every tier's keys are in bank 0 | `make test` (`one_bank` with `+returning_keys=3000`, seeds 87 and 88, the latter with `+aim_all_tiers`) | `8fd327f` |
+| Decisions per cycle, distinct keys aimed at one bank, new keys | at least 0.5 | 0.7438 to 0.7445 with 20,000 new keys on the key tier alone, with sliding windows and with the three policy types mixed | `make test` (`one_bank`, seeds 53 and 86) | `8fd327f` |
 | Decisions per cycle, a third each of exact, wildcard and default keys, and one hot key on a wildcard entry | none, reported | 0.9998 in both, no hold | `make test` (`tcam_traffic`, seeds 404 and 415) | `645fc87` |
 | Latency from acceptance to decision | fixed, at most 40 cycles | 40 cycles on every decision with an empty decision queue, for every policy type | `make test` (every top-level test) | `645fc87` |
 | Decisions equal to the reference model | every request | every request of every top-level test | `make test` | `645fc87` |
@@ -189,7 +193,7 @@ and gives its other figures. The customer's targets are given for comparison.
 | Bucket calls against an exact token bucket and GCRA | token bucket equal to the exact form on every call, GCRA level within 2^-10 of a call of real arithmetic on both sides, a call of cost `B` at the reset time conforms | as specified on every bucket call, GCRA level within 0.00098 of a call of exact | `make test` (every bucket call of every top-level test), `make accuracy` | `0657f2f` |
 | Retry field of a denied request | allowed when presented again at its timestamp plus the field with nothing between, and before rounding no later than the first whole nanosecond at which the real-valued estimate is at most `limit - c - 1/32` | as specified on every denied decision of every top-level test (346,718 under Verilator, each replayed), and on 1,424,850 fields of Poisson, on-off and ramp traffic | `make test`, `make accuracy` | `ae698d1` |
 | Time gate hold after a gate beat | one sweeper pass | 4,120 cycles from the cycle after the gate beat, on every gate beat | `make test` (`time_gate` and every `gate_*` test) | `645fc87` |
-| Decisions per cycle, timestamps 1 us apart (faster than real time) | none, reported | 0.1953, 19 holds of 4,120 cycles in 20,000 beats | `make test` (`gate_replay`) | `645fc87` |
+| Decisions per cycle, timestamps 1 us apart (faster than real time) | none, reported | 0.1953 over the 18,003 beats after the warm-up, which met 18 holds of 4,120 cycles (19 in all 20,000 beats) | `make test` (`gate_replay`) | `8fd327f` |
 | Record throughput in a denial storm, host accepting every beat | one W beat per cycle | 1.0000 in the default and one-tier builds | `make test` (`burst_storm`) | `645fc87` |
 | Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate at the high synthesis effort, 2 ps to spare | `make synth` | `98f56cc` |
 | Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate at the high synthesis effort, 8 ps to spare (missed by 7 ps at the default effort) | `make pnr-full SYNTH_EFFORT=high` (its synthesis step, which `make gate` shares) | `98f56cc` |
