@@ -97,6 +97,24 @@ module ldn_hazard_checker
       way_match
   ));
 
+  // An expired way never matches and is always free, so a scrub of it changes no choice
+  logic [NUM_WAYS-1:0] way_expired;
+
+  always_comb begin
+    logic [EXPIRY_W-1:0] overdue;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      overdue = me_now - expected_expiry[w][EXPIRY_W+1:2];
+      way_expired[w] = !overdue[EXPIRY_W-1];
+    end
+  end
+
+  a_expired_no_match :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (request || control) |-> (way_match & way_expired) == '0);
+  a_expired_free :
+  assert property (@(posedge clk) disable iff (checks_off)
+      request |-> (way_expired & ~way_free) == '0);
+
   // A hit takes its way, a miss the lowest free way, a full set none
   a_hit_way :
   assert property (@(posedge clk) disable iff (checks_off)

@@ -5,6 +5,8 @@ package ldn_ctr_path_model_pkg;
 
   typedef logic [127:0] wide_t;
 
+  localparam longint BKT_ONE = longint'(1) << BKT_FRAC_W;
+
   // One slot as the front end presents it, with each tier's scrubber position
   typedef struct {
     slot_t                slot;
@@ -77,6 +79,16 @@ package ldn_ctr_path_model_pkg;
     return diff < (EXPIRY_W'(1) << (EXPIRY_W - 1));
   endfunction
 
+  // Drain of a bucket since its window start in units of 2^-10, on the grid of its type
+  function automatic longint bucket_drain(input ptype_e ptype, input logic [WINDOW_W-1:0] window,
+                                          input logic [COUNT_W-1:0] limit,
+                                          input logic [WINDOW_W-1:0] elapsed);
+    wide_t product;
+    product = wide_t'(elapsed) * wide_t'(limit);
+    if (ptype == PTYPE_GCRA) return longint'((product << BKT_FRAC_W) / wide_t'(window));
+    return longint'((product / wide_t'(window)) << BKT_FRAC_W);
+  endfunction
+
   // Decoded retry field in ns, or all ones for no time
   function automatic wide_t retry_ns(input logic [RETRY_W-1:0] retry);
     logic [ RETRY_EXP_W-1:0] exponent;
@@ -112,33 +124,43 @@ package ldn_ctr_path_model_pkg;
 
     // Handle one slot alone, as the interface specification describes
     function expect_t step(slot_item_t item);
-      expect_t                  e;
-      tier_req_t                tr;
-      ctr_way_t                 way_data;
-      logic                     used       [MAX_TIERS];
-      logic                     has_way    [MAX_TIERS];
-      logic                     hit        [MAX_TIERS];
-      int                       way        [MAX_TIERS];
-      logic      [ COUNT_W-1:0] curr       [MAX_TIERS];
-      logic      [ COUNT_W-1:0] prev       [MAX_TIERS];
-      logic                     sent       [MAX_TIERS];
-      logic      [ COUNT_W-1:0] weighted   [MAX_TIERS];
-      logic                     fits       [MAX_TIERS];
-      logic                     tier_ok    [MAX_TIERS];
-      logic                     denied     [MAX_TIERS];
-      logic                     marked     [MAX_TIERS];
-      logic      [ COUNT_W-1:0] remaining  [MAX_TIERS];
-      logic                     allowed;
-      logic                     any_denied;
-      logic                     any_marked;
-      logic                     any_full;
-      logic      [ EPOCH_W-1:0] label_diff;
-      logic                     expired;
-      logic      [COUNT_W+16:0] total;
-      logic      [ COUNT_W-1:0] next_curr;
-      logic      [  COST_W-1:0] cost;
-      int                       reported;
-      logic      [ COUNT_W-1:0] least;
+      expect_t                      e;
+      tier_req_t                    tr;
+      ctr_way_t                     way_data;
+      logic                         used       [MAX_TIERS];
+      logic                         has_way    [MAX_TIERS];
+      logic                         hit        [MAX_TIERS];
+      int                           way        [MAX_TIERS];
+      logic      [     COUNT_W-1:0] curr       [MAX_TIERS];
+      logic      [     COUNT_W-1:0] prev       [MAX_TIERS];
+      logic                         sent       [MAX_TIERS];
+      logic      [     COUNT_W-1:0] weighted   [MAX_TIERS];
+      logic                         fits       [MAX_TIERS];
+      logic                         tier_ok    [MAX_TIERS];
+      logic                         denied     [MAX_TIERS];
+      logic                         marked     [MAX_TIERS];
+      logic      [     COUNT_W-1:0] remaining  [MAX_TIERS];
+      logic                         allowed;
+      logic                         any_denied;
+      logic                         any_marked;
+      logic                         any_full;
+      logic      [     EPOCH_W-1:0] label_diff;
+      logic                         expired;
+      logic      [    COUNT_W+16:0] total;
+      logic      [     COUNT_W-1:0] next_curr;
+      logic      [      COST_W-1:0] cost;
+      int                           reported;
+      logic      [     COUNT_W-1:0] least;
+      logic                         bucket     [MAX_TIERS];
+      logic                         previous   [MAX_TIERS];
+      longint                       level      [MAX_TIERS];
+      longint                       drain      [MAX_TIERS];
+      logic                         drained    [MAX_TIERS];
+      logic      [RESET_TIME_W-1:0] reset_left [MAX_TIERS];
+      logic      [       BKT_W-1:0] stored;
+      longint                       level_new;
+      longint                       room;
+      wide_t                        refill;
 
       e = '{op: OP_REQUEST, default: '0};
       foreach (e.wr_en[t]) begin
@@ -183,7 +205,7 @@ package ldn_ctr_path_model_pkg;
 
       if (item.slot.op inside {OP_STAT_READ, OP_STAT_CLEAR}) return e;
 
-      // Find the matching way, or else the lowest free one
+      // Find the matching way, or else the lowest free one. An expired way never matches.
       for (int t = 0; t < MAX_TIERS; t++) begin
         used[t] = (t < num_tiers) && item.tier[t].en;
         has_way[t] = 1'b0;
@@ -192,11 +214,16 @@ package ldn_ctr_path_model_pkg;
         curr[t] = '0;
         prev[t] = '0;
         sent[t] = 1'b0;
+        bucket[t] = 1'b0;
+        previous[t] = 1'b0;
+        level[t] = 0;
         if (!used[t]) continue;
         tr = item.tier[t];
+        bucket[t] = tr.pol.cfg.ptype inside {PTYPE_TOKEN, PTYPE_GCRA};
         for (int w = NUM_WAYS - 1; w >= 0; w--) begin
           way_data = get_way(t, tr.bank, tr.row, w);
-          if (way_data.valid && way_data.entry.key_tag == tr.key_tag &&
+          expired  = is_expired(tr.now_coarse, way_data.expiry);
+          if (way_data.valid && !expired && way_data.entry.key_tag == tr.key_tag &&
               way_data.entry.policy == tr.policy) begin
             hit[t] = 1'b1;
             way[t] = w;
@@ -206,13 +233,16 @@ package ldn_ctr_path_model_pkg;
           has_way[t] = 1'b1;
           way_data = get_way(t, tr.bank, tr.row, way[t]);
           label_diff = tr.label - way_data.entry.epoch;
-          expired = is_expired(tr.now_coarse, way_data.expiry);
-          if (item.slot.op != OP_REQUEST || (label_diff == 0 && !expired)) begin
-            curr[t] = way_data.entry.curr;
-            prev[t] = way_data.entry.prev;
-            sent[t] = way_data.event_sent;
-          end else if (label_diff == 1 && !expired) begin
+          stored = {way_data.entry.prev[BKT_W-COUNT_W-1:0], way_data.entry.curr};
+          if (item.slot.op != OP_REQUEST || label_diff == 0) begin
+            curr[t]  = way_data.entry.curr;
+            prev[t]  = way_data.entry.prev;
+            sent[t]  = way_data.event_sent;
+            level[t] = longint'(stored);
+          end else if (label_diff == 1) begin
             prev[t] = way_data.entry.curr;
+            previous[t] = 1'b1;
+            level[t] = longint'(stored) - longint'(tr.pol.cfg.limit) * BKT_ONE;
           end
         end else if (item.slot.op == OP_REQUEST) begin
           for (int w = NUM_WAYS - 1; w >= 0; w--) begin
@@ -269,6 +299,14 @@ package ldn_ctr_path_model_pkg;
         e.est_prev[t] = prev[t];
         total = (COUNT_W + 17)'(curr[t]) + (COUNT_W + 17)'(cost) + (COUNT_W + 17)'(weighted[t]);
         fits[t] = total <= (COUNT_W + 17)'(tr.pol.cfg.limit);
+
+        // Test a bucket against its drain, in units of 2^-10
+        drain[t] = bucket_drain(tr.pol.cfg.ptype, tr.pol.cfg.window, tr.pol.cfg.limit, tr.elapsed);
+        drained[t] = level[t] <= drain[t];
+        if (bucket[t]) begin
+          fits[t] = (COUNT_W'(cost) <= tr.pol.cfg.burst) &&
+              (level[t] + longint'(cost) * BKT_ONE <= longint'(tr.pol.cfg.burst) * BKT_ONE + drain[t]);
+        end
         if (has_way[t]) tier_ok[t] = fits[t];
         else tier_ok[t] = tr.pol.cfg.action inside {ACTION_ALLOW, ACTION_MARK};
         allowed = allowed && tier_ok[t];
@@ -305,7 +343,7 @@ package ldn_ctr_path_model_pkg;
             if (label_diff == 1) e.lane[t].own_next = 1'b1;
           end
         end
-        if (COUNT_W'(cost) > tr.pol.cfg.limit) e.no_time = 1'b1;
+        if (COUNT_W'(cost) > (bucket[t] ? tr.pol.cfg.burst : tr.pol.cfg.limit)) e.no_time = 1'b1;
       end
 
       // Count, mark and record
@@ -320,7 +358,37 @@ package ldn_ctr_path_model_pkg;
         tr = item.tier[t];
         e.update_en[t] = 1'b1;
         e.update[t].policy = tr.policy;
-        if (has_way[t]) begin
+        reset_left[t] = RESET_TIME_W'(tr.pol.cfg.window - tr.elapsed);
+        if (has_way[t] && bucket[t]) begin
+          if (allowed) begin
+            level_new = (drained[t] ? drain[t] : level[t]) + longint'(cost) * BKT_ONE;
+          end else if (tr.pol.cfg.count_denied && drained[t]) begin
+            level_new = drain[t] + longint'((COUNT_W'(cost) < tr.pol.cfg.burst) ? COUNT_W'(cost) :
+                                            tr.pol.cfg.burst) * BKT_ONE;
+          end else if (tr.pol.cfg.count_denied) begin
+            level_new = level[t] + longint'(cost) * BKT_ONE;
+            if (level_new > drain[t] + longint'(tr.pol.cfg.burst) * BKT_ONE) begin
+              level_new = drain[t] + longint'(tr.pol.cfg.burst) * BKT_ONE;
+            end
+          end else if (drained[t] && previous[t]) begin
+            level_new = drain[t];
+          end else begin
+            level_new = level[t];
+          end
+          denied[t] = !fits[t];
+          marked[t] = level_new - drain[t] > longint'(tr.pol.cfg.soft_mark) * BKT_ONE;
+
+          // Whole calls left in the burst, and the time until the bucket is full again
+          room = longint'(tr.pol.cfg.burst) * BKT_ONE + drain[t] - level_new;
+          if (level_new <= drain[t]) remaining[t] = tr.pol.cfg.burst;
+          else remaining[t] = (room < 0) ? '0 : COUNT_W'(room / BKT_ONE);
+          refill = (wide_t'(level_new) * wide_t'(tr.pol.rate) + (wide_t'(1) << tr.pol.rate_shift) - 1)
+              >> tr.pol.rate_shift;
+          reset_left[t] = (refill <= wide_t'(tr.elapsed)) ? '0 :
+              RESET_TIME_W'(refill - wide_t'(tr.elapsed));
+          next_curr = COUNT_W'(level_new);
+          prev[t] = COUNT_W'(level_new >> COUNT_W);
+        end else if (has_way[t]) begin
           next_curr = curr[t];
           if (allowed || tr.pol.cfg.count_denied) begin
             total = (COUNT_W + 17)'(curr[t]) + (COUNT_W + 17)'(cost);
@@ -332,6 +400,8 @@ package ldn_ctr_path_model_pkg;
           total = (COUNT_W + 17)'(next_curr) + (COUNT_W + 17)'(weighted[t]);
           remaining[t] = (total >= (COUNT_W + 17)'(tr.pol.cfg.limit)) ? '0 :
               COUNT_W'((COUNT_W + 17)'(tr.pol.cfg.limit) - total);
+        end
+        if (has_way[t]) begin
           if (!fits[t] && !sent[t]) begin
             e.record_valid[t] = 1'b1;
             e.record[t] = '{
@@ -346,6 +416,8 @@ package ldn_ctr_path_model_pkg;
             };
           end
           e.lane[t].curr = next_curr;
+          e.lane[t].prev = prev[t];
+          e.lane[t].level = BKT_W'({prev[t], next_curr});
           way_data = '0;
           way_data.valid = 1'b1;
           way_data.expiry = tr.expiry;
@@ -394,8 +466,7 @@ package ldn_ctr_path_model_pkg;
         e.dec.reset_ns = '0;
       end else begin
         e.dec.tier = TIER_IDX_W'(reported);
-        e.dec.reset_ns = RESET_TIME_W'(item.tier[reported].pol.cfg.window -
-                                       item.tier[reported].elapsed);
+        e.dec.reset_ns = reset_left[reported];
       end
       for (int t = 0; t < num_tiers; t++) begin
         e.update[t].allowed = (e.dec.verdict == VERDICT_ALLOW);

@@ -735,6 +735,441 @@ task automatic scenario_counter();
   run_plan();
 endtask
 
+// Bucket policy with the rates the policy unit derives from W and limit
+function automatic policy_t make_bucket_policy(
+    input ptype_e ptype, input logic [COUNT_W-1:0] limit, input logic [COUNT_W-1:0] burst,
+    input logic [COUNT_W-1:0] soft_mark, input logic [WINDOW_W-1:0] window,
+    input logic count_denied);
+  // verilator no_inline_task
+  policy_t pol;
+  pol = make_policy(limit, soft_mark, window, ACTION_DENY, count_denied);
+  pol.cfg.ptype = ptype;
+  pol.cfg.burst = burst;
+  ldn_policy_model_pkg::bucket_rate(window, limit, pol.rate, pol.rate_shift);
+  pol.drain_rate = ldn_policy_model_pkg::drain_rate(window, limit, ptype);
+  return pol;
+endfunction
+
+// Compare every way of a row that the path wrote with the model's row
+function automatic void check_row(input int t, input key_t key);
+  ctr_row_t written;
+  written = bank_get(t, key.bank, key.row);
+  for (int w = 0; w < NUM_WAYS; w++) begin
+    check(ctr_way_t'(written[w]) === model.get_way(t, key.bank, key.row, w), $sformatf(
+          "tier %0d bank %0d row %0d way %0d: %h in the bank, %h in the model",
+          t,
+          key.bank,
+          key.row,
+          w,
+          written[w],
+          model.get_way(
+              t, key.bank, key.row, w
+          )
+          ));
+  end
+endfunction
+
+// Check that a way holds what was placed in it
+function automatic void check_kept(input int t, input key_t key, input int way,
+                                   input ctr_way_t data, input string what);
+  ctr_row_t written;
+  written = bank_get(t, key.bank, key.row);
+  check(ctr_way_t'(written[way]) === data, $sformatf(
+        "%s: way %0d holds %h, placed %h", what, way, written[way], data));
+endfunction
+
+// Report the way that the model gave a key
+function automatic int way_of_key(input int t, input key_t key);
+  ctr_way_t data;
+  for (int w = 0; w < NUM_WAYS; w++) begin
+    data = model.get_way(t, key.bank, key.row, w);
+    if (data.valid && data.entry.key_tag == key.tag && data.entry.policy == key.policy &&
+        data.expiry == tier_at(
+            t, key, now_ts
+        ).expiry) begin
+      return w;
+    end
+  end
+  return -1;
+endfunction
+
+// Expired way of a key, two windows back, with counts and its event bit set
+function automatic ctr_way_t expired_way(input int t, input key_t key, input logic [TS_W-1:0] ts,
+                                         input logic [COUNT_W-1:0] curr,
+                                         input logic [COUNT_W-1:0] prev);
+  ctr_way_t data;
+  data = way_of(t, key, ts, 2, curr, prev, 1'b1);
+  data.expiry = coarse(ts) - 2;
+  return data;
+endfunction
+
+// A key whose own way has expired takes the lowest free way and leaves its old way alone
+task automatic scenario_expired_own_way();
+  key_t keys[MAX_TIERS];
+  key_t own[4];
+  key_t lower[4];
+  key_t other[4];
+  key_t newcomer[4];
+  key_t spare[4];
+  ctr_way_t old_way[4];
+  logic [TS_W-1:0] start;
+  logic [TS_W-1:0] ts;
+  begin_scenario("own expired way with a lower free way");
+  start = now_ts;
+  add_policy(0, 80, make_policy(40, 40, MS, ACTION_DENY, 1'b0), start, 20'd200);
+  add_policy(0, 81, make_policy(40, 40, MS, ACTION_DENY, 1'b0), start, 20'd60);
+  quiet_tiers(start);
+  ts = start + TS_W'(10) * TS_W'(MS) + TS_W'(MS / 4);
+  now_ts = ts;
+
+  // Place way 0 empty, free to policy 80 only (three labels back, expiry to come), or
+  // expired under the other policy. Ways 1 and 3 hold live keys of policy 81.
+  for (int v = 0; v < 4; v++) begin
+    own[v] = make_key(48'h8100 + 48'(v), 80, 3, ROW_W_MAX'(30 + v));
+    lower[v] = make_key(48'h8200 + 48'(v), (v == 2) ? 12'd81 : 12'd80, 3, ROW_W_MAX'(30 + v));
+    other[v] = make_key(48'h8300 + 48'(v), 81, 3, ROW_W_MAX'(30 + v));
+    newcomer[v] = make_key(48'h8400 + 48'(v), 81, 3, ROW_W_MAX'(30 + v));
+    spare[v] = make_key(48'h8500 + 48'(v), 81, 3, ROW_W_MAX'(30 + v));
+    if (v == 1 || v == 3) begin
+      preload(0, lower[v], 0, way_in_window(
+              lower[v],
+              tier_at(
+                  0, lower[v], ts
+              ).label - 20'd3,
+              tier_at(
+                  0, lower[v], ts
+              ).win_start,
+              MS,
+              12
+              ));
+    end else if (v == 2) begin
+      preload(0, lower[v], 0, expired_way(0, lower[v], ts, 4, 4));
+    end
+    preload(0, other[v], 1, way_of(0, other[v], ts, 0, 3, 1, 1'b0));
+    old_way[v] = expired_way(0, own[v], ts, 9, 5);
+    preload(0, own[v], 2, old_way[v]);
+    preload(0, spare[v], 3, way_of(0, spare[v], ts, 0, 2, 2, 1'b0));
+  end
+  keys[1] = make_key(48'h8601, 0, 3, 50);
+  keys[2] = make_key(48'h8602, 0, 3, 50);
+
+  // Request each own key, right behind the preload and then read it back
+  for (int v = 0; v < 4; v++) begin
+    keys[0] = own[v];
+    push_request(keys, '1, 2, ts + TS_W'(v));
+    if (v == 3) push_counter(OP_CTR_READ, keys, 3'b001);
+  end
+  push_counter(OP_CTR_READ, keys, 3'b001);
+  run_plan();
+  for (int v = 0; v < 4; v++) begin
+    $display("[%0t]   variant %0d: own key in way %0d of the model", $time, v, way_of_key(0, own[v]
+             ));
+    check(way_of_key(0, own[v]) == 0, $sformatf(
+          "variant %0d: model gave way %0d", v, way_of_key(0, own[v])));
+    check_kept(0, own[v], 2, old_way[v], $sformatf("variant %0d: old way", v));
+    check_row(0, own[v]);
+  end
+
+  // Give the old way to a key of the other policy, and roll the own key on
+  for (int v = 0; v < 4; v++) begin
+    keys[0] = newcomer[v];
+    push_request(keys, '1, 1, ts + TS_W'(10 + v));
+    keys[0] = lower[v];
+    push_counter(OP_CTR_READ, keys, 3'b001);
+  end
+  for (int v = 0; v < 4; v++) begin
+    keys[0] = own[v];
+    push_request(keys, '1, 1, ts + TS_W'(MS) + TS_W'(v));
+  end
+  run_plan();
+  for (int v = 0; v < 4; v++) check_row(0, own[v]);
+endtask
+
+// The writes of slots ahead expire under a later slot after a step in time
+task automatic scenario_expired_writer();
+  key_t keys[MAX_TIERS];
+  key_t own;
+  key_t lower;
+  key_t elsewhere;
+  logic [TS_W-1:0] ts;
+  logic [TS_W-1:0] later;
+  begin_scenario("own way expired in a slot ahead");
+  add_policy(0, 82, make_policy(30, 30, MS, ACTION_DENY, 1'b0), now_ts, 20'd17);
+  quiet_tiers(now_ts);
+  ts = now_ts + TS_W'(MS / 8);
+  keys[1] = make_key(48'h8701, 0, 2, 59);
+  keys[2] = make_key(48'h8702, 0, 2, 59);
+
+  // Fill ways 0 and 1, then step five windows on with the own write one to seven slots ahead
+  for (int gap = 0; gap < 7; gap++) begin
+    own = make_key(48'h8800 + 48'(gap), 82, 2, ROW_W_MAX'(60 + gap));
+    lower = make_key(48'h8900 + 48'(gap), 82, 2, ROW_W_MAX'(60 + gap));
+    later = ts + TS_W'(5) * TS_W'(MS);
+    keys[0] = lower;
+    push_request(keys, '1, 1, ts);
+    keys[0] = own;
+    push_request(keys, '1, 3, ts + 1);
+    push_gap(gap);
+    push_request(keys, '1, 1, later);
+    push_request(keys, '1, 1, later + 1);
+    keys[0] = lower;
+    push_request(keys, '1, 1, later + 2);
+    push_counter(OP_CTR_READ, keys, 3'b001);
+    ts = later + TS_W'(MS);
+  end
+
+  // Read and clear the own key after the step, with its write still ahead
+  for (int gap = 0; gap < 4; gap++) begin
+    own = make_key(48'h8800 + 48'(gap), 82, 2, ROW_W_MAX'(70 + gap));
+    lower = make_key(48'h8900 + 48'(gap), 82, 2, ROW_W_MAX'(70 + gap));
+    elsewhere = make_key(48'h8a00 + 48'(gap), 82, 2, ROW_W_MAX'(78));
+    later = ts + TS_W'(5) * TS_W'(MS);
+    keys[0] = lower;
+    push_request(keys, '1, 1, ts);
+    keys[0] = own;
+    push_request(keys, '1, 3, ts + 1);
+    push_gap(gap / 2);
+    keys[0] = elsewhere;
+    push_request(keys, '1, 1, later);
+    keys[0] = own;
+    push_counter((gap % 2 == 0) ? OP_CTR_READ : OP_CTR_CLEAR, keys, 3'b001);
+    push_counter((gap % 2 == 0) ? OP_CTR_CLEAR : OP_CTR_READ, keys, 3'b001);
+    push_request(keys, '1, 1, later + 1);
+    push_counter(OP_CTR_READ, keys, 3'b001);
+    ts = later + TS_W'(MS);
+  end
+  run_plan();
+  if (!REAL_BANK) begin
+    for (int gap = 0; gap < 11; gap++) begin
+      own = make_key(48'h8800 + 48'(gap % 7), 82, 2, ROW_W_MAX'((gap < 7) ? 60 + gap : 63 + gap));
+      check(model.get_way(0, own.bank, own.row, 0).entry.key_tag == own.tag, $sformatf(
+            "row %0d: the model did not give the own key way 0", own.row));
+      check_row(0, own);
+    end
+  end
+endtask
+
+// A bucket tier whose own way has expired starts again in the lowest free way
+task automatic scenario_expired_bucket();
+  key_t keys[MAX_TIERS];
+  key_t own[4];
+  key_t other[4];
+  ctr_way_t old_way[4];
+  ctr_way_t data;
+  logic [TS_W-1:0] start;
+  logic [TS_W-1:0] ts;
+  logic [TS_W-1:0] later;
+  begin_scenario("bucket with its own way expired");
+  start = now_ts;
+  add_policy(0, 84, make_bucket_policy(PTYPE_TOKEN, 100, 10, 6, MS, 1'b0), start, 20'd40);
+  add_policy(0, 85, make_bucket_policy(PTYPE_GCRA, 100, 10, 6, MS, 1'b1), start, 20'd90);
+  add_policy(0, 86, make_policy(40, 40, MS, ACTION_DENY, 1'b0), start, 20'd5);
+  quiet_tiers(start);
+  ts = start + TS_W'(20) * TS_W'(MS) + TS_W'(MS * 3 / 10);
+  now_ts = ts;
+  keys[1] = make_key(48'h8b01, 0, 6, 80);
+  keys[2] = make_key(48'h8b02, 0, 6, 80);
+
+  // Place way 0 empty or free to the bucket's policy only, way 1 live, and the old way 2
+  for (int v = 0; v < 4; v++) begin
+    own[v]   = make_key(48'h8c00 + 48'(v), (v < 2) ? 12'd84 : 12'd85, 6, ROW_W_MAX'(80 + v));
+    other[v] = make_key(48'h8d00 + 48'(v), 86, 6, ROW_W_MAX'(80 + v));
+    if (v % 2 == 1) begin
+      data = way_in_window(
+          make_key(
+              48'h8e00 + 48'(v), own[v].policy, 6, ROW_W_MAX'(80 + v)
+          ),
+          tier_at(
+              0, own[v], ts
+          ).label - 20'd3,
+          tier_at(
+              0, own[v], ts
+          ).win_start,
+          MS,
+          5
+      );
+      preload(0, make_key(48'h8e00 + 48'(v), own[v].policy, 6, ROW_W_MAX'(80 + v)), 0, data);
+    end
+    preload(0, other[v], 1, way_of(0, other[v], ts, 0, 3, 0, 1'b0));
+    old_way[v] = expired_way(0, own[v], ts, 24'h2400, 24'h0);
+    preload(0, own[v], 2, old_way[v]);
+  end
+
+  // Spend the burst in this window, then roll into the next from the row and from a slot ahead
+  for (int v = 0; v < 4; v++) begin
+    keys[0] = own[v];
+    for (int i = 0; i < 6; i++) push_request(keys, '1, COST_W'(1 + i % 3), ts + TS_W'(i * 1000));
+  end
+  push_counter(OP_CTR_READ, keys, 3'b001);
+  run_plan();
+  for (int v = 0; v < 4; v++) begin
+    check(way_of_key(0, own[v]) == 0, $sformatf(
+          "bucket variant %0d: model gave way %0d", v, way_of_key(0, own[v])));
+    check_kept(0, own[v], 2, old_way[v], $sformatf("bucket variant %0d: old way", v));
+    check_row(0, own[v]);
+  end
+  for (int v = 0; v < 4; v++) begin
+    keys[0] = own[v];
+    push_request(keys, '1, 2, ts + TS_W'(MS) + TS_W'(1000 * v));
+    push_gap(v);
+    push_request(keys, '1, 1, ts + TS_W'(MS) + TS_W'(1000 * v) + 1);
+  end
+  push_gap(10);
+
+  // Step five windows on behind a write of the same key in a new row, so the write ahead
+  // has expired along with the way below it
+  for (int v = 0; v < 4; v++) begin
+    later   = ts + TS_W'(2 + 6 * v) * TS_W'(MS);
+    keys[0] = make_key(48'h8d10 + 48'(v), 86, 6, ROW_W_MAX'(84 + v));
+    push_request(keys, '1, 1, later);
+    keys[0] = make_key(own[v].tag, own[v].policy, 6, ROW_W_MAX'(84 + v));
+    push_request(keys, '1, 4, later + 1);
+    push_gap(v);
+    push_request(keys, '1, 2, later + TS_W'(5) * TS_W'(MS));
+    push_request(keys, '1, 9, later + TS_W'(5) * TS_W'(MS) + 1);
+  end
+  run_plan();
+  for (int v = 0; v < 4; v++) begin
+    check_row(0, own[v]);
+    keys[0] = make_key(own[v].tag, own[v].policy, 6, ROW_W_MAX'(84 + v));
+    check(model.get_way(0, 6, ROW_W_MAX'(84 + v), 0).entry.key_tag == own[v].tag, $sformatf(
+          "bucket variant %0d: the model did not give way 0 after the step", v));
+    check_row(0, keys[0]);
+  end
+endtask
+
+// Counter read and clear of an expired way find no way and write nothing
+task automatic scenario_expired_counter();
+  key_t keys[MAX_TIERS];
+  key_t stale;
+  key_t live;
+  ctr_way_t stale_way[MAX_TIERS];
+  logic [TS_W-1:0] ts;
+  begin_scenario("counter read and clear of an expired way");
+  for (int t = 0; t < MAX_TIERS; t++) begin
+    add_policy(t, 87, make_policy(50, 50, MS, ACTION_DENY, 1'b0), now_ts, 20'd70);
+  end
+  ts = now_ts + TS_W'(10) * TS_W'(MS) + TS_W'(MS / 2);
+  now_ts = ts;
+  stale = make_key(48'h8f00, 87, 1, 90);
+  live = make_key(48'h8f01, 87, 1, 90);
+  for (int t = 0; t < MAX_TIERS; t++) begin
+    stale_way[t] = expired_way(t, stale, ts, 11, 6);
+    preload(t, stale, 1, stale_way[t]);
+    preload(t, live, 3, way_of(t, live, ts, 0, 4, 2, 1'b1));
+  end
+  same_keys(keys, stale);
+  push_counter(OP_CTR_READ, keys, '1);
+  push_counter(OP_CTR_CLEAR, keys, '1);
+  push_gap(8);
+  push_counter(OP_CTR_CLEAR, keys, 3'b101);
+  push_counter(OP_CTR_READ, keys, '1);
+  same_keys(keys, live);
+  push_counter(OP_CTR_READ, keys, '1);
+  push_counter(OP_CTR_CLEAR, keys, 3'b011);
+  push_counter(OP_CTR_READ, keys, '1);
+  run_plan();
+  for (int t = 0; t < NUM_TIERS; t++) begin
+    check_kept(t, stale, 1, stale_way[t], $sformatf("tier %0d: expired way after the clears", t));
+    check_row(t, stale);
+  end
+endtask
+
+// Run one stream twice from one table, once with scrubs of its expired ways, and compare
+task automatic scenario_scrub_twice();
+  key_t keys[MAX_TIERS];
+  key_t own;
+  key_t lower;
+  key_t other;
+  key_t newcomer;
+  key_t spare;
+  slot_item_t stream[$];
+  slot_item_t item;
+  string first[$];
+  logic [BANK_W-1:0] bank[MAX_TIERS];
+  logic [ROW_W_MAX-1:0] row[MAX_TIERS];
+  logic [WAY_IDX_W-1:0] way[MAX_TIERS];
+  logic [TS_W-1:0] start;
+  logic [TS_W-1:0] ts;
+  own = make_key(48'h9a00, 88, 4, 100);
+  lower = make_key(48'h9a01, 88, 4, 100);
+  other = make_key(48'h9a02, 89, 4, 100);
+  newcomer = make_key(48'h9a03, 89, 4, 100);
+  spare = make_key(48'h9a04, 89, 4, 100);
+
+  for (int run = 0; run < 2; run++) begin
+    begin_scenario(
+        run == 0 ? "stream on a table with expired ways" :
+                              "same stream with scrubs of the expired ways");
+    start = now_ts;
+    ts = start + TS_W'(10) * TS_W'(MS) + TS_W'(MS / 4);
+    now_ts = ts;
+    add_policy(0, 88, make_policy(40, 40, MS, ACTION_DENY, 1'b0), start, 20'd300);
+    add_policy(0, 89, make_policy(40, 40, MS, ACTION_DENY, 1'b0), start, 20'd10);
+    quiet_tiers(start);
+
+    // Way 0 free to policy 88 only, ways 1 and 3 live under policy 89, the own key's way 2
+    // expired
+    preload(0, lower, 0, way_in_window(
+            lower, tier_at(0, lower, ts).label - 20'd3, tier_at(0, lower, ts).win_start, MS, 12));
+    preload(0, other, 1, way_of(0, other, ts, 0, 3, 1, 1'b0));
+    preload(0, own, 2, expired_way(0, own, ts, 9, 5));
+    preload(0, spare, 3, way_of(0, spare, ts, 0, 2, 2, 1'b0));
+    for (int t = 0; t < MAX_TIERS; t++) begin
+      bank[t] = own.bank;
+      row[t]  = own.row;
+      way[t]  = 2;
+    end
+
+    // Build the stream once: the own key, a key of the other policy, reads and a second round
+    if (run == 0) begin
+      keys[1] = make_key(48'h9b01, 0, 4, 101);
+      keys[2] = make_key(48'h9b02, 0, 4, 101);
+      for (int i = 0; i < 8; i++) begin
+        keys[0] = (i % 4 == 0) ? own : ((i % 4 == 1) ? newcomer : ((i % 4 == 2) ? lower : other));
+        item = empty_item(OP_REQUEST, ts + TS_W'(i));
+        item.slot.cost = 1;
+        for (int t = 0; t < NUM_TIERS; t++) item.tier[t] = tier_at(t, keys[t], ts + TS_W'(i));
+        stream.push_back(item);
+        if (i % 4 == 3) begin
+          item = empty_item(OP_CTR_READ, ts + TS_W'(i));
+          for (int t = 0; t < NUM_TIERS; t++) item.tier[t] = tier_at(t, keys[t], ts + TS_W'(i));
+          item.tier[0] = tier_at(0, own, ts + TS_W'(i));
+          stream.push_back(item);
+        end
+      end
+    end
+
+    // Scrub way 2 ahead of the stream and again between its slots
+    if (run == 1) begin
+      push_scrub('1, bank, row, way);
+      push_gap(8);
+    end
+    capture_on = 1'b1;
+    captured.delete();
+    foreach (stream[i]) begin
+      push_item(stream[i]);
+      if (run == 1 && i == 0) push_scrub('1, bank, row, way);
+    end
+    run_plan();
+    capture_on = 1'b0;
+    check_row(0, own);
+    if (run == 0) begin
+      first = captured;
+    end else begin
+      check(first.size() == captured.size() && first.size() != 0, $sformatf(
+            "runs gave %0d and %0d outputs", first.size(), captured.size()));
+      foreach (first[i]) begin
+        if (i < captured.size()) begin
+          check(first[i] == captured[i], $sformatf(
+                "output %0d: %s without scrubs, %s with them", i, first[i], captured[i]));
+        end
+      end
+      $display("[%0t]   %0d outputs compared between the runs", $time, first.size());
+    end
+  end
+endtask
+
 // Random traffic on a few rows with many collisions
 task automatic scenario_random(input int slots);
   key_t pool[MAX_TIERS][16];
@@ -923,12 +1358,17 @@ initial begin
   scenario_count_denied();
   scenario_records();
   scenario_counter();
+  scenario_expired_writer();
 
   // Cases that load the table or place the scrubber need the bank model
   if (!REAL_BANK) begin
     scenario_limits();
     scenario_scrub();
     scenario_scrub_ahead();
+    scenario_expired_own_way();
+    scenario_expired_bucket();
+    scenario_expired_counter();
+    scenario_scrub_twice();
     scenario_reset();
     scenario_accuracy(20000);
   end

@@ -70,6 +70,10 @@ module ldn_ctr_path_tb #(
   real accuracy_worst = 0.0;
   logic accuracy_on = 1'b0;
 
+  // Outputs of a stream kept for comparison with a second run of the same stream
+  logic capture_on = 1'b0;
+  string captured[$];
+
   ldn_fe_if #(.NUM_TIERS(NUM_TIERS)) fe ();
   ldn_ctr_rd_if rd[NUM_TIERS] ();
   ldn_ctr_wr_if wr[NUM_TIERS] ();
@@ -333,6 +337,9 @@ module ldn_ctr_path_tb #(
             check(wr_now[t] === p.exp.wr[t], $sformatf(
                   "tier %0d: way write %h, expected %h", t, wr_now[t], p.exp.wr[t]));
           end
+          if (capture_on && p.exp.op != OP_SCRUB) begin
+            captured.push_back($sformatf("tier %0d write %b %h", t, wr_en_now[t], wr_now[t]));
+          end
         end
       end else begin
         for (int t = 0; t < NUM_TIERS; t++) begin
@@ -382,6 +389,7 @@ module ldn_ctr_path_tb #(
           for (int t = 0; t < NUM_TIERS; t++) begin
             check(ctl_rsp.ctr[t] === p.exp.ctr[t], $sformatf(
                   "tier %0d: counter result %h, expected %h", t, ctl_rsp.ctr[t], p.exp.ctr[t]));
+            if (capture_on) captured.push_back($sformatf("tier %0d counter %h", t, ctl_rsp.ctr[t]));
           end
         end
       end else begin
@@ -394,10 +402,9 @@ module ldn_ctr_path_tb #(
   end
 
   // Check the lanes handed to the retry unit a stage after the commit. The bench compares
-  // every field that the retry unit reads in the lane's case: of a tier with a way, curr and
-  // prev; of a full set, free_dc, own_same and own_next. It leaves out the other case's
-  // fields and level, which is the bucket level and which this model, made of sliding
-  // windows only, does not form. Of an inactive lane it compares active alone.
+  // every field that the retry unit reads in the lane's case: of a tier with a way, curr,
+  // prev and level; of a full set, free_dc, own_same and own_next. It leaves out the other
+  // case's fields. Of an inactive lane it compares active alone.
   always @(posedge clk) begin
     pending_t p;
     rt_lane_t lane;
@@ -419,15 +426,13 @@ module ldn_ctr_path_tb #(
               check(lane.active === 1'b0, $sformatf("tier %0d: lane active, expected idle", t));
               continue;
             end
-            lane.level = '0;
-            expected.level = '0;
             if (expected.has_way) begin
               {lane.free_dc, lane.own_same, lane.own_next} = '0;
               {expected.free_dc, expected.own_same, expected.own_next} = '0;
             end else begin
               full_lanes_seen++;
-              {lane.curr, lane.prev} = '0;
-              {expected.curr, expected.prev} = '0;
+              {lane.curr, lane.prev, lane.level} = '0;
+              {expected.curr, expected.prev, expected.level} = '0;
             end
             check(lane === expected, $sformatf(
                   "tier %0d: lane differs in%s", t, lane_diff(lane, expected)));
@@ -486,6 +491,7 @@ module ldn_ctr_path_tb #(
                 wait_ns >= 1 && wait_ns >= wide_t'(p.exp.late_ns);
           end
           if (!retry_ok) retry_failed++;
+          if (capture_on) captured.push_back($sformatf("decision %h", dec.beat));
           check(retry_ok, $sformatf(
                 "decision tag %0h: verdict %0d no_time %b late_ns %0d, retry %h breaks its rule",
                 dec.beat.tag,

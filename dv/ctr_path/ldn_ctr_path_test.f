@@ -29,5 +29,6 @@
 ../checkers/ldn_commit_checker.sv
 ../checkers/ldn_commit_tier_cover.sv
 ../checkers/ldn_commit_cover.sv
+../policy/ldn_policy_model_pkg.sv
 ldn_ctr_path_model_pkg.sv
 ldn_ctr_path_tb.sv
