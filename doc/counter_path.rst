@@ -438,6 +438,17 @@ way that such a slot has taken is free only if its new state is free. The
 choice of one slot is ready for the next slot one cycle later, which closes
 the allocation loop in one cycle.
 
+A way matches when its youngest state is valid, holds the slot's key tag and
+policy, and has not expired at the slot's coarse time. An expired way is free
+and never matches, also when it holds the slot's own key, whether its state
+comes from the row or from a slot ahead. A key whose way has expired
+therefore takes the lowest free way, which can lie below its old one, and
+leaves the old way as it is. Because a scrubbed way and an expired way are
+both free and neither matches, a scrub changes no way choice, count or
+full set of a later slot. This holds while the expiry of an uncleared way lies
+less than 2^25 coarse units behind the slot's time, which the scrubber's
+passes keep true as long as timestamps follow the PTP clock.
+
 Forwarding cases
 ~~~~~~~~~~~~~~~~
 
@@ -448,9 +459,9 @@ The counts of the chosen way depend on where its youngest state comes from.
    :header-rows: 1
 
    * - Youngest writer
-     - Label difference 0, not expired
-     - Label difference 1, not expired
-     - Otherwise
+     - Label difference 0
+     - Label difference 1
+     - Label difference 2 or more
    * - The row
      - ``curr``, ``prev`` and event bit of the row
      - ``curr = 0``, ``prev`` = row's ``curr``, event clear
@@ -469,10 +480,11 @@ The counts of the chosen way depend on where its youngest state comes from.
      - All zero
      - All zero
 
-Counter read and clear slots take the state as stored, without roll-forward
-and without the expiry test. A scrub slot clears its way when the youngest
-state is valid and expired at its ``now_coarse``, and otherwise writes
-nothing.
+Counter read and clear slots match as a request does, at their
+``now_coarse``, and take the matching way as stored, without roll-forward.
+An expired way therefore reads with ``hit`` clear, and a clear of it writes
+nothing. A scrub slot clears its way when the youngest state is valid and
+expired at its ``now_coarse``, and otherwise writes nothing.
 
 Each count is carried as a final base and a set of up to five slots ahead
 whose increments are still to come. A slot's new ``curr`` is its base plus
@@ -556,13 +568,13 @@ bits 34:24 zero, and the commit reads only the low 24 bits.
    * - Youngest state
      - Sliding window
      - Bucket
-   * - Label difference 0, not expired
+   * - Label difference 0
      - ``curr``, ``prev`` and event bit, stored or pending
      - ``Uq`` and event bit, stored or pending
-   * - Label difference 1, not expired
+   * - Label difference 1
      - ``curr = 0``, ``prev`` = its ``curr``, event clear
      - ``Uq`` with its own label bit, stored or pending, event clear
-   * - Otherwise, or a new way
+   * - Label difference 2 or more, or a new way
      - All zero
      - ``Uq = 0`` with the slot's label bit, event clear
 
@@ -891,6 +903,28 @@ raises its hold.
        policy's label has moved on by four.
    * - Counter
      - Reads and clears between requests of the same key.
+   * - Own way expired ahead
+     - A key's way written one to seven slots ahead expires under the key's
+       next slot after a step of five windows, as does the way below it. The
+       key takes the lower way, and a counter read and clear between them
+       find no way. This case also runs on the real banks.
+   * - Own way expired
+     - A key's expired way above a way that is empty, free to the key's
+       policy only (three labels back, expiry still to come) or expired
+       under another policy. The key takes the lower way, its old way is
+       left as it was, and a key of another policy then takes the old way.
+   * - Bucket way expired
+     - The same with token-bucket and GCRA tiers, a burst spent in the new
+       way, the next window from the row and from a slot ahead, and a step
+       of five windows behind a write of the same key.
+   * - Counter on an expired way
+     - Reads and clears of an expired way return ``hit`` clear and write
+       nothing, and the way is left as it was.
+   * - Scrub between runs
+     - One stream run twice from the same table, once with scrubs of the
+       expired way ahead of it and between its slots. Every way write,
+       decision and counter result of the two runs is equal, and each
+       matches the model.
    * - Reset
      - Reset in mid-traffic, a slot in the first cycle after it.
    * - Accuracy
@@ -901,18 +935,21 @@ raises its hold.
 
 Bound checkers assert, in both simulators, that every slot writes exactly
 once per tier at stage 21, that decisions leave in slot order and every slot
-leaves after 15 cycles, that a key holds at most one way of a row, that a hit
-takes its way and a miss the lowest free one, that a scrub clears only a way
-whose expiry has passed, that every pending slot writes a way, and that the forwarded count equals the youngest committed value of
-the way. For a bucket tier they assert that the new level is below
+leaves after 15 cycles, that at most one way of a row matches a key, that an
+expired way never matches and is free, that a hit takes its way and a miss
+the lowest free one, that a scrub clears only a way whose expiry has passed,
+that every pending slot writes a way, and that the forwarded count equals the
+youngest committed value of the way. For a bucket tier they assert that the new level is below
 ``(limit + B) * 2^10`` and carries the slot's label bit, that a tier allows
 only when ``c <= B``, that the level follows the add, restart and keep rules
 above with the offset formed from the label bits in the checker, that a level
 from the previous frame brings no event bit, and that the way write holds
 both parts of the level.
 
-The counter path unit tests run sliding-window policies only, because their
-model has no bucket rule. The bucket commit test (``ldn_commit_bucket``)
+The counter path model holds the bucket rules of the interface
+specification, and the bucket case above runs token-bucket and GCRA tiers
+through the whole path. The other cases of the counter path tests use
+sliding-window policies. The bucket commit test (``ldn_commit_bucket``)
 drives ``ldn_commit`` with one token-bucket tier and with hazard and
 interpolation values worked out by hand, and checks the way written and the
 decision of each case:
