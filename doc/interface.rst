@@ -692,7 +692,9 @@ cycle, so the scrubber visits every way of a tier within about
 ``CTR_ENTRIES x 131,072`` cycles (15 s at 575 MHz and the default size).
 Timestamps are taken to follow the PTP clock: a timestamp step of more than 2^45 ns (about 9.8
 hours) ahead of an idle way, with too few cycles for the scrubber to pass,
-makes that way look unexpired to other policies until the scrubber clears it.
+makes that way look unexpired, to its own key as to any other policy, until
+the scrubber clears it. A key that has since taken another way of the row can
+then match two ways, and the lower one is used.
 
 Decision rules
 --------------
