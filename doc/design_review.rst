@@ -539,3 +539,37 @@ The same review found the gate's outcome sound, because a restart needs a
 jump of more than three windows, which is always a gate beat, and whole
 window advances keep the grid. Policy writes and control requests just before
 a gate beat were also found sound.
+
+Counter table match rule
+------------------------
+
+This fault was found in the released design rather than in a plan, and is
+kept here with the same columns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - Key A's way 1 has expired, and way 0 below it holds key C of A's
+       policy two windows old, so it is free to A alone. If the scrubber has
+       cleared way 1 when A returns, A takes way 0 and evicts C, and a later
+       key D of another policy finds way 1 free and is allowed. If the walk
+       has not reached the row, A matches its expired way 1, C keeps way 0,
+       and D finds a full set and is denied. The outcome depends on where
+       the walk stands.
+     - medium
+     - An expired way is free and never matches, at the row read and from
+       the writers in flight, for bucket tiers and counter requests alike,
+       so a scrub does nothing that the next request would not do itself.
+     - Top-level ``expired_scrub`` (the stream with the walk just ahead of
+       the row and with the walk past it), ``ldn_ctr_path`` (expired own
+       ways with and without scrubs, from the row and from writers ahead,
+       on every policy type, and counter requests), ``ldn_ref_selftest``,
+       and the assertion of ``ldn_hazard_checker`` that an expired way never
+       matches.
