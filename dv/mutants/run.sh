@@ -3,8 +3,8 @@
 #
 # Usage: dv/mutants/run.sh [ID...]
 # Each row is applied to its own copy of the tree under build/mutants, where its test runs in the
-# simulator. The test is a unit test of dv/tests.mk, or a row of dv/tests/tests.list written as
-# top:TEST:BUILD:SEED. A row passes only when killed, when it survives and its equivalence proof in
+# simulator. The test is a unit test of dv/tests.mk, the same test under Verilator written as
+# verilator:TEST, or a row of dv/tests/tests.list written as top:TEST:BUILD:SEED. A row passes only when killed, when it survives and its equivalence proof in
 # dv/mutants/equiv/ID.eqy passes, or when it survives and dv/mutants/waivers.tsv gives the reason
 # it cannot be caught: any other survivor, a row that no longer applies or does not
 # build, a row with no test, and a row whose test fails without the mutant all count as failed.
@@ -31,20 +31,30 @@ top_row() {
   echo "${BASH_REMATCH[1]} ${BASH_REMATCH[2]} ${BASH_REMATCH[3]}"
 }
 
+# Name a unit test and the simulator that runs it
+unit_run() {
+  if [[ $1 =~ ^verilator:([a-z0-9_]+)$ ]]; then
+    echo "${BASH_REMATCH[1]} verilator"
+  else
+    echo "$1 sim"
+  fi
+}
+
 # Succeed if a test names a unit test or a row of the top-level list
 test_known() {
-  local row
+  local row name
   if row=$(top_row "$1"); then
     awk -v row="$row" '{ sub(/#.*/, ""); if ($1 " " $2 " " $3 == row) found = 1 } END { exit !found }' \
       dv/tests/tests.list
   else
-    [ -n "$(make -s print-test T="$1")" ]
+    read -r name _ <<<"$(unit_run "$1")"
+    [ -n "$(make -s print-test T="$name")" ]
   fi
 }
 
 # Run one registered test in a copy; succeed if it ran and every seed passed
 run_in() {
-  local dir=$1 test=$2 results=$1/build/results/test/$2.sim.res row
+  local dir=$1 test=$2 results row name mode
   if row=$(top_row "$test"); then
     (cd "$dir" && python3 dv/tests/run_tests.py --only "^$row\$" --jobs 1 --timeout "$TEST_TIMEOUT" \
       --simulator command --run-cmd "{root}/tools/sim.sh run {list} ldn_tb {seed} +test={test} {options}" \
@@ -52,7 +62,9 @@ run_in() {
       >"$dir/test.log" 2>&1 && grep -q '^1 passed, 0 failed$' "$dir/test.log"
     return
   fi
-  (cd "$dir" && dv/scripts/run_test.sh sim "$test" $(make -s print-test T="$test")) >"$dir/test.log" 2>&1
+  read -r name mode <<<"$(unit_run "$test")"
+  results=$dir/build/results/test/$name.$mode.res
+  (cd "$dir" && dv/scripts/run_test.sh "$mode" "$name" $(make -s print-test T="$name")) >"$dir/test.log" 2>&1
   grep -q '^PASS' "$results" 2>/dev/null && ! grep -q '^FAIL' "$results"
 }
 
@@ -63,20 +75,23 @@ test_image() {
     read -r _ build _ <<<"$row"
     echo "dv/tb/ldn_tb_$build.f ldn_tb"
   else
-    make -s print-test T="$1"
+    read -r name _ <<<"$(unit_run "$1")"
+    make -s print-test T="$name"
   fi
 }
 
-# Succeed if make test ran every seed of a test in the simulator, on the sources as they are
+# Succeed if make test ran every seed of a test in its simulator, on the sources as they are
 # now, and each seed passed within the time limit of the mutant runs
 passed_in_tree() {
-  local test=$1 dir=build/test/$1/sim results=build/results/test/$1.sim.res seed took
-  top_row "$test" >/dev/null && return 1
+  local test name mode dir results seed took
+  top_row "$1" >/dev/null && return 1
+  read -r name mode <<<"$(unit_run "$1")"
+  test=$name dir=build/test/$name/$mode results=build/results/test/$name.$mode.res
   [ -f "$dir/started" ] && [ -f "$dir/times" ] && [ -f "$results" ] || return 1
   [ -z "$(find rtl dv include Makefile tools -type f -newer "$dir/started" | head -n 1)" ] || return 1
   grep -q '^FAIL' "$results" && return 1
   for seed in $(make -s print-test T="$test" | cut -d' ' -f3-); do
-    grep -qx "PASS test $test sim-seed$seed" "$results" || return 1
+    grep -qx "PASS test $test $mode-seed$seed" "$results" || return 1
     took=$(awk -v seed="$seed" '$1 == seed { print $2 }' "$dir/times")
     [ -n "$took" ] && [ "$took" -lt "$TEST_TIMEOUT" ] || return 1
   done
@@ -91,7 +106,7 @@ one_row() {
 
   # Drop the copy's compiled images with the verdict, because no other row can use them
   verdict() {
-    rm -rf "$dir/build/sim-cache"
+    rm -rf "$dir/build/sim-cache" "$dir"/build/test/*/verilator/obj_dir
     echo "$1 mutants $id $2" >"$results/$id.res"
     echo "$1 mutant $id $2 ($file:$line${test:+, $test}, $((SECONDS - start)) s)"
   }
@@ -162,8 +177,9 @@ done
 # proof, and the others by the seconds of their test's run without a mutant
 for id in "${ids[@]}"; do
   test=$(awk -F'\t' -v id="$id" '$1 == id { print $6 }' "$table")
-  times=build/test/$test/sim/times
-  [ -f "$times" ] || times=$work/base/build/test/$test/sim/times
+  read -r name mode <<<"$(unit_run "$test")"
+  times=build/test/$name/$mode/times
+  [ -f "$times" ] || times=$work/base/build/test/$name/$mode/times
   seconds=$(awk '{ sum += $2 } END { print sum + 0 }' "$times" 2>/dev/null)
   seconds=${seconds:-0}
   [ -f "dv/mutants/equiv/$id.eqy" ] && seconds=$((seconds + 100000))
