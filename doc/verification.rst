@@ -3160,7 +3160,8 @@ Mutants
 ``dv/mutants/mutants.tsv`` lists faults that are planted one at a time in
 copies of the RTL. Each row gives the file, the line, the old and the new
 text, and the test that must catch the fault. The test is a unit test of
-``dv/tests.mk``, or a row of the top-level list written as
+``dv/tests.mk``, the same unit test under Verilator written as
+``verilator:TEST``, or a row of the top-level list written as
 ``top:TEST:BUILD:SEED`` (for example ``top:reset_traffic:default:27``), which
 runs in the simulator with the options of its row. A row on a line that no
 unit test holds, such as a line of ``ldn_top`` or ``ldn_reset``, names a
@@ -3171,8 +3172,9 @@ You run the whole table with::
    make mutants
 
 or chosen rows with ``dv/mutants/run.sh M003 M027``. Each row is applied to
-its own copy of the tree under ``build/mutants``, where its test runs in the
-simulator on every registered seed. A row passes in one of three ways:
+its own copy of the tree under ``build/mutants``, where its test runs on
+every registered seed, under Verilator for a ``verilator:`` test and in the
+simulator otherwise. A row passes in one of three ways:
 
 - its test fails, so the mutant is killed,
 - its test passes and its proof ``dv/mutants/equiv/ID.eqy`` shows the mutant
@@ -3199,22 +3201,24 @@ out or stays undecided fails the row. A proof can read the submodules that do
 not hold the mutant line as black boxes, and it then holds whatever they
 contain.
 
-A proof file can also edit the mutant's line in the copy before the gate is
-read. This is done where the mutant reads a bit past the end of a vector.
-Verilator reads such a bit as zero. The simulator reads it as X, and an ``if``
-on X takes its else branch, so both simulators skip the guarded code exactly as
-for zero. An equivalence proof, like synthesis, is free to give the bit any
-value, so the edit replaces the read with ``(index < size) ? bit : 1'b0``. The proof then shows
-the mutant equivalent with the out-of-range read resolved as the simulators
-resolve it, and says nothing about a netlist that resolves it otherwise.
+Some faults make a loop read a bit past the end of a vector. The simulator
+reads such a bit as X, and an ``if`` on X takes its else branch, so the pass
+is skipped there. Verilator builds every test with ``--x-assign unique``, so
+each such bit takes a value drawn from the seed, and a pass can run. An
+equivalence proof leaves the bit free, as synthesis may. Every proof reads
+the mutant's line as drawn.
 
-Of the 30 rows, the ``make mutants`` run of ``.ci/run`` reported 28 passed
-and M013 and M027 as survivors, both then listed in ``dv/known_issues.txt``:
-25 killed, M003 and M030 proved equivalent and M005 waived. The proofs of
-M013 and M027 were added after that run, and ``dv/mutants/run.sh M013 M027``
-then passed both rows as proved equivalent (eqy took 110 s and 78 s).
+The table holds 64 rows. 54 are killed, 8 are proved equivalent (M003, M013,
+M030, M042, M052, M055, M064 and M065) and 2 are waived (M005 and M034), the
+most that the requirements allow. These are the verdicts of ``make mutants``
+on ``645fc87``, with M016 from its own run on ``e367a1a``, and
+with M013, M027 and M042 from ``dv/mutants/run.sh M013 M042 M027`` on
+``6d47c86``. At that revision the counter path benches fail without a mutant,
+so M027 and every other row of ``ldn_ctr_path`` fail as
+``test-fails-unmutated``. M027 is killed on the same tree with the hazard
+unit of ``4b11698``, where the bench passes.
 
-.. list-table:: Rows that survive their test
+.. list-table:: Rows that survive their test in the simulator
    :header-rows: 1
 
    * - Row
@@ -3232,37 +3236,33 @@ then passed both rows as proved equivalent (eqy took 110 s and 78 s).
    * - M013
      - The bank selection loop of ``ldn_stats_tier`` runs one bank past the
        last
-     - Proved equivalent with the out-of-range bit of ``store_select`` read
-       as zero, as Verilator reads it (the simulator's X skips the pass in the
-       same way), at eight pool entries with the banks as black boxes, in one
-       partition
+     - Proved equivalent at eight pool entries with the banks as black
+       boxes, in one partition
    * - M027
      - The reporting loop of ``ldn_commit`` starts two tiers past the last
-     - Proved equivalent with the two out-of-range bits of ``reported`` read
-       as zero, as Verilator reads them (the simulator's X skips the passes in
-       the same way), with the tiers as black boxes, in one partition
+     - Killed by ``verilator:ldn_ctr_path``
    * - M030
      - The pick loop of ``ldn_ctr_wb_pool`` runs one entry past the last
      - Proved equivalent at eight pool entries
 
-M013 and M027 are the rows whose proof files edit the copy. The selection of
-``ldn_stats_tier`` reads a pre-decoded select per count, so the extra pass of
-M013 reads one bit past the end of ``store_select``. M027 reads two bits past
-the end of ``reported``. No test can tell either mutant apart, because both
-simulators skip those passes. Without the edit, the M027 proof finds a
-counterexample in which ``reported_tier`` and ``reset_ns`` differ, because eqy
-gives the two bits any value. The M013 proof at eight entries passed without
-the edit as well, so there the edit states the assumption rather than deciding
-the result. The M013 proof takes the pool at eight entries, where
-the mutant line runs the same way because none of its loops depends on the pool
-size. At the full 48 entries it also passed, in 306 s.
+The selection of ``ldn_stats_tier`` reads a pre-decoded select per count, so
+the extra pass of M013 reads one bit past the end of ``store_select``. The
+proof takes the pool at eight entries, where the mutant line runs the same
+way because none of its loops depends on the pool size.
+
+M027 reads two bits past the end of ``reported``, and ``reset_left`` past its
+end where such a bit is set. A decision in which no tier is ranked or denied
+then reports a tier and a reset time that no tier result gave, so the row
+runs the counter path bench under Verilator. There seed 1 draws such a bit
+as one, and ``a_reset_time_bound`` of the commit checker fails. The kill
+rests on the draws of the registered seeds, and a seed that draws both bits
+as zero runs exactly as the design.
 
 Bucket rows
 ~~~~~~~~~~~
 
 Rows M031 to M035 were drawn later, on the lines that the bucket policies
-added or changed. A run of ``dv/mutants/run.sh`` on these five rows killed four and found M034
-equivalent, and the row is waived.
+added or changed. Four are killed, and M034 is waived.
 
 .. list-table::
    :header-rows: 1
@@ -3303,7 +3303,7 @@ M034 is equivalent in the design, because a level equal to the cap is
 ``D + B`` whether it is capped or raised, so no test can catch it. That
 holds only through the relation between the interpolation values
 ``bkt_cap`` and ``bkt_full``. An eqy run on ``ldn_commit_tier`` alone, in one
-partition, leaves them free and finds a counterexample (run once, 256 s), and
+partition, leaves them free and finds a counterexample, and
 a partition of the counter path that cuts at their registers loses the
 relation in the same way, so the row is waived with that reason in
 ``dv/mutants/waivers.tsv``.
@@ -3314,10 +3314,7 @@ Drain rows
 Rows M036 to M039 were drawn on the lines that the exact drain added or
 changed, with the revision before the drain as the base of ``draw.sh``. Two
 rows come from ``ldn_interp`` and two from the divider and register block of
-the policy unit (pattern ``ldn_policy_[dr]*``). The drain rate ports moved the
-lines of M007 and M009 in ``ldn_policy_regs`` down by four, and both rows were
-pointed at their moved lines before the run. Every row applies to its line
-exactly once.
+the policy unit (pattern ``ldn_policy_[dr]*``).
 
 .. list-table::
    :header-rows: 1
@@ -3348,16 +3345,6 @@ exactly once.
      - ``ldn_policy``
      - Killed
 
-A run of ``dv/mutants/run.sh`` on all 39 rows, two rows at a time
-(``JOBS=2``), then passed every row in 13 minutes 20 seconds: 33 killed,
-M003, M013, M027 and M030 proved equivalent, and M005 and M034 waived. The
-four drain rows took 1 s to 11 s each. The rows of ``ldn_interp``,
-``ldn_commit_tier`` and the policy unit (M007 to M009, M023, M026, M031, M033
-to M035) kept their verdicts. The timing fixes that followed moved the lines
-of M007 and M009 up by three and those of M023, M031, M036 and M037 down by
-two or three. The six rows were pointed at their moved lines with the same
-old and new text, and a run of the six killed every one.
-
 Retry rows
 ~~~~~~~~~~
 
@@ -3384,8 +3371,7 @@ from the counter path lines that feed the lanes, caught by
      - The leading-zero loop of ``ldn_retry_recip`` runs one bit past the
        top of each divisor
      - ``ldn_retry_recip``
-     - Survives its test, proved equivalent by eqy with the out-of-range
-       bit read as zero
+     - Survives its test, proved equivalent
    * - M043
      - ``ldn_retry`` subtracts the late time from the longest wait instead
        of adding it
@@ -3408,28 +3394,19 @@ from the counter path lines that feed the lanes, caught by
      - ``ldn_ctr_path``
      - Killed
 
-Runs of ``dv/mutants/run.sh`` on these rows killed M041, M043, M044, M045
-and M046 and proved M042 equivalent. M045 and M046 first failed as
-test-fails-unmutated, because the retry rule of the ``ldn_ctr_path`` bench
-still gave a full set under allow no time only under action deny; the rule
-was brought to the specification and both rows were killed.
-
-M042 reads the bit of each divisor at index ``COUNT_W``, one past its end.
-Like M013 and M027, both simulators skip the extra pass, so no test can tell
-the mutant apart. Its proof file ``dv/mutants/equiv/M042.eqy`` edits the
-copy's read to ``(i < COUNT_W) ? divisor[k][i] : 1'b0`` before the gate is
-read, and proves ``ldn_retry_recip`` equivalent with the partitions that eqy
-finds left apart (115 s), because in one partition the solver met its 600 s
-limit on the Newton step's multipliers.
+M042 reads the bit of each divisor at index ``COUNT_W``, one past its end,
+which the simulator skips as for M013. Its proof
+``dv/mutants/equiv/M042.eqy`` leaves the partitions that eqy finds apart,
+because in one partition the solver meets its 600 s limit on the Newton
+step's multipliers.
 
 Time gate rows
 ~~~~~~~~~~~~~~
 
 Rows M047 to M050 were drawn on the lines that the registered time gate
 added or changed, with the revision before it as the base of ``draw.sh``. Two
-come from ``ldn_ingress_slot`` and two from ``ldn_policy_lookup``. When the
-compare moved to its own registers beside the port, M047 and M048 were moved
-to the lines that now form ``gate_wait``.
+come from ``ldn_ingress_slot`` and two from ``ldn_policy_lookup``. M047 and
+M048 stand on the lines that form ``gate_wait``.
 
 .. list-table::
    :header-rows: 1
@@ -3461,17 +3438,6 @@ to the lines that now form ``gate_wait``.
        out wrong
      - ``ldn_policy``
      - Killed
-
-The held beat took the lines of M001 (the time gate term of
-``s_req_tready``) and M002 (the stolen slot term of the gate request's quiet
-wait) with it, so both rows left the table. M003 was pointed at its moved
-line. A run of ``dv/mutants/run.sh M047 M048 M049 M050 M003`` killed the four
-new rows and proved M003 equivalent again (52 s).
-
-When the lookup's sums moved to the shared adder and its two carry functions
-became one, M049 and M050 were pointed at their new lines, where they make
-the same change. A run of ``dv/mutants/run.sh M049 M050`` killed both again
-(38 s).
 
 TCAM rows
 ~~~~~~~~~
@@ -3536,15 +3502,10 @@ Shared adder row
 Row M057 sets the top bit of the second operand in the upper sum of
 ``ldn_split_adder`` that assumes a carry in, so ``carry_out`` is inverted
 whenever the lower part carries. Its test is the statistics unit bench, where
-the adder sums the tier values of a read. The counts of that bench stayed
-below 2^16, so no sum carried out of bit 15 and the row survived. The bench
-then gained its ``large`` phase (see the document "Statistics unit", section
-"Verification"), which takes three policies past 2^16 in all three tiers and
-checks reads and clears whose low 16 bits carry. A run of
-``dv/mutants/run.sh M057 M013 M014 M015`` killed M057, M014 and M015 and
-proved M013 equivalent again. With the phase, a seed of the bench takes
-about 1.5 s instead of 0.9 s in the simulator and 5 s instead of 1.7 s under
-Verilator.
+the adder sums the tier values of a read. The bench's ``large`` phase (see
+the document "Statistics unit", section "Verification") takes three policies
+past 2^16 in all three tiers and checks reads and clears whose low 16 bits
+carry, and kills the row there.
 
 Port register rows
 ~~~~~~~~~~~~~~~~~~
@@ -3553,9 +3514,7 @@ Rows M058 to M063 were drawn by ``dv/mutants/draw.sh`` on the lines that
 moved the port gating from the units' resets to the open registers of the
 port groups. The base revision was the one before that change, because the
 script draws only lines changed since its base. The rows were committed
-before they ran. A run of ``dv/mutants/run.sh M058 M059 M060 M061 M062 M063``
-killed all six. With two rows at a time on a shared machine, the top-level
-rows took 70 s, 38 s and 8 s each, compile included.
+before they ran.
 
 .. list-table::
    :header-rows: 1
@@ -3604,8 +3563,7 @@ Rows M064 to M066 were drawn by ``dv/mutants/draw.sh`` on the lines that the
 two-stage adder of the policy lookup (``ldn_staged_adder``) added, with the
 revision before it as the base, and committed before they ran. The changed
 lines of ``ldn_policy_lookup`` hold no fault of the operator list, so no row
-was drawn there. A run of ``dv/mutants/run.sh M064 M065 M066`` gave these
-results.
+was drawn there.
 
 .. list-table::
    :header-rows: 1
@@ -3627,14 +3585,15 @@ results.
      - The top bit of the first operand of every block sum set
      - Killed by ``ldn_policy``
 
-The proof of M065 was also run on a copy that carried the fault of M066, and
-failed there on the block sums.
+The proof of M065 fails on a copy that carries the fault of M066, on the
+block sums.
 
-History of the table
-~~~~~~~~~~~~~~~~~~~~
+Dropped and moved rows
+~~~~~~~~~~~~~~~~~~~~~~
 
-Rows M001 and M002 were dropped when their lines were removed (see `Time
-gate rows`_). No other row has been dropped or redrawn, and no row's old or
+Rows M001 and M002 left the table when the held beat of the time gate
+removed their lines (the time gate term of ``s_req_tready`` and the stolen
+slot term of the gate request's quiet wait). No other row has been dropped or redrawn, and no row's old or
 new text has changed since it was drawn. When a change to the RTL moved a line, the row
 was pointed at the moved line with the same text, and the audit of every
 such move in the table's history found the same statement on the new line
@@ -3652,14 +3611,7 @@ with three exceptions:
 - M020 was drawn on the row compare of the same-row test in ``ldn_hazard``.
   When the hazard unit took the shared chain choice, the row was pointed at
   the bank compare of the same statement one line above instead. Row M040
-  puts the drawn fault back on the row compare, and M020 stays as it is. A
-  run of ``dv/mutants/run.sh M040 M020`` killed both rows.
+  puts the drawn fault back on the row compare, and M020 stays as it is.
 
-Before the exact drain, M003 was waived and M013 and M027 survived as known
-issues. The waiver of M003 was replaced by its proof, and M013 and M027 left
-the known issues when their proofs passed. With M040 the table held 40 rows,
-with the retry rows 46, with the time gate rows, less the two dropped, 48,
-with the TCAM rows 51, and with the port register rows it holds 57. Two of
-them (M005 and M034) are waived. ``make mutants`` runs every row
-and ends with a line that counts the rows run, killed, proved equivalent,
-waived and failed.
+``make mutants`` runs every row and ends with a line that counts the rows
+run, killed, proved equivalent, waived and failed.
