@@ -3205,18 +3205,19 @@ Some faults make a loop read a bit past the end of a vector. The simulator
 reads such a bit as X, and an ``if`` on X takes its else branch, so the pass
 is skipped there. Verilator builds every test with ``--x-assign unique``, so
 each such bit takes a value drawn from the seed, and a pass can run. An
-equivalence proof leaves the bit free, as synthesis may. Every proof reads
-the mutant's line as drawn.
+equivalence proof reads the bit as the synthesis front end resolves it, which
+need not agree with either simulator. Every proof reads the mutant's line as
+drawn.
 
-The table holds 64 rows. 54 are killed, 8 are proved equivalent (M003, M013,
-M030, M042, M052, M055, M064 and M065) and 2 are waived (M005 and M034), the
-most that the requirements allow. These are the verdicts of ``make mutants``
-on ``645fc87``, with M016 from its own run on ``e367a1a``, and
-with M013, M027 and M042 from ``dv/mutants/run.sh M013 M042 M027`` on
-``6d47c86``. At that revision the counter path benches fail without a mutant,
-so M027 and every other row of ``ldn_ctr_path`` fail as
-``test-fails-unmutated``. M027 is killed on the same tree with the hazard
-unit of ``4b11698``, where the bench passes.
+The table holds 64 rows. 55 are killed, 7 are proved equivalent (M003, M013,
+M030, M052, M055, M064 and M065) and 2 are waived (M005 and M034), the most
+that the requirements allow. These are the verdicts of ``make mutants`` on
+``645fc87``, with M016 from its own run on ``e367a1a``, and with M013, M027
+and M042 from ``dv/mutants/run.sh M013 M042 M027`` on ``026d1b9``. At that
+revision the counter path benches fail without a mutant, so M027 and every
+other row of ``ldn_ctr_path`` fail as ``test-fails-unmutated``. M027 is
+killed on the same tree with the hazard unit of ``4b11698``, where the bench
+passes.
 
 .. list-table:: Rows that survive their test in the simulator
    :header-rows: 1
@@ -3370,8 +3371,8 @@ from the counter path lines that feed the lanes, caught by
    * - M042
      - The leading-zero loop of ``ldn_retry_recip`` runs one bit past the
        top of each divisor
-     - ``ldn_retry_recip``
-     - Survives its test, proved equivalent
+     - ``verilator:ldn_retry_recip``
+     - Killed
    * - M043
      - ``ldn_retry`` subtracts the late time from the longest wait instead
        of adding it
@@ -3395,10 +3396,10 @@ from the counter path lines that feed the lanes, caught by
      - Killed
 
 M042 reads the bit of each divisor at index ``COUNT_W``, one past its end,
-which the simulator skips as for M013. Its proof
-``dv/mutants/equiv/M042.eqy`` leaves the partitions that eqy finds apart,
-because in one partition the solver meets its 600 s limit on the Newton
-step's multipliers.
+which the simulator skips. Under Verilator a seed that draws the bit as one
+sets the count of leading zeros to all ones in the last pass, and the bench
+fails, so the row runs ``ldn_retry_recip`` under Verilator. An equivalence
+proof of the mutant passes, so it holds for one reading of the bit only.
 
 Time gate rows
 ~~~~~~~~~~~~~~

@@ -200,7 +200,7 @@ and gives its other figures. The customer's targets are given for comparison.
 | Line and branch coverage of `rtl/` | 90% | 99.8% of lines (3,600 of 3,608), 100.0% of branches (928 of 928) | `make coverage` | `645fc87` |
 | Cover points of the test plan | every point hit or waived with its reason | 127 of 128 hit, the other one waived with its reason | `make coverage` | `645fc87` |
 | Formal proofs | every proof passes | all ten pass | `make formal` | `645fc87` |
-| Mutant rows | each row killed or proved equivalent, at most two waived | 54 killed, 8 proved equivalent and 2 waived of 64 rows | `make mutants`, and `dv/mutants/run.sh` for M013, M016, M027 and M042 | `645fc87` (M016 `e367a1a`, M013 and M042 `6d47c86`, M027 `6d47c86` with the hazard unit of `4b11698`) |
+| Mutant rows | each row killed or proved equivalent, at most two waived | 55 killed, 7 proved equivalent and 2 waived of 64 rows | `make mutants`, and `dv/mutants/run.sh` for M013, M027 and M042 | `645fc87` (M016 after its line was moved, `e367a1a`), M013, M027 and M042 `026d1b9` (M027 with the hazard unit of `4b11698`) |
 | Murphi models | no error | both pass | `make model` | `df3097b` |
 
 The sign-off units have the same logic now as in their layouts, except
