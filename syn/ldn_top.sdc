@@ -2,7 +2,6 @@
 
 set clock_period 1739
 set io_max_delay [expr {$clock_period * 0.30}]
-set io_min_delay [expr {$clock_period * 0.10}]
 
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty -setup 50 [get_clocks clk]
@@ -17,9 +16,19 @@ set_clock_uncertainty -hold 10 [get_clocks clk]
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
 set reference [lindex [all_registers -clock_pins] 0]
 set_input_delay -clock clk -reference_pin $reference -max $io_max_delay $inputs
-set_input_delay -clock clk -reference_pin $reference -min $io_min_delay $inputs
 set_output_delay -clock clk -reference_pin $reference -max $io_max_delay [all_outputs]
-set_output_delay -clock clk -reference_pin $reference -min $io_min_delay [all_outputs]
+
+# Minimum budgets
+#
+# An input may change from the clock edge on, and an output holds for 30 ps
+# after it, so the clocks of two units may differ by up to 30 ps at their
+# boundary before hold fails there.
+set_input_delay -clock clk -reference_pin $reference -min 0 $inputs
+set_output_delay -clock clk -reference_pin $reference -min -30 [all_outputs]
+
+# Port drive and load (fF)
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 3 [all_outputs]
 
 # No input reaches an output without a register between, so the two port
 # budgets never meet on one path. The time gate compare runs from s_req_tdata
