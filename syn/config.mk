@@ -33,7 +33,12 @@ export MACRO_PLACE_HALO = 2 2
 # beside them, miss hold at BC (by 3 ps in the unit, by 10.9 ps in the whole
 # design). At 25 ps the whole design took 34,902 hold buffers at its clock
 # tree and its global route overflowed.
-ifneq ($(filter $(DESIGN_NAME),ldn_policy ldn_top),)
+#
+# ldn_ingress takes the same margin. It passes the policy results to its
+# front-end outputs as wires, which the minimum port budgets ask to delay by
+# 40 ps, and at zero margin the detailed route took back 14 ps of what the
+# hold repair had bought there.
+ifneq ($(filter $(DESIGN_NAME),ldn_ingress ldn_policy ldn_top),)
 export HOLD_SLACK_MARGIN ?= 15
 endif
 
