@@ -359,9 +359,10 @@ buffers.
 Sign-off units
 ~~~~~~~~~~~~~~
 
-Measured with ``make -j2 pnr PNR_THREADS=2``, which ran ``ldn_ctr_path``
-last, on revision ``942ba1a``, and ``ldn_ingress`` again with ``make pnr
-UNIT=ldn_ingress PNR_THREADS=2`` on ``12253cd``, which sets its hold margin.
+Measured with ``make -j2 pnr PNR_THREADS=2`` on revision ``942ba1a``, with
+the nine units named in ``UNIT`` and ``ldn_ctr_path`` last, and
+``ldn_ingress`` again with ``make pnr UNIT=ldn_ingress PNR_THREADS=2`` on
+``12253cd``, which sets its hold margin.
 Cells and the estimate slack are those of the unit's synthesis, and slacks
 are in ps. The layout time is that of the layout step.
 
