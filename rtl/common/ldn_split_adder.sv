@@ -13,11 +13,12 @@ module ldn_split_adder #(
 
   localparam int unsigned HIGH_W = WIDTH - LOW_W;
 
-  logic [ LOW_W:0] low;
-  logic [HIGH_W:0] high[2];
+  (* keep *)logic [ LOW_W:0] low;
+  (* keep *)logic [HIGH_W:0] high[2];
 
-  // Add the upper part for both carries and pick one by the carry of the lower part. Without the
-  // split, synthesis can build the whole add as one ripple chain that misses the clock.
+  // Add the upper part for both carries and pick one by the carry of the lower part. The parts
+  // are kept, because without them synthesis can build the whole add as one ripple chain that
+  // misses the clock once the inputs have a real driver.
   assign low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]} + (LOW_W + 1)'(carry_in);
   assign high[0] = {1'b0, a[WIDTH-1:LOW_W]} + {1'b0, b[WIDTH-1:LOW_W]};
   assign high[1] = {1'b0, a[WIDTH-1:LOW_W]} + {1'b0, b[WIDTH-1:LOW_W]} + (HIGH_W + 1)'(1);
