@@ -322,47 +322,48 @@ Full design
      - ``make synth`` (65,536 entries, high effort)
      - ``make gate``, synthesis (8,192 entries, default effort)
    * - Revision
-     - ``942ba1a``
-     - ``942ba1a``
+     - ``075be4d``
+     - ``075be4d``
    * - Cells
-     - 834,309
-     - 839,605
+     - 834,654
+     - 843,616
    * - Registers
      - 188,722
-     - 187,887
+     - 187,946
    * - Macros
      - 527
      - 239
    * - Area, all cells (um²)
-     - 1,852,186
-     - 828,112
+     - 1,852,198
+     - 828,442
    * - Area, macros (um²)
      - 1,727,569
      - 703,869
    * - Setup slack, layout estimate
-     - 0 ps
-     - 6 ps
+     - 9 ps
+     - 44 ps
    * - Latest path of the estimate
-     - ``ldn_interp``, ``frac_early_q`` to ``cost_prod_q``
-     - ``ldn_interp``, ``drain_base_q`` to ``bkt_bound_q``
+     - ``ldn_retry``, ``in_q`` to ``within_q``
+     - ``ldn_interp``, ``cost1_q`` to ``cost_prod_q``
    * - Setup slack, netlist
-     - -434 ps
-     - -313 ps
+     - -457 ps
+     - -218 ps
 
-Both builds meet the clock in the layout estimate, the full-size build with
-nothing to spare. The netlist slack of the full-size build is most negative
-in ``ldn_retry`` (``numerator_q`` to ``wk_part_q``), and that of the build
-at 8,192 entries from the store select of ``ldn_stats`` to the data pins of
-a statistics macro (``store_select`` to ``wd_in``), a wide net that layout
-buffers.
+Both builds meet the clock in the layout estimate. The netlist slack of the
+full-size build is most negative in ``ldn_interp`` (``recip_q`` to
+``prod_q``), and that of the build at 8,192 entries in ``ldn_retry``
+(``wk_q`` to ``lane_part_q``), on wide nets that layout buffers.
 
 Sign-off units
 ~~~~~~~~~~~~~~
 
 Measured with ``make -j2 pnr PNR_THREADS=2`` on revision ``942ba1a``, with
-the nine units named in ``UNIT`` and ``ldn_ctr_path`` last, and
+the nine units named in ``UNIT`` and ``ldn_ctr_path`` last,
 ``ldn_ingress`` again with ``make pnr UNIT=ldn_ingress PNR_THREADS=2`` on
-``12253cd``, which sets its hold margin.
+``12253cd``, which sets its hold margin, and ``ldn_stats`` and
+``ldn_policy`` with ``make -j2 pnr UNIT="ldn_stats ldn_policy"
+PNR_THREADS=3`` on ``075be4d``, which keeps the part sums of the shared
+carry-select adder. The RTL of the other units is the same on ``075be4d``.
 Cells and the estimate slack are those of the unit's synthesis, and slacks
 are in ps. The layout time is that of the layout step.
 
@@ -403,16 +404,16 @@ are in ps. The layout time is that of the layout step.
      - 222 s
      - ``942ba1a``
    * - ``ldn_policy``
-     - 49,554
+     - 50,677
      - 77
-     - 13
-     - 100.4
-     - 33.6
-     - 678.3
-     - 5.1
+     - 36
+     - 147.5
+     - 26.2
+     - 731.4
+     - 2.1
      - Proved, 14 s
-     - 121 s
-     - ``942ba1a``
+     - 148 s
+     - ``075be4d``
    * - ``ldn_ctr_bank`` (8,192 entries)
      - 74,447
      - 32
@@ -447,16 +448,16 @@ are in ps. The layout time is that of the layout step.
      - 121 s
      - ``942ba1a``
    * - ``ldn_stats``
-     - 84,419
+     - 84,336
      - 48
-     - -9
-     - Not run
-     - Not run
-     - Not run
-     - Not run
-     - Not run
-     - Not run
-     - ``942ba1a``
+     - 31
+     - 234.9
+     - 35.1
+     - 776.0
+     - 9.0
+     - Proved, 17 s
+     - 212 s
+     - ``075be4d``
    * - ``ldn_csr``
      - 6,044
      - 0
@@ -480,25 +481,24 @@ are in ps. The layout time is that of the layout step.
      - 77 s
      - ``942ba1a``
 
-Every unit but ``ldn_stats`` routes every net with no router violation,
-meets setup and hold at both corners, and its routed netlist is proved equal
-to its RTL. The worst setup slack is 100.4 ps at WC in ``ldn_policy``, in
-the sweeper (``feed_entry`` to ``triple_lo_a``), and the worst hold slack is
-2.1 ps at BC in ``ldn_event``. In ``ldn_ctr_bank`` the worst setup path runs
-from the forward match of the write-back pool to the read data register
+Every unit routes every net with no router violation, meets setup and hold
+at both corners, and its routed netlist is proved equal to its RTL. The
+worst setup slack is 104.3 ps at WC in ``ldn_ctr_path``, from the row read
+data of the tier 2 bank into the hazard unit's ``row_q``, an input path that
+carries the maximum input budget. The worst hold slack is 2.1 ps at BC, in
+``ldn_policy`` and in ``ldn_event``. In ``ldn_ctr_bank`` the worst setup path
+runs from the forward match of the write-back pool to the read data register
 (``fwd_match`` to ``rd_data``).
 
-``ldn_stats`` is listed as missed. Its synthesis misses the clock in the
-layout estimate by 9 ps at the default effort and by 27 ps at the high
-effort, in the high half of the statistics sum (``low_carry`` to
-``final_totals``), where synthesis builds each 16-bit part of the
-carry-select add as one ripple chain. Its layout and equivalence steps
-therefore did not run.
+The carry-select adder shared by ``ldn_stats`` and ``ldn_policy`` keeps its
+part sums through synthesis. Without that, once the inputs had a real
+driver, synthesis built each 16-bit part of the statistics sum as one ripple
+chain and missed the clock in the layout estimate of ``ldn_stats`` by 9 ps.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-Measured with ``make gate PNR_THREADS=2`` on revision ``942ba1a``, on the
+Measured with ``make gate PNR_THREADS=2`` on revision ``075be4d``, on the
 netlist of the synthesis in *Full design*.
 
 .. list-table::
@@ -511,11 +511,11 @@ netlist of the synthesis in *Full design*.
    * - ``smoke-zero``
      - Passed, 10,148 checks, no failure
      - 9,476
-     - 50 s
+     - 20 s
    * - ``smoke-x``
      - Passed, 10,148 checks, no unknown control output
      - 9,476
-     - 31 s
+     - 21 s
 
 Whole-design layout
 ~~~~~~~~~~~~~~~~~~~
@@ -552,8 +552,6 @@ Not run
 
 * ``make pnr-full`` on the present revision and constraints, and a proof
   of the routed netlist of the whole design.
-* The layout and equivalence steps of ``ldn_stats``, whose synthesis misses
-  the clock in the layout estimate.
 * A layout of the logic of ``ldn_top`` itself and of the wires between
   units, other than in ``make pnr-full``.
 * A layout of ``ldn_commit`` or ``ldn_retry`` alone. Both are laid out as
