@@ -141,7 +141,6 @@ package ldn_ref_pkg;
   typedef struct packed {
     logic        enabled;
     logic        hit;
-    logic        expired;
     logic [1:0]  way;
     logic [2:0]  bank;
     logic [12:0] row;
@@ -183,7 +182,7 @@ package ldn_ref_pkg;
     COVER_BOUNDARY,
     COVER_ROLL_ONE,
     COVER_ROLL_STALE,
-    COVER_EXPIRED_MATCH,
+    COVER_EXPIRED_OWN,
     COVER_ALLOCATE,
     COVER_ALLOCATE_EXPIRED,
     COVER_ALLOCATE_STALE,
@@ -637,7 +636,6 @@ package ldn_ref_pkg;
     int     index;
     longint way_written;
     longint row_written;
-    bit     scrub_sensitive;
   } recency_undo_t;
 
   // Where a journal level begins, and the counters it puts back
@@ -898,7 +896,6 @@ package ldn_ref_pkg;
 
     // Counter tables, one per tier
     way_t ways[MAX_TIERS][];
-    bit row_scrub_sensitive[MAX_TIERS][];
     longint way_written[MAX_TIERS][];
     longint row_written[MAX_TIERS][];
     longint cycle;
@@ -964,7 +961,6 @@ package ldn_ref_pkg;
       row_bits = floor_log2(64'(ctr_entries / 32));
       for (int t = 0; t < MAX_TIERS; t++) begin
         ways[t] = new[ctr_entries];
-        row_scrub_sensitive[t] = new[ctr_entries / 4];
         way_written[t] = new[ctr_entries];
         row_written[t] = new[ctr_entries / 4];
       end
@@ -1016,7 +1012,6 @@ package ldn_ref_pkg;
           way_written[t][i] = -1000;
         end
         for (int i = 0; i < ctr_entries / NUM_WAYS; i++) begin
-          row_scrub_sensitive[t][i] = 1'b0;
           row_written[t][i] = -1000;
         end
       end
@@ -1130,7 +1125,6 @@ package ldn_ref_pkg;
         entry = recency_undo.pop_back();
         way_written[entry.tier][entry.index] = entry.way_written;
         row_written[entry.tier][entry.index/NUM_WAYS] = entry.row_written;
-        row_scrub_sensitive[entry.tier][entry.index/NUM_WAYS] = entry.scrub_sensitive;
       end
       while (records.size() > mark.records) void'(records.pop_back());
       while (ideal_ops.size() > mark.ideal_ops) void'(ideal_ops.pop_back());
@@ -1155,7 +1149,7 @@ package ldn_ref_pkg;
       journaling = journal_marks.size() != 0;
     endfunction
 
-    // Keep the recency marks and scrub flag of one way before they change
+    // Keep the recency marks of one way before they change
     function void keep_recency(input int tier, input int index);
       if (journaling) begin
         recency_undo_t entry;
@@ -1163,7 +1157,6 @@ package ldn_ref_pkg;
         entry.index = index;
         entry.way_written = way_written[tier][index];
         entry.row_written = row_written[tier][index/NUM_WAYS];
-        entry.scrub_sensitive = row_scrub_sensitive[tier][index/NUM_WAYS];
         recency_undo.push_back(entry);
       end
     endfunction
@@ -1966,7 +1959,8 @@ package ldn_ref_pkg;
         logic [127:0] frees;
         entry = ways[tier][base+w];
         difference = info.label - entry.epoch;
-        if (!entry.valid || entry.policy != 12'(info.policy) || difference > 1) continue;
+        if (!entry.valid || is_expired(entry.expiry, t)) continue;
+        if (entry.policy != 12'(info.policy) || difference > 1) continue;
         frees = (128'd2 - 128'(difference)) * 128'(info.fields.window) - 128'(info.elapsed);
         if (frees < wait_ns) wait_ns = frees;
       end
@@ -2249,7 +2243,9 @@ package ldn_ref_pkg;
       return shift;
     endfunction
 
-    // Find the matching way or allocate the lowest free one, -1 for a full set
+    // Find the matching way or allocate the lowest free one, -1 for a full set. An expired way
+    // never matches, also when it holds the request's own key, so that a way the scrubber has
+    // not cleared yet decides nothing.
     function void lookup_row(
         input int tier, input logic [63:0] t, input int policy, input logic [19:0] label,
         input logic [2:0] bank, input logic [12:0] row, input logic [47:0] key_tag, output int way,
@@ -2269,41 +2265,38 @@ package ldn_ref_pkg;
       live = 0;
       for (int w = 0; w < NUM_WAYS; w++) begin
         way_t entry;
+        logic [19:0] difference;
         entry = ways[tier][base+w];
         if (entry.valid) live++;
-        if (entry.valid && entry.key_tag == key_tag && entry.policy == 12'(policy)) begin
-          logic [19:0] difference;
-          bit expired;
-          difference = label - entry.epoch;
-          expired = is_expired(entry.expiry, t);
-          way = w;
-          if (cycle - way_written[tier][base+w] < COMMIT_LATENCY) begin
-            hits[COVER_KEY_HAZARD]++;
-          end else if (row_busy) begin
-            hits[COVER_ROW_HAZARD]++;
+        if (!way_matches(entry, t, key_tag, policy)) begin
+          if (entry.valid && entry.key_tag == key_tag && entry.policy == 12'(policy)) begin
+            hits[COVER_EXPIRED_OWN]++;
           end
-          if (expired) begin
-            hits[COVER_EXPIRED_MATCH]++;
-            keep_recency(tier, base);
-            row_scrub_sensitive[tier][base/NUM_WAYS] = 1'b1;
-          end
-          if (difference == 0 && !expired) begin
-            curr = 32'(entry.curr);
-            prev = entry.prev;
-            event_sent = entry.event_sent;
-            age = 0;
-            stored_value = {entry.prev[10:0], entry.curr};
-          end else if (difference == 1 && !expired) begin
-            prev = entry.curr;
-            age = 1;
-            stored_value = {entry.prev[10:0], entry.curr};
-            hits[COVER_ROLL_ONE]++;
-            if (cycle - way_written[tier][base+w] < COMMIT_LATENCY) hits[COVER_STRADDLE]++;
-          end else begin
-            hits[COVER_ROLL_STALE]++;
-          end
-          return;
+          continue;
         end
+        difference = label - entry.epoch;
+        way = w;
+        if (cycle - way_written[tier][base+w] < COMMIT_LATENCY) begin
+          hits[COVER_KEY_HAZARD]++;
+        end else if (row_busy) begin
+          hits[COVER_ROW_HAZARD]++;
+        end
+        if (difference == 0) begin
+          curr = 32'(entry.curr);
+          prev = entry.prev;
+          event_sent = entry.event_sent;
+          age = 0;
+          stored_value = {entry.prev[10:0], entry.curr};
+        end else if (difference == 1) begin
+          prev = entry.curr;
+          age = 1;
+          stored_value = {entry.prev[10:0], entry.curr};
+          hits[COVER_ROLL_ONE]++;
+          if (cycle - way_written[tier][base+w] < COMMIT_LATENCY) hits[COVER_STRADDLE]++;
+        end else begin
+          hits[COVER_ROLL_STALE]++;
+        end
+        return;
       end
       if (live > 0) hits[COVER_SHARED_ROW]++;
       if (row_busy) hits[COVER_ROW_HAZARD]++;
@@ -2317,8 +2310,6 @@ package ldn_ref_pkg;
         end else if (is_expired(entry.expiry, t)) begin
           way = w;
           hits[COVER_ALLOCATE_EXPIRED]++;
-          keep_recency(tier, base);
-          row_scrub_sensitive[tier][base/NUM_WAYS] = 1'b1;
         end else if (entry.policy == 12'(policy) && difference >= 2) begin
           way = w;
           hits[COVER_ALLOCATE_STALE]++;
@@ -2328,6 +2319,13 @@ package ldn_ref_pkg;
           return;
         end
       end
+    endfunction
+
+    // A way matches a key at time x when it is valid, live at x, and holds the key's tag and policy
+    function bit way_matches(input way_t entry, input logic [63:0] x, input logic [47:0] key_tag,
+                             input int policy);
+      return entry.valid && !is_expired(entry.expiry, x) && entry.key_tag == key_tag
+          && entry.policy == 12'(policy);
     endfunction
 
     // Place a record in the ring or drop it
@@ -2392,12 +2390,10 @@ package ldn_ref_pkg;
         for (int w = 0; w < NUM_WAYS; w++) begin
           way_t entry;
           entry = ways[tier][base+w];
-          if (entry.valid && entry.key_tag == result[tier].stored.key_tag
-              && entry.policy == 12'(policy)) begin
+          if (way_matches(entry, now, result[tier].stored.key_tag, policy)) begin
             result[tier].hit = 1'b1;
             result[tier].way = 2'(w);
             result[tier].stored = entry;
-            result[tier].expired = is_expired(entry.expiry, now);
             if (clear) begin
               entry.valid = 1'b0;
               set_way(tier, base + w, entry);

@@ -409,23 +409,16 @@ class ldn_env;
     for (int tier = 0; tier < num_tiers; tier++) begin
       ctr_result_t result;
       logic [31:0] status;
-      bit scrubbed;
-      bit way_known;
-      int row_index;
       result = expected[tier];
       status = values[tier][0];
       if (status[CTR_STATUS_ENABLED_BIT] != result.enabled) return 1'b0;
       if (!result.enabled) continue;
       if (status[10:8] != result.bank || values[tier][1][12:0] != result.row) return 1'b0;
       if (values[tier][5][19:0] != result.label) return 1'b0;
-      scrubbed = result.hit && result.expired && !status[CTR_STATUS_HIT_BIT];
-      if (scrubbed) continue;
       if (status[CTR_STATUS_HIT_BIT] != result.hit) return 1'b0;
       if (!result.hit) continue;
       if (status[CTR_STATUS_EVENT_SENT_BIT] != result.stored.event_sent) return 1'b0;
-      row_index = (int'(result.bank) << model.row_bits) + int'(result.row);
-      way_known = !model.row_scrub_sensitive[tier][row_index];
-      if (way_known && status[3:2] != result.way) return 1'b0;
+      if (status[3:2] != result.way) return 1'b0;
       if (values[tier][2] != {result.stored.policy, result.stored.epoch}) return 1'b0;
       if (values[tier][3][23:0] != result.stored.curr) return 1'b0;
       if (values[tier][4][23:0] != result.stored.prev) return 1'b0;
@@ -459,12 +452,11 @@ class ldn_env;
         text = {
           text,
           $sformatf(
-              "\n  tier %0d model %s: enabled %0d hit %0d expired %0d way %0d bank %0d row %0d epoch %0d policy %0d curr %0d prev %0d sent %0d label %0d",
+              "\n  tier %0d model %s: enabled %0d hit %0d way %0d bank %0d row %0d epoch %0d policy %0d curr %0d prev %0d sent %0d label %0d",
               tier,
               candidate == 0 ? "first" : "last",
               result.enabled,
               result.hit,
-              result.expired,
               result.way,
               result.bank,
               result.row,

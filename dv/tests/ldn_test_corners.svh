@@ -179,7 +179,7 @@ class ldn_test_corners extends ldn_test_cover;
     env.check_events();
   endtask
 
-  // A key returns to its own way after the way has expired
+  // A key returns after its way has expired
   task test_expired_key();
     logic [127:0] key;
     logic [127:0] other;
@@ -231,7 +231,7 @@ class ldn_test_corners extends ldn_test_cover;
 
     env.check_events();
     env.check_time();
-    expect_hits(COVER_EXPIRED_MATCH, "expired way matched by its key");
+    expect_hits(COVER_EXPIRED_OWN, "key met its own expired way");
   endtask
 
   // Response time of a policy write command
