@@ -1473,12 +1473,219 @@ module ldn_ref_selftest_tb;
     $display("wildcard table hand-worked cases done");
   endtask
 
+  // Expired ways: a key and a row of the key tier under template 0 of all ones
+  localparam logic [19:0] MATCH_TENANT = 20'h0_0010;
+  localparam logic [15:0] MATCH_ROUTE_P = 16'h0100;
+  localparam logic [15:0] MATCH_ROUTE_Q = 16'h0200;
+
+  function automatic request_t match_request(input logic [127:0] digest, input logic [15:0] route,
+                                             input logic [63:0] ts);
+    request_t request;
+    request = '0;
+    request.digest = digest;
+    request.tenant = MATCH_TENANT;
+    request.route = route;
+    request.method = 4'd1;
+    request.cost = 16'd1;
+    request.ts = ts;
+    return request;
+  endfunction
+
+  function automatic int match_set(ldn_ref_model model, input request_t request,
+                                   output logic [47:0] key_tag);
+    logic [2:0] bank;
+    logic [12:0] row;
+    model.tier_address(0, tier_hash(model.tier_seed[0], model.templates[0], request), bank, row,
+                       key_tag);
+    return model.way_index(bank, row, 0);
+  endfunction
+
+  // Digests of one route whose keys share the row that starts at way base, drawn from a counter
+  // so that every stream of the cases meets the same keys
+  function automatic void match_keys(ldn_ref_model model, input logic [15:0] route,
+                                     input int base, input int count, inout int draw,
+                                     inout logic [127:0] digests[$]);
+    logic [47:0] key_tag;
+    while (count > 0) begin
+      logic [127:0] digest;
+      digest = {32'h5EED_0001, 32'(draw), 64'h0123_4567_89AB_CDEF};
+      draw++;
+      if (match_set(model, match_request(digest, route, 0), key_tag) != base) continue;
+      digests.push_back(digest);
+      count--;
+    end
+  endfunction
+
+  // Policies P (1 ms, allow) and Q (3,600 s, deny) at now 0, routes P and Q exact
+  task automatic match_setup(ldn_ref_model model, input int type_p);
+    cls_entry_t entry;
+    logic [11:0] bucket0;
+    logic [11:0] bucket1;
+    policy_fields_t fields;
+    model.reset();
+    model.templates[0] = '1;
+    fields = sliding_policy(MS, 100, 1'b0, ACTION_ALLOW);
+    if (type_p != TYPE_SLIDING) fields = bucket_policy(type_p, MS, 100, 100);
+    void'(model.policy_write(1, fields));
+    void'(model.policy_write(2, sliding_policy(HOUR, 100, 1'b0, ACTION_DENY)));
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.tenant = MATCH_TENANT;
+    entry.method = 4'd1;
+    entry.profile.tier_enable = 3'b001;
+    entry.route = MATCH_ROUTE_P;
+    entry.profile.policy0 = 12'd1;
+    model.cls_buckets(entry.tenant, entry.route, entry.method, bucket0, bucket1);
+    void'(model.cls_write(3'd0, bucket0, entry));
+    entry.route = MATCH_ROUTE_Q;
+    entry.profile.policy0 = 12'd2;
+    model.cls_buckets(entry.tenant, entry.route, entry.method, bucket0, bucket1);
+    void'(model.cls_write(3'd0, bucket0, entry));
+  endtask
+
+  function automatic decision_t match_call(ldn_ref_model model, input logic [127:0] digest,
+                                           input logic [15:0] route, input logic [63:0] ts,
+                                           inout longint cycle);
+    cycle = cycle + 100;
+    return decision_t'(model.decide(320'(match_request(digest, route, ts)), cycle));
+  endfunction
+
+  // Way of the key in its row at now, as a counter read returns it
+  function automatic ctr_result_t match_read(ldn_ref_model model, input logic [127:0] digest,
+                                             input logic [15:0] route, input bit clear = 1'b0);
+    ctr_results_t results;
+    model.ctr_request(match_request(digest, route, 0), clear, results);
+    model.ideal_ops.delete();
+    return results[0];
+  endfunction
+
+  function automatic bit way_holds(ldn_ref_model model, input int index, input logic [127:0] digest,
+                                   input logic [15:0] route, input int policy);
+    logic [47:0] key_tag;
+    way_t entry;
+    void'(match_set(model, match_request(digest, route, 0), key_tag));
+    entry = model.ways[0][index];
+    return entry.valid && entry.key_tag == key_tag && entry.policy == 12'(policy);
+  endfunction
+
+  // F, A and C of P, Q1, Q2 and D of Q on one row. A's way expires once X moves now to 3 ms,
+  // and a clear of that way in the idle spell, as the scrubber makes, must change nothing.
+  task automatic match_stream(ldn_ref_model model, input int type_p, input bit scrub,
+                              output decision_t decisions[$]);
+    logic [127:0] on_p[$];
+    logic [127:0] on_q[$];
+    logic [127:0] other[$];
+    logic [47:0] key_tag;
+    ctr_result_t read;
+    longint cycle;
+    way_t entry;
+    int base;
+    int draw;
+    string where;
+    where = $sformatf("expired stream type %0d scrub %0d", type_p, scrub);
+    match_setup(model, type_p);
+    draw = 1000 * type_p;
+    on_p.push_back({32'h5EED_0000, 32'(type_p), 64'h0});
+    other.push_back({32'h5EED_0002, 32'(type_p), 64'h0});
+    base = match_set(model, match_request(on_p[0], MATCH_ROUTE_P, 0), key_tag);
+    check(match_set(model, match_request(other[0], MATCH_ROUTE_Q, 0), key_tag) != base, {
+          where, ": X shares the row"});
+    match_keys(model, MATCH_ROUTE_P, base, 2, draw, on_p);
+    match_keys(model, MATCH_ROUTE_Q, base, 3, draw, on_q);
+    cycle = 0;
+    decisions.delete();
+    decisions.push_back(match_call(model, on_p[0], MATCH_ROUTE_P, 64'd100, cycle));
+    decisions.push_back(match_call(model, on_p[1], MATCH_ROUTE_P, 64'd200, cycle));
+    decisions.push_back(match_call(model, on_p[2], MATCH_ROUTE_P, 64'd2_000_100, cycle));
+    decisions.push_back(match_call(model, on_q[0], MATCH_ROUTE_Q, 64'd2_000_200, cycle));
+    decisions.push_back(match_call(model, on_q[1], MATCH_ROUTE_Q, 64'd2_000_300, cycle));
+    check(way_holds(model, base + 0, on_p[2], MATCH_ROUTE_P, 1)
+          && way_holds(model, base + 1, on_p[1], MATCH_ROUTE_P, 1)
+          && way_holds(model, base + 2, on_q[0], MATCH_ROUTE_Q, 2)
+          && way_holds(model, base + 3, on_q[1], MATCH_ROUTE_Q, 2),
+          {where, ": C, A, Q1 and Q2 not in ways 0 to 3"});
+    decisions.push_back(match_call(model, other[0], MATCH_ROUTE_Q, 64'd3_000_000, cycle));
+
+    // A's way is valid and expired at now, so a read by key misses and a clear leaves it
+    check(model.ways[0][base+1].valid && is_expired(model.ways[0][base+1].expiry, model.now),
+          {where, ": A's way is not valid and expired at 3 ms"});
+    read = match_read(model, on_p[1], MATCH_ROUTE_P);
+    check(!read.hit, $sformatf("%s: read of A's expired way hit way %0d", where, read.way));
+    entry = model.ways[0][base+1];
+    read = match_read(model, on_p[1], MATCH_ROUTE_P, 1'b1);
+    check(!read.hit && model.ways[0][base+1] == entry, {
+          where, ": clear by key took A's expired way"});
+
+    // Put the way back after a failed clear, so that the requests below are judged on their own
+    model.ways[0][base+1] = entry;
+    read = match_read(model, on_q[0], MATCH_ROUTE_Q);
+    check(read.hit && read.way == 2'd2, {where, ": read of Q1 missed way 2"});
+    if (scrub) begin
+      entry.valid = 1'b0;
+      model.ways[0][base+1] = entry;
+    end
+
+    // A takes the lowest free way, C's stale way 0, and D the expired way 1
+    decisions.push_back(match_call(model, on_p[1], MATCH_ROUTE_P, 64'd4_100_000, cycle));
+    decisions.push_back(match_call(model, on_q[2], MATCH_ROUTE_Q, 64'd4_100_010, cycle));
+    check(way_holds(model, base + 0, on_p[1], MATCH_ROUTE_P, 1), {
+          where, ": A did not take way 0"});
+    check(way_holds(model, base + 1, on_q[2], MATCH_ROUTE_Q, 2), {
+          where, ": D did not take way 1"});
+    check(decisions[$].verdict == VERDICT_ALLOW && !decisions[$].table_full, $sformatf(
+          "%s: D verdict %0d table_full %0d, expected allow on way 1",
+          where,
+          decisions[$].verdict,
+          decisions[$].table_full
+          ));
+    read = match_read(model, on_p[1], MATCH_ROUTE_P);
+    check(read.hit && read.way == 2'd0 && read.stored.curr != 0, {
+          where, ": read of A missed way 0"});
+    read = match_read(model, on_p[2], MATCH_ROUTE_P);
+    check(!read.hit, {where, ": read of C hit after A took its way"});
+    model.ideal_ops.delete();
+  endtask
+
+  // Expired ways never match, with and without a scrub in between, for each type of P
+  task automatic expired_cases();
+    ldn_ref_model model;
+    model = new(1, 8192, 1'b0, 1'b0);
+    for (int type_p = TYPE_SLIDING; type_p <= TYPE_GCRA; type_p++) begin
+      decision_t kept[$];
+      decision_t scrubbed[$];
+      longint unsigned own;
+      own = model.hits[COVER_EXPIRED_OWN];
+      match_stream(model, type_p, 1'b0, kept);
+      check(model.hits[COVER_EXPIRED_OWN] == own + 1, $sformatf(
+            "type %0d: A's return did not meet its own expired way", type_p));
+      match_stream(model, type_p, 1'b1, scrubbed);
+      check(kept.size() == scrubbed.size(), "the two streams differ in length");
+      foreach (kept[i]) begin
+        decision_t first;
+        decision_t second;
+        first = kept[i];
+        second = scrubbed[i];
+        first.tag = '0;
+        second.tag = '0;
+        check(first == second, $sformatf(
+              "type %0d request %0d: decision %h with A's way kept, %h with it scrubbed",
+              type_p,
+              i,
+              first,
+              second
+              ));
+      end
+    end
+    $display("expired way cases done");
+  endtask
+
   initial begin
     ldn_ref_model model;
     model = new(1, 8192, 1'b0, 1'b0);
     $display(
         "ldn_ref_selftest: wildcard table, bucket and retry arithmetic of the reference model");
     tcam_cases();
+    expired_cases();
     hand_cases(model);
     ideal_cases();
     sweep_drains();
