@@ -23,6 +23,7 @@ package ldn_test_pkg;
   `include "ldn_test_tcam.svh"
   `include "ldn_test_idle_tdata.svh"
   `include "ldn_test_reset_phase.svh"
+  `include "ldn_test_expired_scrub.svh"
   `include "ldn_test_traffic.svh"
 
 endpackage

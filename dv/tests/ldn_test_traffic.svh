@@ -1,6 +1,6 @@
 // Random traffic and measured targets
 
-class ldn_tests extends ldn_test_reset_phase;
+class ldn_tests extends ldn_test_expired_scrub;
 
   localparam int THROUGHPUT_REQUESTS = 100000;
   localparam int WARM_UP_REQUESTS = 2000;
@@ -622,6 +622,7 @@ class ldn_tests extends ldn_test_reset_phase;
       "reset_request_stream": test_reset_request_stream();
       "reset_host_burst": test_reset_host_burst();
       "reset_decision_held": test_reset_decision_held();
+      "expired_scrub": test_expired_scrub();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
