@@ -293,11 +293,9 @@ conforms, and the largest excess over the ideal level for each type.
 Tolerances
 ~~~~~~~~~~
 
-The scrubber can clear an expired way at any time. A counter read of a way
-that the model holds as valid but expired therefore passes when the block
-reports it as absent. Once a row has held an expired way that a request saw,
-the way number of a key in that row is not compared, because the key can
-return to a different way. Counts, epochs and flags are still compared.
+The model does not follow the scrubber, because an expired way never
+matches, whether or not the scrubber has cleared it. Every counter read is
+therefore compared exactly, the hit bit and the way number included.
 
 After an error response the engine drops the records that it had not issued.
 Records written after the error must still be the model's next records in
@@ -1005,6 +1003,18 @@ fails.
        pass and after the scrubs must be denied, and a counter read checks
        the counts.
      - RESTART
+   * - ``expired_scrub``
+     - Keys F and A of a 1 ms policy that allows on a full set, and Q1, Q2
+       and D of a 3,600 s policy that denies, share one key-tier row. C takes
+       F's stale way in a gate beat, Q1 and Q2 fill the row, and a request
+       on another row moves ``now`` on until A's way has expired. A counter
+       read of A must miss. After 30,000 idle cycles A returns in a gate
+       beat and takes way 0, and D takes A's old way 1. The stream runs
+       twice, once with the scrubber moved four rows ahead of the row, so
+       that it clears way 1 in the idle spell, and once with it moved one
+       row past. Every decision must be the same in both runs, and D must be
+       allowed without a full set.
+     - EXPIRED_OWN
    * - ``late_timestamp``
      - Timestamps below ``now``, by less and by more than a window, and a
        timestamp of zero.
@@ -1276,9 +1286,10 @@ fails.
    * - ``expired_key``
      - A key uses up its quota, then returns in the coarse time unit of its
        way's expiry, which is after the way expired and before the policy
-       would restart. The return must be allowed with the full quota less
-       one remaining, and a counter read must show the fresh window.
-     - EXPIRED_MATCH
+       would restart. The expired way does not match, so the return takes
+       the lowest free way and must be allowed with the full quota less one
+       remaining, and a counter read must show the fresh window.
+     - EXPIRED_OWN
    * - ``policy_write_time``
      - Policy write commands timed from the later of their AW and W
        handshakes to ``BVALID``: eight on an idle block, eight while
