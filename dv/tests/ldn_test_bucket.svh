@@ -918,7 +918,13 @@ class ldn_test_bucket extends ldn_test_corners;
         '{0, 64'd1_000_001, 1, 2, 0, 0, 64'd999_999},
         '{0, 64'd3_000_010, 1000, 0, 0, 0, 64'd999_990},
         '{0, 64'd3_000_011, 1, 2, 0, 0, 64'd999_989},
-        '{0, 64'd4_000_000, 1000, 0, 0, 0, 64'd1_000_000},
+        '{0, 64'd4_000_000, 1000, 0, 0, 0, 64'd1_000_000}
+    };
+    run_calls(calls, "shapes");
+    expect_bucket(0, 0, 35'd1_024_000);
+
+    // Key 0's way expires while key 1 moves now on by hours, so a read of it then misses
+    calls = '{
         '{1, 64'd360_000_000_000, 1, 0, 0, 0, 64'd360_000_000_000},
         '{1, 64'd360_000_001_000, 1, 2, 0, 0, 64'd359_999_999_000},
         '{1, 64'd360_000_352_000, 1, 2, 0, 0, 64'd359_999_648_000},
@@ -926,8 +932,8 @@ class ldn_test_bucket extends ldn_test_corners;
         '{1, 64'd7_205_000_000_001, 1, 2, 0, 0, 64'd359_921_874_999},
         '{1, 64'd7_564_921_875_000, 1, 0, 0, 0, 64'd360_000_000_000}
     };
-    run_calls(calls, "shapes");
-    expect_bucket(0, 0, 35'd1_024_000);
+    run_calls(calls, "shapes, hours");
+    env.counter_request(digests[0], tenants[0], ROUTE_A, METHOD_GET, 1'b0);
     expect_bucket(1, 0, 35'd2062);
     env.policy_read(1);
     env.policy_read(2);
