@@ -3,7 +3,8 @@
 #
 # Usage: tools/sim.sh check FILE_LIST TOP
 #        tools/sim.sh run FILE_LIST TOP SEED [PLUSARGS...]
-# SIM_THREADS, where set, caps the threads of a run and of its compile.
+# SIM_THREADS, where set, caps the threads of a run and of its compile. STOP_ON_FAIL=1 ends a run
+# at its first error.
 set -euo pipefail
 
 mode=$1
@@ -25,8 +26,13 @@ case $mode in
     mkdir -p "$cache"
     threads=()
     [ -z "${SIM_THREADS:-}" ] || threads=(--threads "$SIM_THREADS" --build-threads "$SIM_THREADS")
-    exec poppy sim --cache "$cache" --timescale 1ns/1ps "${threads[@]}" -F "$file_list" --top "$top" \
-      --seed "$seed" "$@"
+
+    # End the run at its first error when only its verdict is wanted, because a mutant that
+    # breaks a handshake otherwise runs on to the watchdog
+    stop=()
+    [ "${STOP_ON_FAIL:-0}" != 1 ] || stop=(--stop-after-errors 1)
+    exec poppy sim --cache "$cache" --timescale 1ns/1ps "${threads[@]}" "${stop[@]}" -F "$file_list" \
+      --top "$top" --seed "$seed" "$@"
     ;;
   *)
     echo "usage: $0 check|run FILE_LIST TOP [SEED]" >&2
