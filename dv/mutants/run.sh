@@ -48,7 +48,7 @@ run_in() {
   if row=$(top_row "$test"); then
     (cd "$dir" && python3 dv/tests/run_tests.py --only "^$row\$" --jobs 1 --timeout "$TEST_TIMEOUT" \
       --simulator command --run-cmd "{root}/tools/sim.sh run {list} ldn_tb {seed} +test={test} {options}" \
-      --option "random_state=--two-state=random:7 --two-state-module ldn_top" --out build/dv/mutant) \
+      --option "random_state=--two-state=random:7 --two-state-module ldn_top" --out build/dv/sim) \
       >"$dir/test.log" 2>&1 && grep -q '^1 passed, 0 failed$' "$dir/test.log"
     return
   fi
@@ -67,19 +67,33 @@ test_image() {
   fi
 }
 
-# Succeed if make test ran every seed of a test in the simulator, on the sources as they are
-# now, and each seed passed within the time limit of the mutant runs
+# Seconds of each run of a test without a mutant, one a line, as make test (in .) or the run
+# without a mutant (in build/mutants/base) recorded them
+run_times() {
+  local row
+  if row=$(top_row "$1"); then
+    awk -v key="\"${row// /_}\":" '$1 == key { print $2 + 0 }' "$2/build/dv/sim/timings.json" 2>/dev/null
+  else
+    awk '{ print $2 }' "$2/build/test/$1/sim/times" 2>/dev/null
+  fi
+}
+
+# Succeed if make test ran every seed of a test, or its top-level row, in the simulator, on the
+# sources as they are now, and each run passed within the time limit of the mutant runs
 passed_in_tree() {
-  local test=$1 dir=build/test/$1/sim results=build/results/test/$1.sim.res seed took
-  top_row "$test" >/dev/null && return 1
-  [ -f "$dir/started" ] && [ -f "$dir/times" ] && [ -f "$results" ] || return 1
-  [ -z "$(find rtl dv include Makefile tools -type f -newer "$dir/started" | head -n 1)" ] || return 1
-  grep -q '^FAIL' "$results" && return 1
-  for seed in $(make -s print-test T="$test" | cut -d' ' -f3-); do
-    grep -qx "PASS test $test sim-seed$seed" "$results" || return 1
-    took=$(awk -v seed="$seed" '$1 == seed { print $2 }' "$dir/times")
-    [ -n "$took" ] && [ "$took" -lt "$TEST_TIMEOUT" ] || return 1
-  done
+  local test=$1 dir=build/test/$1/sim results=build/results/test/$1.sim.res seed row
+  if row=$(top_row "$test"); then
+    dir=build/dv/sim
+    grep -qx "PASS test top_${row// /_} sim" build/results/test/top.sim.res 2>/dev/null || return 1
+  else
+    [ -f "$results" ] && ! grep -q '^FAIL' "$results" || return 1
+    for seed in $(make -s print-test T="$test" | cut -d' ' -f3-); do
+      grep -qx "PASS test $test sim-seed$seed" "$results" || return 1
+    done
+  fi
+  [ -f "$dir/started" ] && [ -z "$(find rtl dv include Makefile tools -type f -newer "$dir/started" | head -n 1)" ] ||
+    return 1
+  run_times "$test" . | awk -v limit="$TEST_TIMEOUT" '$1 >= limit { over = 1 } END { exit NR == 0 || over }'
 }
 
 # Apply one row and judge it
@@ -159,13 +173,13 @@ for test in $(printf '%s\n' "${ids[@]}" | awk -F'\t' 'NR == FNR { chosen[$1] = 1
 done
 
 # Start the longest rows first: a row with an equivalence proof runs every seed and then the
-# proof, and the others by the seconds of their test's run without a mutant
+# proof, and the others by the seconds of their test's runs without a mutant, top-level rows
+# included
 for id in "${ids[@]}"; do
   test=$(awk -F'\t' -v id="$id" '$1 == id { print $6 }' "$table")
-  times=build/test/$test/sim/times
-  [ -f "$times" ] || times=$work/base/build/test/$test/sim/times
-  seconds=$(awk '{ sum += $2 } END { print sum + 0 }' "$times" 2>/dev/null)
-  seconds=${seconds:-0}
+  times=$(run_times "$test" .)
+  [ -n "$times" ] || times=$(run_times "$test" "$work/base")
+  seconds=$(awk '{ sum += $1 } END { printf "%d", sum }' <<<"$times")
   [ -f "dv/mutants/equiv/$id.eqy" ] && seconds=$((seconds + 100000))
   echo "$seconds $id"
 done | sort -s -k1,1nr | cut -d' ' -f2 | xargs -P "${JOBS:-$(nproc)}" -I{} "$self" --one {}

@@ -6,8 +6,9 @@
 # build/coverage/NAME. The run folder keeps a stamp of the start and the seconds of each seed
 # (times), from which the mutant run can take the unmutated verdicts.
 # A run passes when it exits 0 and its last summary line reads "N passed, 0 failed" with N above 0.
-# STOP_ON_FAIL=1 skips the seeds after a failure, TEST_TIMEOUT limits each run (seconds), and
-# BUILD_JOBS sets the parallel jobs of the Verilator build (1 unless set).
+# STOP_ON_FAIL=1 skips the seeds after a failure and ends a simulator run at its first error,
+# TEST_TIMEOUT limits each run (seconds), and BUILD_JOBS sets the parallel jobs of the Verilator
+# build (1 unless set).
 set -uo pipefail
 
 mode=$1

@@ -324,6 +324,9 @@ def main():
     (out / "coverage").mkdir(parents=True, exist_ok=True)
     (out / "inventory").mkdir(parents=True, exist_ok=True)
 
+    # Stamp the start, from which the mutant run can take the verdicts of the simulator
+    (out / "started").touch()
+
     # Drop the databases of an earlier run
     for stale in [*(out / "coverage").glob("*.dat"), *(out / "inventory").glob("*.dat")]:
         stale.unlink()
