@@ -493,12 +493,23 @@ decoder's readies lost their reset term, so the row no longer applied. The
 row was moved in ``e367a1a`` and then killed its mutant when run alone. The
 run had ``bucket_stress_time`` at half its length, which its one-tier row
 needs in full in the simulator (see *Top-level test list*), so the rows of
-that test now take about 250 s of one core more than in this run. CI
-therefore misses its 60 minutes on two cores by about 17 minutes, against
-111 minutes before the rows were split between CI and ``make regress``.
-The tables below were printed from that run by ``dv/scripts/ci_times.py``
-(``python3 dv/scripts/ci_times.py LOG BUILD_FOLDER``). Each row's time is the
-wall time of one core. The Verilator rows and builds collect coverage.
+that test now take about 250 s of one core more than in this run.
+
+In that run a killed mutant ran its test on to the watchdog, and the test of
+each top-level mutant row ran once more in a copy without a mutant. ``make
+mutants`` now does neither (see *Mutants*), and proves M030 in one partition.
+Held to two cores on its own (``taskset -c 6,7 make -j2 mutants``, after the
+unit tests and the two top-level rows of the table had run in the simulator),
+it took 230 s with the present scripts on the RTL and tests of ``4b11698``
+and passed all 64 rows. The present scripts have not been run whole on two
+cores. With the longer ``bucket_stress_time`` and the shorter ``make
+mutants``, the run above gives about 74 minutes on two cores, so CI still
+misses its 60 minutes.
+
+The tables below were printed from the run of ``645fc87`` by
+``dv/scripts/ci_times.py`` (``python3 dv/scripts/ci_times.py LOG
+BUILD_FOLDER``). Each row's time is the wall time of one core. The Verilator
+rows and builds collect coverage.
 
 .. rubric:: Steps
 
@@ -908,51 +919,21 @@ wall time of one core. The Verilator rows and builds collect coverage.
    * - M034
      - 0
 
-Most of the two-core time is the Verilator half of ``make test``: four
-top-level builds of 270 s to 406 s each, which the runner builds one after
-another before their rows, and 219 rows with coverage. The simulator takes
-121 rows. The longest proof (``ldn_ctr_path_bucket``, 679 s) sets the floor of
-``make formal`` on two cores, and the longest mutant rows are those with a
-top-level test, which compile the whole testbench in their own copy.
+Most of the two-core time is ``make test``. The four top-level Verilator
+builds took 1,415 s, the 219 Verilator rows 2,074 s, the 121 simulator rows
+1,513 s and the unit benches 1,169 s, 6,171 s of one core in all, against
+6,194 s of two cores in the 3,097 s of the step. Both cores were therefore
+busy to its end, and only less work can shorten it. ``make formal`` keeps
+both cores busy in the same way, because SymbiYosys takes a job from make
+for every task, so the order of the proofs changes its time little. Held to
+two cores on its own (``taskset -c 6,7 make -j2 formal``), it took 590 s on
+``845ec86``. The longest mutant rows are those with an equivalence proof. In
+the table, M058, M063, M014 and M059 also ran long, because their tests went
+on to the watchdog after the first error.
 
-
-The paragraphs below describe earlier runs, before the rows were split
-between CI and ``make regress``. An earlier run of ``.ci/run`` on a fresh clone of the revision
-with the TCAM, with an empty home folder, held to two cores (``taskset -c
-6,7``) while ``make regress`` used five of the other cores for its first
-minute. It closed with 617 passed and 0 failed, one minute inside the 75
-minutes. The TCAM's tests, unit benches and proofs added about five
-minutes. The regression times are those of the revision with the registered
-time gate. On that revision one run of ``.ci/run`` took 70 minutes 50 seconds
-and closed with 574 passed and 1 failed. The failure was the coverage report, which found the
-cover point ``c_beat_disabled`` of the ingress checker never hit. A beat
-taken in the cycle after a disable belonged to the held beat, which the
-registered handshake removed, and the assertion ``a_disable_hold`` now
-forbids it, so the point was dropped. ``make coverage`` on the revision with
-the point dropped then passed (99.8% of lines, 100.0% of branches, 124 of
-125 cover points hit and the other one waived).
-
-``make regress`` ran on the same revision as the CI run, with ``make -j3``
-on six cores that it shared with the layout, so its times are not two-core
-times. It closed with 582 passed and 1 failed, the same coverage report.
-Every one of the 199 top-level rows passed in both simulators. Its two-core
-time was not measured. It runs nine more rows in the simulator than CI,
-which took 120 s on two cores when run alone on an earlier revision, so it
-should take about two minutes longer than CI.
-
-The split of the rows saves little, because only nine of the rows repeat a
-build and option set of their test. Most of the time of ``make test`` is the
-four top-level Verilator builds and the runs themselves. The runners take
-further jobs from make's jobserver, so a runner with many runs left gets a
-core that the other runner or a unit test has finished with. The counter
-bank proof moved to a faster solver (see *Formal proofs*, section
-*Solvers*).
-
-An earlier revision, with the retry field, took 102 minutes 57 seconds held
-to cores 0 and 1 while another CI run used the other six cores (``make
-test`` 3,983 s, ``make coverage`` 174 s, ``make formal`` 1,415 s, ``make
-mutants`` 583 s). A run on the revision with the split alone took 63
-minutes 40 seconds with other jobs on the other cores.
+The column of ``make regress`` was measured on the same revision, on the
+other six cores while the CI run held cores 0 and 1, so its times are not
+two-core times.
 
 Tests
 -----
@@ -3186,10 +3167,15 @@ leaves no recorded verdict, for example because the disk filled, fails the
 run as well.
 
 Each seed of a mutant run is limited to 300 s, and the run stops at the first
-failing seed. Before the rows start, the test of each row is run once in a
-copy without a mutant. That run is left out for a test that ``make test`` has
-already passed in the simulator on every seed, each within 300 s, with no
-source changed since, and its verdict is taken instead.
+failing seed. A seed also ends at its first error, because the mutant is then
+killed, and a mutant that breaks a handshake would otherwise run on to the
+watchdog. Before the rows start, the test of each row is run once in a copy
+without a mutant. That run is left out for a unit test that ``make test`` has
+already passed in the simulator on every seed, and for a top-level row that
+``make test`` has passed in the simulator, each run within 300 s and with no
+source changed since, and the verdict of ``make test`` is taken instead. The
+rows start longest first: the rows with a proof, then the others by the time
+of their test without a mutant.
 
 A proof runs eqy in the mutant's copy, with the design as gold and the copy
 as gate. Every partition is an induction of depth 4 in SymbiYosys with the
