@@ -932,7 +932,8 @@ class ldn_test_bucket extends ldn_test_corners;
         '{1, 64'd7_205_000_000_001, 1, 2, 0, 0, 64'd359_921_874_999},
         '{1, 64'd7_564_921_875_000, 1, 0, 0, 0, 64'd360_000_000_000}
     };
-    run_calls(calls, "shapes, hours");
+    // Key 1 was denied in its first window in the calls above, so only call 4 writes a record
+    run_calls(calls, "shapes, hours", 1'b0, '{4}, '{0});
     env.counter_request(digests[0], tenants[0], ROUTE_A, METHOD_GET, 1'b0);
     expect_bucket(1, 0, 35'd2062);
     env.policy_read(1);
