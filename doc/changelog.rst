@@ -8,6 +8,63 @@ with the make target that measured it. A revision is named by the commits
 that recorded its figures, with their date. The README gives the figures of
 the present revision.
 
+Expired ways and composed port budgets
+--------------------------------------
+
+RTL of ``075be4d`` (2026-12-23).
+
+A way whose expiry has passed is free and never matches, at the row read and
+from the writers in flight, for every policy type and for counter requests.
+Before, a request matched its own expired way and rolled it to zero, but took
+the lowest free way once the scrubber had cleared it, so the scrubber's walk
+could decide whether a later request found a full set. A counter read of an
+expired way now returns hit clear whether or not it has been scrubbed.
+Nothing else changes at the ports or in the registers.
+
+The constraints give every input a minimum delay of 0 ps and every output one
+of -30 ps, so what a receiving unit assumes at its inputs is what the sending
+unit guarantees at its outputs, with 30 ps of skew between two units. Every
+input is driven by ``BUFx2_ASAP7_75t_R`` and every output is loaded with
+3 fF. With the real input drive, synthesis built the statistics sum as one
+ripple chain, so the carry-select adder shared by the policy and statistics
+units now keeps its part sums. The unused credit counter is gone from the
+RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Make target
+     - Result
+   * - One request stream with the walk clearing an expired way before its
+       key returns, and with the walk past the row
+     - ``make test`` (``expired_scrub``, default and one-tier builds)
+     - Both rows pass in both simulators, and both fail under Verilator with
+       the hazard unit of ``4b11698``.
+   * - Expired own ways at the row read and from writers ahead, on every
+       policy type, counter requests of expired ways, and one stream with and
+       without scrubs
+     - ``make test`` (``ldn_ctr_path``)
+     - Passes in both simulators, and fails with the hazard unit of
+       ``4b11698``.
+   * - Mutant rows on the hazard unit (M019 to M022, M024, M032, M040, M045)
+     - ``dv/mutants/run.sh``
+     - All killed.
+   * - Sign-off layout and equivalence of every unit with the new
+       constraints
+     - ``make pnr``
+     - All nine units pass and are proved equivalent. Worst setup 104.3 ps
+       (WC, ``ldn_ctr_path``), worst hold 2.1 ps (BC, ``ldn_policy`` and
+       ``ldn_event``).
+   * - Full design at 65,536 entries
+     - ``make synth``
+     - Meets 575 MHz in the layout estimate at the high effort, 9 ps to
+       spare (834,654 cells).
+   * - Synthesized netlist at 8,192 entries, test ``smoke``
+     - ``make gate``
+     - Meets in the layout estimate at the default effort by 44 ps, and
+       passes from zero and from X.
+
 Registered ports
 ----------------
 
