@@ -2117,7 +2117,7 @@ three TCAM points were added with the TCAM, and their counts are those of the
      - 9,693
    * - ``c_expired_match``
      - ``dv/checkers/ldn_ctr_cover.sv``
-     - ``EXPIRED_MATCH``: a key's way moves on one window but its count is dropped, because it expired.
+     - ``EXPIRED_MATCH``: a key takes its own way again one window on, with its count dropped, because the way had expired and was the lowest free way.
      - 0
    * - ``c_straddle``
      - ``dv/checkers/ldn_ctr_cover.sv``
@@ -2331,14 +2331,15 @@ handshakes, pools and queues. ``make coverage`` lists them in
 in the same run.
 
 One point of the plan cannot be hit and is waived (see *Waivers* under
-*Coverage*). ``c_expired_match`` counts a key whose way has expired and whose
-label difference is exactly one. A way expires two windows after the start of
-its own window, so with the windows running on, a label difference of one
-always finds the way live. A restart moves the label on by three. The point
-can therefore be reached only when the 20-bit label wraps, after 2^20 + 1
-windows (about 349,525 policy writes that change ``W``), which is far too
-long for a simulation. ``expired_key`` checks the same decision with a label
-difference of two, which ``c_roll_stale`` counts.
+*Coverage*). ``c_expired_match`` counts a key that takes its own expired way
+again as the lowest free way, with a label difference of exactly one. A way
+expires two windows after the start of its own window, so with the windows
+running on, a label difference of one always finds the way live. A restart
+moves the label on by three. The point can therefore be reached only when the
+20-bit label wraps, after 2^20 + 1 windows (about 349,525 policy writes that
+change ``W``), which is far too long for a simulation. ``expired_key`` checks
+the same decision with a label difference of two, which ``c_roll_stale``
+counts.
 
 Accuracy against a sliding log
 ------------------------------
