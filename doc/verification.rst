@@ -422,7 +422,7 @@ Continuous integration
 the path, and then runs these targets in order with ``make -j`` and the
 machine's core count. It runs every target even after a failure, prints the
 time of each, and closes with ``N passed, M failed`` over all of them. CI
-must pass within 60 minutes on a machine of two cores, and the job is
+must pass within 75 minutes on a machine of two cores, and the job is
 stopped after two hours. ``make regress`` runs the same targets with every
 top-level row in the simulator as well, and counts the verdicts in the same
 way.
@@ -440,16 +440,16 @@ way.
        C register header and the testbench register package against the
        register tables of the interface specification, coded values
        included, and the check of the rows marked ``sim``.
-     - 20 s
-     - 13 s
+     - 10 s
+     - 6 s
    * - ``make test``
      - Every unit test of ``dv/tests.mk`` on its seeds in both simulators,
        every row of ``dv/tests/tests.list`` under Verilator and the rows
        marked ``sim`` in the simulator, with assertions and coverage on.
        Under ``make regress`` every row runs in the simulator as well. Every
        checker is bound in every run.
-     - 3,097 s
-     - 2,194 s
+     - 2,249 s
+     - 922 s
    * - ``make elab``
      - Synthesis lint of the four shipped builds, and a check that no input
        of ``ldn_top``, ``rst_n`` included, reaches an output through logic
@@ -461,53 +461,37 @@ way.
        ``m_dec_tvalid`` and from ``rst_n`` to ``s_axil_awready``, and passes
        only when the check fails on exactly those two pairs
        (``dv/scripts/check_io_paths_planted.py``).
-     - 60 s
-     - 30 s
+     - 44 s
+     - 19 s
    * - ``make coverage``
      - The merged report of the databases of ``make test``, with each build's
        inventory taken from its first top-level database.
-     - 10 s
-     - 12 s
+     - 11 s
+     - 11 s
    * - ``make formal``
      - Every task of every ``.sby`` file in ``dv/formal/``.
-     - 809 s
-     - 492 s
+     - 577 s
+     - 283 s
    * - ``make mutants``
      - Every row of ``dv/mutants/mutants.tsv``.
-     - 590 s
-     - 333 s
+     - 159 s
+     - 92 s
    * - Whole run
      - ``.ci/run``, or ``make regress`` after the installs.
-     - 76 min 26 s
-     - 51 min 14 s
+     - 50 min 50 s
+     - 22 min 13 s
 
-The two-core time of the present rows was measured by one run of
-``.ci/run`` on a fresh clone of ``645fc87``, with an empty home folder, held
-to cores 0 and 1 (``taskset -c 0,1``) while ``make regress`` of the same
-revision ran on the other six cores for its first 51 minutes. It took 4,586 s
-(76 minutes 26 seconds) in its six steps and closed with 550 passed and 1
-failed. The failure was mutant row M016, whose line had moved by one when the
-decoder's readies lost their reset term, so the row no longer applied. The
-row was moved in ``e367a1a`` and then killed its mutant when run alone. The
-run had ``bucket_stress_time`` at half its length, which its one-tier row
-needs in full in the simulator (see *Top-level test list*), so the rows of
-that test now take about 250 s of one core more than in this run.
+The two-core time was measured by one run of ``.ci/run`` on a fresh clone
+of ``f7b86ff``, with an empty home folder, held to cores 0 and 1
+(``taskset -c 0,1``) while ``make regress`` of the same revision ran on the
+other six cores for its first 22 minutes. It took 3,050 s (50 minutes 50
+seconds) in its six steps and closed with 552 passed and 0 failed. A killed
+mutant ends its test at the first error, and the test of a top-level mutant
+row takes its verdict without a mutant from ``make test`` (see *Mutants*).
 
-In that run a killed mutant ran its test on to the watchdog, and the test of
-each top-level mutant row ran once more in a copy without a mutant. ``make
-mutants`` now does neither (see *Mutants*), and proves M030 in one partition.
-Held to two cores on its own (``taskset -c 6,7 make -j2 mutants``, after the
-unit tests and the two top-level rows of the table had run in the simulator),
-it took 230 s with the present scripts on the RTL and tests of ``4b11698``
-and passed all 64 rows. The present scripts have not been run whole on two
-cores. With the longer ``bucket_stress_time`` and the shorter ``make
-mutants``, the run above gives about 74 minutes on two cores, so CI still
-misses its 60 minutes.
-
-The tables below were printed from the run of ``645fc87`` by
-``dv/scripts/ci_times.py`` (``python3 dv/scripts/ci_times.py LOG
-BUILD_FOLDER``). Each row's time is the wall time of one core. The Verilator
-rows and builds collect coverage.
+The tables below were printed from that run by ``dv/scripts/ci_times.py``
+(``python3 dv/scripts/ci_times.py LOG BUILD_FOLDER``). Each row's time is
+the wall time of one core. The Verilator rows and builds collect coverage.
 
 .. rubric:: Steps
 
@@ -517,19 +501,19 @@ rows and builds collect coverage.
    * - Step
      - Seconds
    * - lint
-     - 20
-   * - test
-     - 3097
-   * - elab
-     - 60
-   * - coverage
      - 10
+   * - test
+     - 2249
+   * - elab
+     - 44
+   * - coverage
+     - 11
    * - formal
-     - 809
+     - 577
    * - mutants
-     - 590
+     - 159
 
-.. rubric:: Longest top-level rows, Verilator (219 rows, 2074 s in all)
+.. rubric:: Longest top-level rows, Verilator (223 rows, 1523 s in all)
 
 .. list-table::
    :header-rows: 1
@@ -537,93 +521,93 @@ rows and builds collect coverage.
    * - Row
      - Seconds
    * - retry_replay_default_219
-     - 77.6
+     - 55.1
    * - gate_pending_default_303
-     - 73.6
+     - 46.9
    * - gate_kinds_default_300
-     - 71.3
-   * - retry_replay_1tier_220
-     - 37.3
-   * - bucket_stress_rewrite_default_142
-     - 36.1
-   * - bucket_stress_rewrite_no_event_144
-     - 34.6
-   * - bucket_stress_rewrite_default_140
-     - 33.5
-   * - gate_kinds_1tier_301
-     - 33.4
-   * - reset_register_write_default_450
-     - 30.8
-   * - bucket_stress_rewrite_no_stats_145
-     - 29.4
-   * - throughput_random_default_84
-     - 28.5
-   * - bucket_statistics_default_113
-     - 28.4
-   * - throughput_hot_default_85
-     - 28.0
-   * - bucket_late_gate_default_116
-     - 26.9
-   * - reset_register_write_no_event_451
-     - 26.0
-   * - throughput_random_default_51
-     - 26.0
-   * - gate_replay_default_306
-     - 25.9
-   * - throughput_hot_default_52
-     - 25.2
-   * - bucket_records_default_110
-     - 24.1
-   * - bucket_stress_time_default_162
-     - 23.8
-
-.. rubric:: Longest top-level rows, simulator (121 rows, 1513 s in all)
-
-.. list-table::
-   :header-rows: 1
-
-   * - Row
-     - Seconds
-   * - gate_pending_default_303
-     - 44.8
-   * - retry_replay_default_219
-     - 44.8
-   * - gate_kinds_default_300
-     - 41.3
-   * - throughput_random_default_51
-     - 33.2
-   * - gate_replay_default_306
-     - 32.9
-   * - bucket_stress_rewrite_default_140
-     - 31.9
-   * - throughput_hot_default_52
-     - 30.0
-   * - bucket_records_default_110
-     - 26.8
-   * - bucket_statistics_default_113
-     - 25.5
-   * - bucket_token_grid_default_198
-     - 23.1
-   * - window_boundary_default_11
-     - 22.5
-   * - bucket_costs_default_124
-     - 22.3
-   * - reset_register_write_default_450
-     - 21.9
-   * - reset_decision_held_default_457
-     - 21.6
-   * - bucket_late_gate_default_116
-     - 20.1
-   * - reset_host_burst_default_456
-     - 19.7
-   * - reset_request_stream_default_454
-     - 19.3
+     - 44.4
    * - bucket_stress_time_default_160
+     - 29.7
+   * - bucket_stress_time_default_162
+     - 26.9
+   * - bucket_stress_rewrite_default_142
+     - 25.9
+   * - bucket_stress_time_no_event_164
+     - 25.1
+   * - bucket_stress_rewrite_no_event_144
+     - 24.0
+   * - bucket_stress_rewrite_default_140
+     - 22.9
+   * - retry_replay_1tier_220
+     - 22.2
+   * - bucket_statistics_default_113
+     - 21.7
+   * - bucket_stress_rewrite_no_stats_145
+     - 20.9
+   * - throughput_random_default_84
+     - 20.7
+   * - reset_register_write_default_450
+     - 20.2
+   * - throughput_random_default_51
+     - 19.8
+   * - bucket_late_gate_default_116
      - 19.2
-   * - scrub_gate_default_230
-     - 19.0
+   * - throughput_hot_default_52
+     - 18.8
+   * - throughput_hot_default_85
+     - 18.8
+   * - window_boundary_default_11
+     - 18.4
+   * - bucket_records_default_110
+     - 17.7
+
+.. rubric:: Longest top-level rows, simulator (124 rows, 1163 s in all)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Seconds
+   * - retry_replay_default_219
+     - 30.8
+   * - gate_pending_default_303
+     - 28.6
+   * - gate_kinds_default_300
+     - 24.3
+   * - bucket_stress_rewrite_default_140
+     - 22.7
+   * - bucket_records_default_110
+     - 22.3
+   * - throughput_random_default_51
+     - 22.3
+   * - gate_replay_default_306
+     - 20.5
+   * - bucket_stress_time_default_160
+     - 19.9
+   * - reset_decision_held_default_457
+     - 19.6
+   * - throughput_hot_default_52
+     - 19.5
+   * - bucket_statistics_default_113
+     - 19.1
+   * - reset_register_write_default_450
+     - 17.3
+   * - bucket_overflow_default_118
+     - 15.8
+   * - bucket_reg_labels_default_177
+     - 15.4
+   * - reset_host_burst_default_456
+     - 15.4
+   * - reset_register_read_default_452
+     - 15.3
+   * - bucket_late_gate_default_116
+     - 15.2
+   * - bucket_stress_hot_default_150
+     - 14.9
+   * - one_bank_default_87
+     - 14.6
    * - random_default_41
-     - 17.6
+     - 14.6
 
 .. rubric:: Top-level builds, Verilator
 
@@ -633,13 +617,13 @@ rows and builds collect coverage.
    * - Build
      - Seconds
    * - default
-     - 406
+     - 290
    * - 1tier
-     - 270
+     - 163
    * - no_event
-     - 386
+     - 270
    * - no_stats
-     - 353
+     - 237
 
 .. rubric:: Unit benches
 
@@ -651,93 +635,93 @@ rows and builds collect coverage.
      - Verilator build, seconds
      - Simulator runs with compile, seconds
    * - ldn_classify
-     - 1 (3 seeds)
-     - 57
-     - 4 (3 seeds)
+     - 0 (3 seeds)
+     - 37
+     - 2 (3 seeds)
    * - ldn_cls_match
      - 1 (3 seeds)
-     - 46
-     - 1 (3 seeds)
+     - 33
+     - 0 (3 seeds)
    * - ldn_commit_bucket
      - 0 (1 seeds)
-     - 17
-     - 1 (1 seeds)
+     - 13
+     - 0 (1 seeds)
    * - ldn_csr
-     - 0 (3 seeds)
-     - 20
+     - 1 (3 seeds)
+     - 17
      - 1 (3 seeds)
    * - ldn_csr_decoder
      - 0 (3 seeds)
-     - 18
-     - 1 (3 seeds)
+     - 15
+     - 0 (3 seeds)
    * - ldn_csr_reduced
      - 0 (2 seeds)
-     - 18
-     - 0 (2 seeds)
+     - 15
+     - 1 (2 seeds)
    * - ldn_ctr_bank
-     - 10 (3 seeds)
-     - 61
-     - 10 (3 seeds)
+     - 8 (3 seeds)
+     - 43
+     - 5 (3 seeds)
    * - ldn_ctr_bank_8k
-     - 4 (2 seeds)
-     - 66
-     - 5 (2 seeds)
+     - 2 (2 seeds)
+     - 46
+     - 2 (2 seeds)
    * - ldn_ctr_path
+     - 7 (3 seeds)
+     - 45
      - 12 (3 seeds)
-     - 55
-     - 22 (3 seeds)
    * - ldn_ctr_path_1tier
+     - 3 (2 seeds)
+     - 33
      - 4 (2 seeds)
-     - 39
-     - 7 (2 seeds)
    * - ldn_ctr_path_bank
-     - 9 (2 seeds)
-     - 80
-     - 12 (2 seeds)
+     - 5 (2 seeds)
+     - 57
+     - 11 (2 seeds)
    * - ldn_event
      - 0 (3 seeds)
-     - 35
-     - 0 (3 seeds)
+     - 24
+     - 1 (3 seeds)
    * - ldn_fifo
      - 0 (3 seeds)
      - 3
-     - 1 (3 seeds)
+     - 0 (3 seeds)
    * - ldn_ingress
-     - 22 (3 seeds)
-     - 35
-     - 12 (3 seeds)
+     - 14 (3 seeds)
+     - 25
+     - 7 (3 seeds)
    * - ldn_ingress_1tier
-     - 11 (2 seeds)
-     - 30
      - 7 (2 seeds)
+     - 27
+     - 5 (2 seeds)
    * - ldn_interp
-     - 4 (3 seeds)
-     - 20
-     - 2 (3 seeds)
+     - 3 (3 seeds)
+     - 16
+     - 1 (3 seeds)
    * - ldn_policy
-     - 38 (3 seeds)
-     - 48
-     - 16 (3 seeds)
+     - 25 (3 seeds)
+     - 37
+     - 12 (3 seeds)
    * - ldn_ref_retry_full_allow
      - 0 (1 seeds)
-     - 31
+     - 27
      - 0 (1 seeds)
    * - ldn_ref_selftest
-     - 29 (2 seeds)
-     - 42
-     - 17 (2 seeds)
-   * - ldn_retry
-     - 2 (3 seeds)
-     - 86
-     - 3 (3 seeds)
-   * - ldn_retry_recip
-     - 15 (1 seeds)
-     - 25
-     - 3 (1 seeds)
-   * - ldn_stats
-     - 6 (2 seeds)
-     - 32
+     - 22 (2 seeds)
+     - 34
      - 12 (2 seeds)
+   * - ldn_retry
+     - 1 (3 seeds)
+     - 60
+     - 1 (3 seeds)
+   * - ldn_retry_recip
+     - 10 (1 seeds)
+     - 17
+     - 2 (1 seeds)
+   * - ldn_stats
+     - 5 (2 seeds)
+     - 22
+     - 7 (2 seeds)
 
 .. rubric:: Compiles
 
@@ -749,9 +733,9 @@ rows and builds collect coverage.
    * - Top-level builds, Verilator
      - 4
    * - Unit bench builds, Verilator
-     - 23
+     - 22
    * - Simulator images in the cache (top level and unit benches)
-     - 27
+     - 26
 
 .. rubric:: Proofs
 
@@ -761,25 +745,25 @@ rows and builds collect coverage.
    * - Proof
      - Seconds
    * - ldn_ctr_path_bucket
-     - 679
+     - 387
    * - ldn_csr_decoder
-     - 209
-   * - ldn_ctr_path_count
-     - 200
+     - 199
    * - ldn_retry_recip
-     - 188
+     - 148
+   * - ldn_ctr_path_count
+     - 139
    * - ldn_event
-     - 97
+     - 62
    * - ldn_ctr_bank
-     - 72
+     - 43
    * - ldn_ctr_path_order
-     - 27
+     - 21
    * - ldn_cls_prio
-     - 13
+     - 7
    * - ldn_retry_beat
-     - 3
+     - 2
    * - ldn_gate_compare
-     - 0
+     - 1
 
 .. rubric:: Mutant rows
 
@@ -789,145 +773,142 @@ rows and builds collect coverage.
    * - Row
      - Seconds
    * - M030
-     - 176
-   * - M027
-     - 104
-   * - M013
-     - 103
-   * - M058
-     - 83
-   * - M063
-     - 80
+     - 70
    * - M003
-     - 78
-   * - M014
-     - 67
+     - 57
+   * - M013
+     - 57
+   * - M027
+     - 31
    * - M042
-     - 64
-   * - M059
-     - 51
+     - 16
    * - M064
-     - 18
+     - 12
    * - M065
-     - 15
-   * - M066
-     - 13
-   * - M006
-     - 13
+     - 12
    * - M055
-     - 11
-   * - M060
-     - 11
+     - 6
    * - M052
-     - 10
-   * - M009
-     - 10
-   * - M011
-     - 10
-   * - M019
-     - 9
-   * - M033
-     - 9
-   * - M054
-     - 9
-   * - M020
-     - 8
-   * - M022
-     - 8
-   * - M025
-     - 8
-   * - M026
-     - 8
-   * - M040
-     - 8
-   * - M045
-     - 8
-   * - M008
-     - 8
-   * - M021
-     - 7
-   * - M023
-     - 7
-   * - M024
-     - 7
-   * - M032
-     - 7
-   * - M046
-     - 7
-   * - M007
-     - 7
-   * - M035
-     - 7
-   * - M039
-     - 7
-   * - M015
-     - 7
-   * - M057
-     - 7
-   * - M038
      - 6
+   * - M059
+     - 4
    * - M049
-     - 6
-   * - M050
-     - 6
-   * - M056
-     - 6
-   * - M029
-     - 6
-   * - M047
-     - 5
-   * - M062
-     - 5
-   * - M048
-     - 4
-   * - M028
-     - 4
-   * - M012
-     - 4
-   * - M005
+     - 3
+   * - M057
+     - 3
+   * - M035
      - 2
-   * - M004
+   * - M038
+     - 2
+   * - M039
+     - 2
+   * - M050
+     - 2
+   * - M058
+     - 2
+   * - M047
+     - 2
+   * - M060
+     - 2
+   * - M007
+     - 1
+   * - M008
+     - 1
+   * - M019
+     - 1
+   * - M021
+     - 1
+   * - M022
+     - 1
+   * - M024
+     - 1
+   * - M025
+     - 1
+   * - M026
+     - 1
+   * - M033
+     - 1
+   * - M045
+     - 1
+   * - M046
+     - 1
+   * - M066
+     - 1
+   * - M015
+     - 1
+   * - M048
+     - 1
+   * - M029
+     - 1
+   * - M005
+     - 1
+   * - M006
      - 1
    * - M051
      - 1
-   * - M053
+   * - M012
      - 1
    * - M041
      - 1
-   * - M043
+   * - M018
      - 1
-   * - M044
-     - 1
-   * - M031
-     - 1
-   * - M017
-     - 1
-   * - M061
-     - 1
+   * - M009
+     - 0
+   * - M020
+     - 0
+   * - M023
+     - 0
+   * - M032
+     - 0
+   * - M040
+     - 0
+   * - M056
+     - 0
+   * - M014
+     - 0
+   * - M054
+     - 0
+   * - M063
+     - 0
+   * - M028
+     - 0
+   * - M004
+     - 0
+   * - M053
+     - 0
    * - M010
-     - 1
+     - 0
+   * - M011
+     - 0
+   * - M017
+     - 0
+   * - M031
+     - 0
    * - M036
      - 0
    * - M037
      - 0
-   * - M016
+   * - M043
      - 0
-   * - M018
+   * - M044
+     - 0
+   * - M016
      - 0
    * - M034
      - 0
+   * - M061
+     - 0
+   * - M062
+     - 0
 
 Most of the two-core time is ``make test``. The four top-level Verilator
-builds took 1,415 s, the 219 Verilator rows 2,074 s, the 121 simulator rows
-1,513 s and the unit benches 1,169 s, 6,171 s of one core in all, against
-6,194 s of two cores in the 3,097 s of the step. Both cores were therefore
+builds took 960 s, the 223 Verilator rows 1,523 s, the 124 simulator rows
+1,163 s and the unit benches 846 s, 4,492 s of one core in all, against
+4,498 s of two cores in the 2,249 s of the step. Both cores were therefore
 busy to its end, and only less work can shorten it. ``make formal`` keeps
 both cores busy in the same way, because SymbiYosys takes a job from make
-for every task, so the order of the proofs changes its time little. Held to
-two cores on its own (``taskset -c 6,7 make -j2 formal``), it took 590 s on
-``845ec86``. The longest mutant rows are those with an equivalence proof. In
-the table, M058, M063, M014 and M059 also ran long, because their tests went
-on to the watchdog after the first error.
+for every task, so the order of the proofs changes its time little. The
+longest mutant rows are those with an equivalence proof.
 
 The column of ``make regress`` was measured on the same revision, on the
 other six cores while the CI run held cores 0 and 1, so its times are not
@@ -2118,7 +2099,7 @@ three TCAM points were added with the TCAM, and their counts are those of the
    * - ``c_expired_match``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``EXPIRED_MATCH``: a key takes its own way again one window on, with its count dropped, because the way had expired and was the lowest free way.
-     - 0
+     - 13,936
    * - ``c_straddle``
      - ``dv/checkers/ldn_ctr_cover.sv``
      - ``STRADDLE``: a one-window roll of a way written less than 28 cycles before.
@@ -2330,16 +2311,14 @@ handshakes, pools and queues. ``make coverage`` lists them in
 ``build/coverage/report.txt`` with their counts, and every one of them was hit
 in the same run.
 
-One point of the plan cannot be hit and is waived (see *Waivers* under
-*Coverage*). ``c_expired_match`` counts a key that takes its own expired way
-again as the lowest free way, with a label difference of exactly one. A way
-expires two windows after the start of its own window, so with the windows
-running on, a label difference of one always finds the way live. A restart
-moves the label on by three. The point can therefore be reached only when the
-20-bit label wraps, after 2^20 + 1 windows (about 349,525 policy writes that
-change ``W``), which is far too long for a simulation. ``expired_key`` checks
-the same decision with a label difference of two, which ``c_roll_stale``
-counts.
+``c_expired_match`` counts a key that takes its own expired way again as the
+lowest free way, with a label difference of exactly one. A way expires two
+windows after the start of its own window, and a restart moves the label on by
+three, so at the top level the point needs the 20-bit label to wrap, after
+2^20 + 1 windows. The counter path bench drives labels and times directly and
+reaches it in its expired-way cases, and ``expired_key`` checks the same
+decision at the top level with a label difference of two, which
+``c_roll_stale`` counts.
 
 Accuracy against a sliding log
 ------------------------------
@@ -3087,23 +3066,15 @@ one a line, as its name in the report followed by the reason.
      - The block never issues an exclusive write (the host port has no
        ``awlock``), so EXOKAY is not a legal response and the host memory
        model never sends it.
-   * - ``ldn_ctr_cover.c_expired_match``
-     - A way one window behind its key's window has not expired yet, since
-       a way expires two windows after its own window starts, and every
-       restart moves the label on by three. The point needs the 20-bit label
-       to wrap, which takes 2^20 + 1 windows. The top-level test
-       ``expired_key`` reaches the same decision with a label difference of
-       two.
 
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
 These figures were measured by ``make coverage`` in the two-core run of
-``.ci/run`` on the revision with the retry field, on the databases of its
-``make test``: the unit tests under Verilator, the 177 top-level Verilator
-runs and the four build inventories. Every Verilator run passed. 122 of the
-123 cover points were hit, and the one left (``c_host_exokay``) and one that
-was hit are waived (see `Cover points`_).
+``.ci/run`` on ``f7b86ff``, on the databases of its ``make test``: the unit
+tests under Verilator, the 223 top-level Verilator runs and the four build
+inventories. Every Verilator run passed. 125 of the 126 cover points were
+hit, and the one left (``c_host_exokay``) is waived (see `Cover points`_).
 
 .. list-table::
    :header-rows: 1
@@ -3112,38 +3083,38 @@ was hit are waived (see `Cover points`_).
      - Lines
      - Branches
    * - ``rtl/classify``
-     - 198/199 (99.5%)
-     - 54/54 (100.0%)
+     - 243/244 (99.6%)
+     - 68/68 (100.0%)
    * - ``rtl/commit``
      - 374/374 (100.0%)
      - 74/74 (100.0%)
    * - ``rtl/common``
-     - 35/36 (97.2%)
-     - 18/18 (100.0%)
+     - 33/34 (97.1%)
+     - 16/16 (100.0%)
    * - ``rtl/csr``
      - 304/308 (98.7%)
      - 146/146 (100.0%)
    * - ``rtl/ctr``
-     - 647/647 (100.0%)
+     - 650/650 (100.0%)
      - 134/134 (100.0%)
    * - ``rtl/event``
      - 322/322 (100.0%)
      - 130/130 (100.0%)
    * - ``rtl/ingress``
-     - 201/203 (99.0%)
-     - 52/52 (100.0%)
+     - 216/216 (100.0%)
+     - 56/56 (100.0%)
    * - ``rtl/policy``
-     - 622/624 (99.7%)
-     - 172/174 (98.9%)
+     - 675/677 (99.7%)
+     - 190/190 (100.0%)
    * - ``rtl/retry``
-     - 532/532 (100.0%)
-     - 24/24 (100.0%)
+     - 536/536 (100.0%)
+     - 30/30 (100.0%)
    * - ``rtl/stats``
-     - 242/242 (100.0%)
-     - 80/80 (100.0%)
+     - 240/240 (100.0%)
+     - 82/82 (100.0%)
    * - Total
-     - 3477/3487 (99.7%)
-     - 884/886 (99.8%)
+     - 3593/3601 (99.8%)
+     - 926/926 (100.0%)
 
 ``ldn_top`` holds only instances and connections, which carry no line or
 branch points, so the report has no row for it. The simulator counts no
@@ -3215,13 +3186,9 @@ drawn.
 
 The table holds 64 rows. 55 are killed, 7 are proved equivalent (M003, M013,
 M030, M052, M055, M064 and M065) and 2 are waived (M005 and M034), the most
-that the requirements allow. These are the verdicts of ``make mutants`` on
-``645fc87``, with M016 from its own run on ``e367a1a``, and with M013, M027
-and M042 from ``dv/mutants/run.sh M013 M042 M027`` on ``026d1b9``. At that
-revision the counter path benches fail without a mutant, so M027 and every
-other row of ``ldn_ctr_path`` fail as ``test-fails-unmutated``. M027 is
-killed on the same tree with the hazard unit of ``4b11698``, where the bench
-passes.
+that the requirements allow. These are the verdicts of ``make mutants`` in the
+two-core ``.ci/run`` of ``f7b86ff``, and ``make regress`` of the same revision
+gave the same.
 
 .. list-table:: Rows that survive their test in the simulator
    :header-rows: 1

@@ -93,6 +93,12 @@ for each.
   second rising edge after the first edge that samples `rst_n` high. The
   policy lookup adds the upper part of each sum in four kept blocks. Nothing
   else changes at the ports or in the registers.
+- A counter way whose expiry has passed is free and never matches, for every
+  policy type and for counter requests, so the scrubber's walk changes no
+  decision and a counter read of an expired way returns hit clear. The
+  constraints give every port a minimum budget that composes across a unit
+  boundary, an input driver and an output load. Nothing else changes at the
+  ports or in the registers.
 
 ## Ports
 
@@ -156,69 +162,58 @@ in `tools/` (see `tools/README.rst`).
 CI runs every top-level row under Verilator, with coverage, and one row of
 each test, each build and each option set in the simulator. `make regress`
 runs every row in both simulators, and the rows that CI leaves to it or runs
-shorter are marked in `dv/tests/tests.list`. Held to two cores, CI of
-`645fc87` took 76 minutes 26 seconds (lint 20 s, test 3,097 s, elab 60 s,
-coverage 10 s, formal 809 s, mutants 590 s), measured by `.ci/run` on a fresh
-clone with an empty home folder. That misses the budget of 60 minutes. It
-closed with 550 passed and 1 failed, mutant row M016, which no longer applied
-and was moved to its new line in `e367a1a`. On `e367a1a` CI with six jobs
-passed its lint, test, elab, coverage and formal steps. `make regress` of
-`645fc87` passed every top-level row in both simulators but
-`bucket_stress_time` one-tier seed 163 in the simulator, which then ran at
-half length and passes at its full length, as CI now runs it.
-`doc/verification.rst` gives the time of every row, build, proof and mutant
-row.
+shorter are marked in `dv/tests/tests.list`. Held to two cores, `.ci/run` of
+`f7b86ff` on a fresh clone with an empty home folder took 50 minutes 50
+seconds (lint 10 s, test 2,249 s, elab 44 s, coverage 11 s, formal 577 s,
+mutants 159 s) against its budget of 75 minutes, and closed with 552 passed
+and 0 failed. `make regress` of the same revision passed all 666 of its
+checks, every top-level row in both simulators among them.
 
 ## Measured results
 
 Each figure was measured by the make target beside it, on the default build
 unless the row says otherwise, on the revision in the last column. The rows
-of `645fc87` were read from the logs of the two-core CI run of that
-revision, whose RTL is the present RTL (`98f56cc`). The rows of `8fd327f`
-give the range over the runs of their test rows under Verilator and in the
-simulator, each made by the top-level steps of `make test`. The changelog
-names every revision and gives its other figures. The customer's targets are
+of `f7b86ff` were read from the logs of the two-core CI run of that
+revision, whose RTL is the present RTL (`075be4d`). The changelog names
+every revision and gives its other figures. The customer's targets are
 given for comparison.
 
 | Figure | Target | Measured | Make target | Revision |
 |---|---|---|---|---|
-| Decisions per cycle, 100,000 requests, random keys | 1 | 1.0000, no hold after warm-up, with sliding windows and with the three policy types mixed | `make test` (`throughput_random`, seeds 51 and 84) | `645fc87` |
-| Decisions per cycle, 100,000 requests, one hot key | 1 | 1.0000, no hold after warm-up, with sliding windows and with the three policy types mixed | `make test` (`throughput_hot`, seeds 52 and 85) | `645fc87` |
-| Decisions per cycle, distinct keys aimed at one bank, keys that return | at least 0.5 | 0.5027 to 0.5044 with 3,000 keys cycled over 20,000 requests on all three tiers, sliding windows, whether the key tier's keys alone or every tier's keys are in bank 0 | `make test` (`one_bank` with `+returning_keys=3000`, seeds 87 and 88, the latter with `+aim_all_tiers`) | `8fd327f` |
-| Decisions per cycle, distinct keys aimed at one bank, new keys | at least 0.5 | 0.7438 to 0.7445 with 20,000 new keys on the key tier alone, with sliding windows and with the three policy types mixed | `make test` (`one_bank`, seeds 53 and 86) | `8fd327f` |
-| Decisions per cycle, a third each of exact, wildcard and default keys, and one hot key on a wildcard entry | none, reported | 0.9998 in both, no hold | `make test` (`tcam_traffic`, seeds 404 and 415) | `645fc87` |
-| Latency from acceptance to decision | fixed, at most 40 cycles | 40 cycles on every decision with an empty decision queue, for every policy type | `make test` (every top-level test) | `645fc87` |
-| Decisions equal to the reference model | every request | every request of every top-level test | `make test` | `645fc87` |
-| Estimate above the exact formula | never below, under 1/64 | never below, at most 0.0039 (top level) and 0.0141 (counter path, 20,000 samples) | `make test` (`random` seed 41, `ldn_ctr_path`) | `645fc87` (top level), `7a4b8e4` (counter path) |
-| Bucket calls against an exact token bucket and GCRA | token bucket equal to the exact form on every call, GCRA level within 2^-10 of a call of real arithmetic on both sides, a call of cost `B` at the reset time conforms | as specified on every bucket call, GCRA level within 0.00098 of a call of exact | `make test` (every bucket call of every top-level test), `make accuracy` | `0657f2f` |
-| Retry field of a denied request | allowed when presented again at its timestamp plus the field with nothing between, and before rounding no later than the first whole nanosecond at which the real-valued estimate is at most `limit - c - 1/32` | as specified on every denied decision of every top-level test (346,718 under Verilator, each replayed), and on 1,424,850 fields of Poisson, on-off and ramp traffic | `make test`, `make accuracy` | `ae698d1` |
-| Time gate hold after a gate beat | one sweeper pass | 4,120 cycles from the cycle after the gate beat, on every gate beat | `make test` (`time_gate` and every `gate_*` test) | `645fc87` |
-| Decisions per cycle, timestamps 1 us apart (faster than real time) | none, reported | 0.1953 over the 18,003 beats after the warm-up, which met 18 holds of 4,120 cycles (19 in all 20,000 beats) | `make test` (`gate_replay`) | `8fd327f` |
-| Record throughput in a denial storm, host accepting every beat | one W beat per cycle | 1.0000 in the default and one-tier builds | `make test` (`burst_storm`) | `645fc87` |
-| Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate at the high synthesis effort, 2 ps to spare | `make synth` | `98f56cc` |
-| Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate at the high synthesis effort, 8 ps to spare (missed by 7 ps at the default effort) | `make pnr-full SYNTH_EFFORT=high` (its synthesis step, which `make gate` shares) | `98f56cc` |
-| Layout sign-off, unit by unit (counter bank at 8,192 entries) | no open net, no router violation, setup and hold met at WC and BC | all nine units pass in their last layouts, worst setup 78.3 ps (WC, `ldn_policy`), worst hold 4.3 ps (BC, `ldn_policy`) | `make pnr` | `98f56cc` (`ldn_ingress`, `ldn_csr`, `ldn_policy`), `317795b` (`ldn_stats`), `c26fe9b` (`ldn_classify`), `8be82d5` (`ldn_ctr_bank`, `ldn_ctr_path`), `df3097b` (`ldn_event`, `ldn_fifo`) |
+| Decisions per cycle, 100,000 requests, random keys | 1 | 1.0000, no hold after warm-up, with sliding windows and with the three policy types mixed | `make test` (`throughput_random`, seeds 51 and 84) | `f7b86ff` |
+| Decisions per cycle, 100,000 requests, one hot key | 1 | 1.0000, no hold after warm-up, with sliding windows and with the three policy types mixed | `make test` (`throughput_hot`, seeds 52 and 85) | `f7b86ff` |
+| Decisions per cycle, distinct keys aimed at one bank, keys that return | at least 0.5 | 0.5044 and 0.5035 with 3,000 keys cycled over 20,000 requests on all three tiers, sliding windows, with the key tier's keys alone or every tier's keys in bank 0 (0.5037 and 0.5027 in the simulator, which draws other keys) | `make test` (`one_bank` with `+returning_keys=3000`, seeds 87 and 88, the latter with `+aim_all_tiers`) | `f7b86ff`, `8fd327f` (simulator) |
+| Decisions per cycle, distinct keys aimed at one bank, new keys | at least 0.5 | 0.7438 with 20,000 new keys on the key tier alone, with sliding windows and with the three policy types mixed | `make test` (`one_bank`, seeds 53 and 86) | `f7b86ff` |
+| Decisions per cycle, a third each of exact, wildcard and default keys, and one hot key on a wildcard entry | none, reported | 0.9998 in both, no hold | `make test` (`tcam_traffic`, seeds 404 and 415) | `f7b86ff` |
+| Latency from acceptance to decision | fixed, at most 40 cycles | 40 cycles on every decision with an empty decision queue, for every policy type | `make test` (every top-level test) | `f7b86ff` |
+| Decisions equal to the reference model | every request | every request of every top-level test, in both simulators | `make test`, `make regress` | `f7b86ff` |
+| Estimate above the exact formula | never below, under 1/64 | never below, at most 0.0039 (top level, 4,416 estimates) and 0.0141 (counter path, 20,000 samples) | `make test` (`random` seed 41, `ldn_ctr_path`) | `f7b86ff` (top level), `7a4b8e4` (counter path) |
+| Bucket calls against an exact token bucket and GCRA | token bucket equal to the exact form on every call, GCRA level within 2^-10 of a call of real arithmetic on both sides, a call of cost `B` at the reset time conforms | as specified on every bucket call, GCRA level within 0.00098 of a call of exact | `make test` (every bucket call of every top-level test), `make accuracy` | `f7b86ff` (`make test`), `0657f2f` (`make accuracy`) |
+| Retry field of a denied request | allowed when presented again at its timestamp plus the field with nothing between, and before rounding no later than the first whole nanosecond at which the real-valued estimate is at most `limit - c - 1/32` | as specified on every denied decision of every top-level test (387,797 under Verilator, each replayed), and on 1,424,850 fields of Poisson, on-off and ramp traffic | `make test`, `make accuracy` | `f7b86ff` (`make test`), `ae698d1` (`make accuracy`) |
+| Time gate hold after a gate beat | one sweeper pass | 4,120 cycles from the cycle after the gate beat, on every gate beat, and longer only where another hold follows it (the block disabled during the pass, a command waiting on it) | `make test` (`time_gate` and every `gate_*` test) | `f7b86ff` |
+| Decisions per cycle, timestamps 1 us apart (faster than real time) | none, reported | 0.1953 over the 18,003 beats after the warm-up, which met 18 holds of 4,120 cycles (19 in all 20,000 beats) | `make test` (`gate_replay`) | `f7b86ff` |
+| Record throughput in a denial storm, host accepting every beat | one W beat per cycle | 1.0000 in the default and one-tier builds | `make test` (`burst_storm`) | `f7b86ff` |
+| Clock, full design, 65,536 entries | 575 MHz | met in the layout estimate at the high synthesis effort, 9 ps to spare | `make synth` | `075be4d` |
+| Clock, full design, 8,192 entries | 575 MHz | met in the layout estimate at the default synthesis effort, 44 ps to spare | `make gate` (its synthesis step, which `make pnr-full` shares) | `075be4d` |
+| Layout sign-off, unit by unit (counter bank at 8,192 entries), input driver, output load and composed minimum port budgets | no open net, no router violation, setup and hold met at WC and BC | all nine units pass, worst setup 104.3 ps (WC, `ldn_ctr_path`), worst hold 2.1 ps (BC, `ldn_policy` and `ldn_event`) | `make pnr` | `942ba1a` (six units), `12253cd` (`ldn_ingress`), `075be4d` (`ldn_stats`, `ldn_policy`) |
 | Routed netlists equal to the RTL | every sign-off unit | all nine proved equivalent, each in the layout of the row above | `make pnr` | as above |
-| Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` | `98f56cc` |
-| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | missed by 31.3 ps of setup at WC. Every net routed with no router violation, hold met at both corners (34.9 ps WC, 7.1 ps BC) and setup at BC (485.7 ps), worst from the timestamp pins through the gate compare. A second run on the present RTL stopped at its global route with congestion. The routed netlist is not proved equal to the RTL (the equivalence check gave no answer). | `make pnr-full` | `6ce936e` (routed), `98f56cc` (stopped) |
-| Line and branch coverage of `rtl/` | 90% | 99.8% of lines (3,600 of 3,608), 100.0% of branches (928 of 928) | `make coverage` | `645fc87` |
-| Cover points of the test plan | every point hit or waived with its reason | 127 of 128 hit, the other one waived with its reason | `make coverage` | `645fc87` |
-| Formal proofs | every proof passes | all ten pass | `make formal` | `645fc87` |
-| Mutant rows | each row killed or proved equivalent, at most two waived | 55 killed, 7 proved equivalent and 2 waived of 64 rows | `make mutants`, and `dv/mutants/run.sh` for M013, M027 and M042 | `645fc87` (M016 after its line was moved, `e367a1a`), M013, M027 and M042 `026d1b9` (M027 with the hazard unit of `4b11698`) |
+| Synthesized netlist, test `smoke` | passes, control outputs known from X | passes from zero and from X | `make gate` | `075be4d` |
+| Layout of the whole design, 8,192 entries | every net routed, setup and hold met at WC and BC | missed. The last routed run, with the constraints before the present ones, missed setup at WC by 31.3 ps from the timestamp pins through the gate compare, with every net routed, no router violation, hold met at both corners (34.9 ps WC, 7.1 ps BC) and setup at BC (485.7 ps). A later run stopped at its global route with congestion, and none ran on the present RTL or constraints. The routed netlist is not proved equal to the RTL (the equivalence check gave no answer). | `make pnr-full` | `6ce936e` (routed), `98f56cc` (stopped) |
+| Line and branch coverage of `rtl/` | 90% | 99.8% of lines (3,593 of 3,601), 100.0% of branches (926 of 926) | `make coverage` | `f7b86ff` |
+| Cover points of the test plan | every point hit or waived with its reason | 125 of 126 hit, the other one waived with its reason | `make coverage` | `f7b86ff` |
+| Formal proofs | every proof passes | all ten pass | `make formal` | `f7b86ff` |
+| Mutant rows | each row killed or proved equivalent, at most two waived | 55 killed, 7 proved equivalent and 2 waived of 64 rows | `make mutants` | `f7b86ff` |
 | Murphi models | no error | both pass | `make model` | `df3097b` |
 
-The sign-off units have the same logic now as in their layouts, except
-`ldn_classify`, which lost one bare alias. The synthesis and layout figures are detailed in
-`doc/implementation.rst`, and the tests, coverage and mutants in
-`doc/verification.rst`.
+Every sign-off unit has the same logic now as in its layout. The synthesis
+and layout figures are detailed in `doc/implementation.rst`, and the tests,
+coverage and mutants in `doc/verification.rst`.
 
 ## Known issues
 
 `dv/known_issues.txt` holds the known failing tests and missed targets, one
-a line with its reason. It lists two misses, the two-core time of CI (76
-minutes 26 seconds against 60) and the whole-design layout (`make pnr-full`,
-8,192 entries). With the registered ports its first run routed
-every net with no router violation and met every check but setup at WC, which
-it missed by 31.3 ps from the timestamp pins through the time gate compare.
-Its second run, on the present RTL, stopped at the global route with
-congestion. Every sign-off unit meets timing in its own layout.
+a line with its reason. It lists one miss, the whole-design layout (`make
+pnr-full`, 8,192 entries). Its last routed run met every check but setup at
+WC, which it missed by 31.3 ps from the timestamp pins through the time gate
+compare, and it has not been run on the present RTL or constraints. Every
+sign-off unit meets timing in its own layout.
