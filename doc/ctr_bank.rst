@@ -285,9 +285,8 @@ The pool holds the OR of each way's forward match in a register
 (``fwd_hit``), and ``avail`` as two registers (``avail_base`` and
 ``freed_last``), so that neither the merge select of the read data nor the
 count behind ``hold`` waits for a wide OR or an adder. *Loden-RL
-implementation*, section *Whole-design layout*, gives the slack of these
-paths before and after, and section *Sign-off units* the layout of the unit
-at 8,192 entries.
+implementation*, section *Sign-off units*, gives the layout of the unit at
+8,192 entries.
 
 Verification
 ------------

@@ -647,7 +647,6 @@ forms ``T_done + 1 ms``. Its report of the request timestamp
 (``request_path.txt``), with an ideal clock and wires by fan-out, gives the
 gate compare -178 ps into ``tready_port_q`` and -140 ps into ``gate_beat_q``,
 while the worst path of the unit in that report has -266 ps. The layout
-(``make pnr UNIT=ldn_ingress``) meets setup and hold at both corners. Its
-worst setup path at WC is the gate compare into ``tready_port_q``, with
-66.4 ps of slack, and the figures are given in the implementation notes
-(section Results).
+(``make pnr UNIT=ldn_ingress``) meets setup and hold at both corners, and
+its figures are given in the implementation notes (section *Sign-off
+units*).
