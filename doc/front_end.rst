@@ -641,12 +641,12 @@ The bound checkers assert in every run:
 
 Both tests pass in the simulator and under Verilator, and lint is clean under
 Verilator ``-Wall`` and slang for one and three tiers. Synthesis of
-``ldn_ingress`` alone at the slow corner (``make synth-unit UNIT=ldn_ingress``)
-meets 1,739 ps by the layout estimate with 5 ps to spare, on the add that
-forms ``T_done + 1 ms``. Its report of the request timestamp
-(``request_path.txt``), with an ideal clock and wires by fan-out, gives the
-gate compare -178 ps into ``tready_port_q`` and -140 ps into ``gate_beat_q``,
-while the worst path of the unit in that report has -266 ps. The layout
-(``make pnr UNIT=ldn_ingress``) meets setup and hold at both corners, and
-its figures are given in the implementation notes (section *Sign-off
+``ldn_ingress`` alone at the slow corner, as the first step of ``make pnr
+UNIT=ldn_ingress`` on ``12253cd``, meets 1,739 ps by the layout estimate with
+10 ps to spare, on the ``now`` register of the time base. Its report of the
+request timestamp (``request_path.txt``), with an ideal clock and wires by
+fan-out, gives the gate compare 736.7 ps of slack into ``tready_port_q`` and
+735.4 ps into ``gate_beat_q``, with the input driver of the constraints. The
+layout (``make pnr UNIT=ldn_ingress``) meets setup and hold at both corners,
+and its figures are given in the implementation notes (section *Sign-off
 units*).
