@@ -156,7 +156,11 @@ checks.
 
 The design signs off unit by unit, as the requirements allow past 40,000
 cells, because only the routed netlists of the units are proved equal to
-the RTL. The tool commands, their versions and which tool runs each step are
+the RTL. No unit layout needs the route settings that only `make pnr-full`
+reads, the half of M6 held back in its global route
+(`syn/ldn_top_route.tcl`) and the further router calls after its detailed
+route (`tools/route_mend.tcl`). Both last ran in the whole-design layout of
+`6ce936e`. The tool commands, their versions and which tool runs each step are
 in `tools/` (see `tools/README.rst`).
 
 CI runs every top-level row under Verilator, with coverage, and one row of
