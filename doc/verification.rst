@@ -368,7 +368,7 @@ every row of ``dv/tests/tests.list`` under Verilator and the rows marked
 marked rows also hold every build and every option set (``make lint`` checks
 this). The other rows of a test, its further builds and seeds, run in the
 simulator only in ``make regress``, because with every row in both simulators
-CI held to two cores ran far past its hour. Verilator still runs every row
+CI held to two cores ran far past its budget. Verilator still runs every row
 that CI runs, so every test and every build of it runs in CI. Its Verilator runs are built with coverage on and
 leave one coverage database for each run that passes, so ``make coverage``
 reads them and builds no testbench of its own.
