@@ -24,7 +24,7 @@ VERILATOR_RUNS := $(TESTS:%=test-verilator-%)
 MODEL_RUNS := $(MODELS:%=model-%)
 FRESH := fresh-lint fresh-test fresh-elab fresh-model
 
-.PHONY: all lint test elab model mutants clean check-tools print-test $(FRESH)
+.PHONY: all lint test elab model mutants clean check-tools print-test print-top-sim-args $(FRESH)
 .PHONY: lint-regs lint-sim-rows $(VERILATOR_LINT) $(SLANG_LINT) $(ELAB_RUNS) $(IO_PATH_RUNS) $(SIM_RUNS) \
 	$(VERILATOR_RUNS) $(MODEL_RUNS) io-paths-planted
 
@@ -304,6 +304,10 @@ fresh-gate:
 # Print a test's registration: file list, top and seeds
 print-test:
 	@echo $(TEST.$(T))
+
+# Print the top-level runner's options for the simulator
+print-top-sim-args:
+	@echo '$(TOP_SIM_ARGS)'
 
 clean:
 	rm -rf build

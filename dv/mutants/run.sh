@@ -16,6 +16,7 @@ table=dv/mutants/mutants.tsv
 work=build/mutants
 results=build/results/mutants
 separator=$'\037'
+eval "sim_args=($(make -s --no-print-directory print-top-sim-args))"
 export TEST_TIMEOUT=${TEST_TIMEOUT:-300} STOP_ON_FAIL=1
 
 # Copy the tree without build output
@@ -57,9 +58,7 @@ run_in() {
   local dir=$1 test=$2 results row name mode
   if row=$(top_row "$test"); then
     (cd "$dir" && python3 dv/tests/run_tests.py --only "^$row\$" --jobs 1 --timeout "$TEST_TIMEOUT" \
-      --simulator command --run-cmd "{root}/tools/sim.sh run {list} ldn_tb {seed} +test={test} {options}" \
-      --option "random_state=--two-state=random:7 --two-state-module ldn_top" --out build/dv/sim) \
-      >"$dir/test.log" 2>&1 && grep -q '^1 passed, 0 failed$' "$dir/test.log"
+      "${sim_args[@]}" --out build/dv/sim) >"$dir/test.log" 2>&1 && grep -q '^1 passed, 0 failed$' "$dir/test.log"
     return
   fi
   read -r name mode <<<"$(unit_run "$test")"
