@@ -4,10 +4,11 @@
 # Usage: dv/mutants/run.sh [ID...]
 # Each row is applied to its own copy of the tree under build/mutants, where its test runs in the
 # simulator. The test is a unit test of dv/tests.mk, the same test under Verilator written as
-# verilator:TEST, or a row of dv/tests/tests.list written as top:TEST:BUILD:SEED. A row passes only when killed, when it survives and its equivalence proof in
-# dv/mutants/equiv/ID.eqy passes, or when it survives and dv/mutants/waivers.tsv gives the reason
-# it cannot be caught: any other survivor, a row that no longer applies or does not
-# build, a row with no test, and a row whose test fails without the mutant all count as failed.
+# verilator:TEST, or a row of dv/tests/tests.list written as top:TEST:BUILD:SEED. A row passes
+# only when killed, when it survives and its equivalence proof in dv/mutants/equiv/ID.eqy passes,
+# or when it survives and dv/mutants/waivers.tsv gives the reason it cannot be caught: any other
+# survivor, a row that no longer applies or does not build, a row with no test, and a row whose
+# test fails without the mutant all count as failed.
 set -uo pipefail
 
 self=$(realpath "$0")
@@ -16,7 +17,6 @@ table=dv/mutants/mutants.tsv
 work=build/mutants
 results=build/results/mutants
 separator=$'\037'
-eval "sim_args=($(make -s --no-print-directory print-top-sim-args))"
 export TEST_TIMEOUT=${TEST_TIMEOUT:-300} STOP_ON_FAIL=1
 
 # Copy the tree without build output
@@ -55,8 +55,9 @@ test_known() {
 
 # Run one registered test in a copy; succeed if it ran and every seed passed
 run_in() {
-  local dir=$1 test=$2 results row name mode
+  local dir=$1 test=$2 results row name mode sim_args
   if row=$(top_row "$test"); then
+    eval "sim_args=($(make -s --no-print-directory print-top-sim-args))"
     (cd "$dir" && python3 dv/tests/run_tests.py --only "^$row\$" --jobs 1 --timeout "$TEST_TIMEOUT" \
       "${sim_args[@]}" --out build/dv/sim) >"$dir/test.log" 2>&1 && grep -q '^1 passed, 0 failed$' "$dir/test.log"
     return
